@@ -69,7 +69,7 @@ def run(name, toplevel, sources, test_module, module_dir, parameters=None, testc
         test_dir=build_dir,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
         extra_env=env,
-        results_xml=f"results_{testcase or 'all'}.xml".replace(",", "_"),
+        results_xml=str(build_dir / f"results_{test_module}_{testcase or 'all'}.xml".replace(",", "_")),
     )
     tests, failures = get_results(results)
     assert tests > 0, f"{name}: no cocotb test ran"

@@ -1,0 +1,107 @@
+`include "icu_defs.vh"
+
+module icu_job_queue_chk #(
+    parameter ORDER_DEPTH = 8
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         desc_cmd_valid,
+    input logic         desc_cmd_ready,
+    input logic [ 31:0] desc_cmd_addr,
+    input logic         rec_valid,
+    input logic         rec_ready,
+    input logic [ 31:0] rec_addr,
+    input logic [255:0] rec_data,
+    input logic         job_valid,
+    input logic         job_ready,
+    input logic [ 15:0] job_tag,
+    input logic         ret_valid,
+    input logic         ret_ready,
+    input logic [ 15:0] ret_tag,
+    input logic         order_in_valid,
+    input logic         order_in_ready,
+    input logic         order_out_valid,
+    input logic         order_out_ready,
+    input logic [ 15:0] order_tag,
+    input logic         job_in_valid,
+    input logic         job_in_ready,
+    input logic         consume,
+    input logic [255:0] desc_reg,
+    input logic         record_start,
+    input logic         record_ok,
+    input logic         sched_flush,
+    input logic [ 15:0] dq_head,
+    input logic [ 15:0] dq_size,
+    input logic [ 15:0] cq_head,
+    input logic [ 15:0] cq_size
+);
+
+  // requester handshakes
+  desc_cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_cmd_valid && !desc_cmd_ready |=> desc_cmd_valid && $stable(
+      desc_cmd_addr
+  ));
+  rec_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && !rec_ready |=> rec_valid && $stable(
+      rec_addr
+  ) && $stable(
+      rec_data
+  ));
+  job_held :
+  assert property (@(posedge clk) disable iff (!rst_n || sched_flush)
+      job_valid && !job_ready |=> job_valid && $stable(
+      job_tag
+  ));
+
+  // fifos
+  order_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) order_in_valid |-> order_in_ready);
+  order_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) order_out_ready |-> order_out_valid);
+  job_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) job_in_valid |-> job_in_ready);
+
+  // results arrive in descriptor order
+  result_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_valid && ret_ready |-> ret_tag == order_tag);
+
+  // indices stay inside their rings
+  dq_head_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_size != 0 |-> dq_head < dq_size);
+  cq_head_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_size != 0 |-> cq_head < cq_size);
+
+  // every consumed descriptor starts exactly one record, in fetch order
+  localparam SHADOW = 2 * ORDER_DEPTH;
+  logic [15:0] shadow_tag[SHADOW];
+  int unsigned shadow_write;
+  int unsigned shadow_read;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_write <= 0;
+      shadow_read  <= 0;
+    end else begin
+      if (consume) begin
+        shadow_tag[shadow_write%SHADOW] <= desc_reg[`ICU_DESC_TAG];
+        shadow_write <= shadow_write + 1;
+      end
+      if (record_start) begin
+        shadow_read <= shadow_read + 1;
+      end
+    end
+  end
+
+  record_has_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n) record_start |-> shadow_read != shadow_write);
+  record_tag_in_fetch_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_start |-> order_tag == shadow_tag[shadow_read % SHADOW]);
+  consumed_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_write - shadow_read <= ORDER_DEPTH + 1);
+
+endmodule
+
+bind icu_job_queue icu_job_queue_chk #(.ORDER_DEPTH(ORDER_DEPTH)) u_chk (.*);

@@ -1,0 +1,77 @@
+`include "icu_defs.vh"
+
+module icu_regs_chk (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     s_apb_psel,
+    input logic                     s_apb_penable,
+    input logic                     s_apb_pwrite,
+    input logic [             11:0] s_apb_paddr,
+    input logic [             31:0] s_apb_pwdata,
+    input logic                     s_apb_pready,
+    input logic                     s_apb_pslverr,
+    input logic [`ICU_INT_BITS-1:0] int_set,
+    input logic [`ICU_INT_BITS-1:0] int_status_reg,
+    input logic [`ICU_INT_BITS-1:0] int_enable_reg,
+    input logic                     halt_set,
+    input logic                     halted_reg,
+    input logic                     enable_reg,
+    input logic                     enable_clear,
+    input logic                     irq
+);
+
+  // apb slave
+  always_comb begin
+    if (!rst_n) assert (!s_apb_pready);
+  end
+
+  property pslverr_in_access;
+    @(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> s_apb_psel && s_apb_penable;
+  endproperty
+  assert property (pslverr_in_access);
+
+  property apb_setup_before_access;
+    @(posedge clk) disable iff (!rst_n) s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable;
+  endproperty
+  assume property (apb_setup_before_access);
+
+  property apb_stable_in_access;
+    @(posedge clk) disable iff (!rst_n) s_apb_psel && !s_apb_penable |=> $stable(
+        s_apb_paddr
+    ) && $stable(
+        s_apb_pwrite
+    ) && $stable(
+        s_apb_pwdata
+    );
+  endproperty
+  assume property (apb_stable_in_access);
+
+  // interrupts: a hardware set wins over a clear in the same cycle
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < `ICU_INT_BITS; bit_index++) begin : g_int
+      property set_wins;
+        @(posedge clk) disable iff (!rst_n) int_set[bit_index] |=> int_status_reg[bit_index];
+      endproperty
+      assert property (set_wins);
+    end
+  endgenerate
+
+  property irq_is_enabled_status;
+    @(posedge clk) disable iff (!rst_n) irq == |(int_status_reg & int_enable_reg);
+  endproperty
+  assert property (irq_is_enabled_status);
+
+  property halt_sets_halted;
+    @(posedge clk) disable iff (!rst_n) halt_set |=> halted_reg;
+  endproperty
+  assert property (halt_sets_halted);
+
+  property enable_clear_wins;
+    @(posedge clk) disable iff (!rst_n) enable_clear |=> !enable_reg;
+  endproperty
+  assert property (enable_clear_wins);
+
+endmodule
+
+bind icu_regs icu_regs_chk u_chk (.*);

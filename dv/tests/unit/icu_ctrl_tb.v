@@ -1,0 +1,256 @@
+`include "icu_defs.vh"
+
+// registers and job queue, with the dma requesters and the scheduler left at the ports
+module icu_ctrl_tb #(
+    parameter LANES = 4,
+    parameter SAMPLES_PER_CLOCK = 2,
+    parameter MAX_COLUMNS = 2048,
+    parameter SAMPLE_BITS = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire        s_apb_psel,
+    input  wire        s_apb_penable,
+    input  wire        s_apb_pwrite,
+    input  wire [11:0] s_apb_paddr,
+    input  wire [31:0] s_apb_pwdata,
+    input  wire [ 3:0] s_apb_pstrb,
+    input  wire [ 2:0] s_apb_pprot,
+    output wire [31:0] s_apb_prdata,
+    output wire        s_apb_pready,
+    output wire        s_apb_pslverr,
+    output wire        irq,
+
+    output wire         desc_cmd_valid,
+    input  wire         desc_cmd_ready,
+    output wire [ 31:0] desc_cmd_addr,
+    output wire [  5:0] desc_cmd_rows,
+    output wire [ 15:0] desc_cmd_bytes,
+    input  wire         desc_data_valid,
+    output wire         desc_data_ready,
+    input  wire [127:0] desc_data,
+    input  wire         desc_data_last,
+    input  wire         desc_err,
+
+    output wire         rec_valid,
+    input  wire         rec_ready,
+    output wire [ 31:0] rec_addr,
+    output wire [255:0] rec_data,
+    input  wire         rec_done,
+    input  wire         rec_err,
+    output wire         out_commit,
+    output wire [ 31:0] out_commit_ptr,
+
+    output wire        job_valid,
+    input  wire        job_ready,
+    output wire        job_decode,
+    output wire [15:0] job_tag,
+    output wire [11:0] job_width,
+    output wire [31:0] job_src_addr,
+
+    input  wire        ret_valid,
+    output wire        ret_ready,
+    input  wire [15:0] ret_tag,
+    input  wire [ 7:0] ret_status,
+    input  wire        ret_cut,
+    input  wire        ret_lossless,
+    input  wire        ret_decode_back_ran,
+    input  wire [31:0] ret_offset,
+    input  wire [31:0] ret_length,
+    input  wire [ 4:0] ret_n_top,
+    input  wire [ 4:0] ret_last_plane,
+    input  wire [ 2:0] ret_cut_sub,
+    input  wire [31:0] ret_crc,
+    input  wire [16:0] ret_max_error,
+    input  wire [47:0] ret_sse,
+    input  wire [15:0] ret_corrected,
+
+    output wire sched_flush,
+    output wire abort_rollback,
+    input  wire sched_busy,
+
+    input wire [3:0] event_ecc_corr,
+    input wire [3:0] event_ecc_uncorr,
+    input wire [2:0] event_read_error,
+    input wire [2:0] event_write_error
+);
+
+  wire                     ctrl_enable;
+  wire                     enable_rise;
+  wire                     abort_request;
+  wire                     halted;
+  wire                     halt_set;
+  wire [              3:0] halt_code;
+  wire                     enable_clear;
+  wire                     busy;
+  wire                     aborting;
+  wire [             31:0] dq_base;
+  wire [             15:0] dq_size;
+  wire [             15:0] dq_tail;
+  wire                     dq_size_write;
+  wire [             15:0] dq_head;
+  wire [             31:0] cq_base;
+  wire [             15:0] cq_size;
+  wire [             15:0] cq_tail;
+  wire                     cq_size_write;
+  wire [             15:0] cq_head;
+  wire [             31:0] out_base;
+  wire [             31:0] out_size;
+  wire [             31:0] out_rptr;
+  wire                     out_size_write;
+  wire [             31:0] out_wptr;
+  wire [`ICU_INT_BITS-1:0] queue_int_set;
+  wire                     event_done;
+  wire                     event_failed;
+  wire                     event_lossless;
+
+  icu_regs #(
+      .LANES(LANES),
+      .SAMPLES_PER_CLOCK(SAMPLES_PER_CLOCK),
+      .MAX_COLUMNS(MAX_COLUMNS),
+      .SAMPLE_BITS(SAMPLE_BITS)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_apb_psel(s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite(s_apb_pwrite),
+      .s_apb_paddr(s_apb_paddr),
+      .s_apb_pwdata(s_apb_pwdata),
+      .s_apb_pstrb(s_apb_pstrb),
+      .s_apb_pprot(s_apb_pprot),
+      .s_apb_prdata(s_apb_prdata),
+      .s_apb_pready(s_apb_pready),
+      .s_apb_pslverr(s_apb_pslverr),
+      .ctrl_enable(ctrl_enable),
+      .enable_rise(enable_rise),
+      .abort_request(abort_request),
+      .halted(halted),
+      .halt_set(halt_set),
+      .halt_code(halt_code),
+      .enable_clear(enable_clear),
+      .busy(busy),
+      .aborting(aborting),
+      .dq_base(dq_base),
+      .dq_size(dq_size),
+      .dq_tail(dq_tail),
+      .dq_size_write(dq_size_write),
+      .dq_head(dq_head),
+      .cq_base(cq_base),
+      .cq_size(cq_size),
+      .cq_tail(cq_tail),
+      .cq_size_write(cq_size_write),
+      .cq_head(cq_head),
+      .out_base(out_base),
+      .out_size(out_size),
+      .out_rptr(out_rptr),
+      .out_size_write(out_size_write),
+      .out_wptr(out_wptr),
+      .int_set(queue_int_set | {(|event_ecc_corr), (|event_ecc_uncorr), 4'd0}),
+      .event_ecc_corr(event_ecc_corr),
+      .event_ecc_uncorr(event_ecc_uncorr),
+      .event_read_error(event_read_error),
+      .event_write_error(event_write_error),
+      .event_lossless(event_lossless),
+      .event_done(event_done),
+      .event_failed(event_failed),
+      .irq(irq)
+  );
+
+  wire [31:0] unused_job_fields;
+
+  icu_job_queue #(
+      .MAX_COLUMNS(MAX_COLUMNS),
+      .SAMPLE_BITS(SAMPLE_BITS)
+  ) u_job_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctrl_enable(ctrl_enable),
+      .enable_rise(enable_rise),
+      .abort_request(abort_request),
+      .halt_set(halt_set),
+      .halt_code(halt_code),
+      .enable_clear(enable_clear),
+      .busy(busy),
+      .aborting(aborting),
+      .int_set(queue_int_set),
+      .event_done(event_done),
+      .event_failed(event_failed),
+      .event_lossless(event_lossless),
+      .dq_base(dq_base),
+      .dq_size(dq_size),
+      .dq_tail(dq_tail),
+      .dq_size_write(dq_size_write),
+      .dq_head(dq_head),
+      .cq_base(cq_base),
+      .cq_size(cq_size),
+      .cq_tail(cq_tail),
+      .cq_size_write(cq_size_write),
+      .cq_head(cq_head),
+      .out_size(out_size),
+      .out_size_write(out_size_write),
+      .out_wptr(out_wptr),
+      .desc_cmd_valid(desc_cmd_valid),
+      .desc_cmd_ready(desc_cmd_ready),
+      .desc_cmd_addr(desc_cmd_addr),
+      .desc_cmd_rows(desc_cmd_rows),
+      .desc_cmd_stride(),
+      .desc_cmd_bytes(desc_cmd_bytes),
+      .desc_cmd_mode(),
+      .desc_cmd_width(),
+      .desc_data_valid(desc_data_valid),
+      .desc_data_ready(desc_data_ready),
+      .desc_data(desc_data),
+      .desc_data_last(desc_data_last),
+      .desc_err(desc_err),
+      .desc_flush(),
+      .rec_valid(rec_valid),
+      .rec_ready(rec_ready),
+      .rec_addr(rec_addr),
+      .rec_data(rec_data),
+      .rec_done(rec_done),
+      .rec_err(rec_err),
+      .out_commit(out_commit),
+      .out_commit_ptr(out_commit_ptr),
+      .job_valid(job_valid),
+      .job_ready(job_ready),
+      .job_decode(job_decode),
+      .job_filter(),
+      .job_levels(),
+      .job_bits16(),
+      .job_decode_back(),
+      .job_complete(),
+      .job_tag(job_tag),
+      .job_width(job_width),
+      .job_band(),
+      .job_src_addr(job_src_addr),
+      .job_src_stride(),
+      .job_budget(),
+      .job_final_plane(),
+      .job_strm_addr(),
+      .job_strm_bytes(),
+      .job_dst_addr(),
+      .job_dst_stride(),
+      .ret_valid(ret_valid),
+      .ret_ready(ret_ready),
+      .ret_tag(ret_tag),
+      .ret_status(ret_status),
+      .ret_cut(ret_cut),
+      .ret_lossless(ret_lossless),
+      .ret_decode_back_ran(ret_decode_back_ran),
+      .ret_offset(ret_offset),
+      .ret_length(ret_length),
+      .ret_n_top(ret_n_top),
+      .ret_last_plane(ret_last_plane),
+      .ret_cut_sub(ret_cut_sub),
+      .ret_crc(ret_crc),
+      .ret_max_error(ret_max_error),
+      .ret_sse(ret_sse),
+      .ret_corrected(ret_corrected),
+      .sched_flush(sched_flush),
+      .abort_rollback(abort_rollback),
+      .sched_busy(sched_busy)
+  );
+
+endmodule

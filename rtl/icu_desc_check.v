@@ -1,0 +1,226 @@
+`include "icu_defs.vh"
+
+module icu_desc_check #(
+    parameter MAX_COLUMNS = 2048,
+    parameter SAMPLE_BITS = 16
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         in_valid,
+    input  wire [8*`ICU_DESC_BYTES-1:0] in_desc,
+    input  wire [                 31:0] out_size,
+    output wire                         out_valid,
+    output wire                         out_bad
+);
+
+  localparam STAGES = 8;
+  localparam WIDTH_BITS = `ICU_WIDTH_BITS;
+  localparam PART_BITS = 17;
+  localparam SUM_BITS = 18;
+  localparam FIELD_BITS = 19;
+  localparam TOTAL_BITS = 24;
+  localparam [WIDTH_BITS-1:0] MIN_WIDTH = 16;
+  localparam [WIDTH_BITS:0] MAX_WIDTH = MAX_COLUMNS[WIDTH_BITS:0];
+  localparam [31:0] MIN_BUDGET = `ICU_MIN_BUDGET;
+  localparam [`ICU_PLANE_BITS-1:0] MAG_BITS_12 = 17;
+  localparam [`ICU_PLANE_BITS-1:0] MAG_BITS_16 = 21;
+  // header, crc and the round-up of the final 16-byte beat, plus the 16 bytes
+  // the ring always keeps free
+  localparam [TOTAL_BITS-1:0] FIT_OFFSET = `ICU_HDR_BYTES + `ICU_CRC_BYTES + 15 + 16;
+
+  // descriptor words
+  wire [31:0] word0 = in_desc[0+:32];
+  wire [31:0] word1 = in_desc[32+:32];
+  wire [31:0] word2 = in_desc[64+:32];
+  wire [31:0] word3 = in_desc[96+:32];
+  wire [31:0] word4 = in_desc[128+:32];
+  wire [31:0] word5 = in_desc[160+:32];
+
+  wire [1:0] job_type = word0[`ICU_DESC_TYPE];
+  wire [2:0] levels = word0[`ICU_DESC_LEVELS];
+  wire bits16 = word0[`ICU_DESC_BITS16];
+  wire [WIDTH_BITS-1:0] width = word1[`ICU_DESC_WIDTH];
+  wire [`ICU_PLANE_BITS-1:0] final_plane = word5[`ICU_DESC_FINAL_PLANE];
+
+  // stage 1: field checks and per-level geometry
+  wire width_ok = (width[3:0] == 4'd0) && (width >= MIN_WIDTH) && ({1'b0, width} <= MAX_WIDTH);
+  wire levels_ok = (levels >= 3'd1) && (levels <= 3'd4);
+  wire bits_ok = !bits16 || (SAMPLE_BITS == 16);
+  wire encode_align_ok = (word2[3:0] == 4'd0) && (word3[3:0] == 4'd0);
+  wire budget_ok = (word4 == 32'd0) || (word4 >= MIN_BUDGET);
+  wire plane_ok = final_plane < (bits16 ? MAG_BITS_16 : MAG_BITS_12);
+  wire decode_align_ok = (word2[3:0] == 4'd0) && (word4[3:0] == 4'd0) && (word5[3:0] == 4'd0);
+
+  wire [WIDTH_BITS:0] row_bytes = bits16 ? {width, 1'b0} : {1'b0, width} + {2'b0, width[WIDTH_BITS-1:1]};
+
+  // quads per sub-stream stride S = ceil(nblocks / 4)
+  reg [WIDTH_BITS:0] blocks_per_substream;
+  always @(*) begin
+    case (levels)
+      3'd1: blocks_per_substream = {width, 1'b0};
+      3'd2: blocks_per_substream = {2'b0, width[WIDTH_BITS-1:1]};
+      3'd3: blocks_per_substream = {4'b0, width[WIDTH_BITS-1:3]};
+      default:
+      blocks_per_substream = {6'b0, width[WIDTH_BITS-1:5]} + {{WIDTH_BITS{1'b0}}, (width[4:0] != 5'd0)};
+    endcase
+  end
+
+  // 72 W bits of coefficients and D sets, plus 2 W of L sets from two levels up
+  wire [SUM_BITS-1:0] width_ext = {{(SUM_BITS - WIDTH_BITS) {1'b0}}, width};
+  wire [SUM_BITS-1:0] part_sum = (width_ext << 6) + (width_ext << 3) + ((levels >= 3'd2) ? (width_ext << 1) : {SUM_BITS{1'b0}});
+
+  reg valid_reg[0:STAGES-1];
+  reg ok1_reg;
+  reg decode1_reg;
+  reg bits16_1_reg;
+  reg [2:0] levels1_reg;
+  reg [WIDTH_BITS:0] row_bytes1_reg;
+  reg [WIDTH_BITS:0] substream1_reg;
+  reg [SUM_BITS-1:0] part_sum1_reg;
+  reg [31:0] stride1_reg;
+  reg [31:0] budget1_reg;
+
+  always @(posedge clk) begin
+    ok1_reg <= (job_type == `ICU_JOB_DECODE) ? decode_align_ok :
+        (job_type == `ICU_JOB_ENCODE) && width_ok && levels_ok && bits_ok && encode_align_ok && budget_ok && plane_ok;
+    decode1_reg <= (job_type == `ICU_JOB_DECODE);
+    bits16_1_reg <= bits16;
+    levels1_reg <= levels;
+    row_bytes1_reg <= row_bytes;
+    substream1_reg <= blocks_per_substream;
+    part_sum1_reg <= part_sum;
+    stride1_reg <= word3;
+    budget1_reg <= word4;
+  end
+
+  // stage 2: largest part P = S * (2*4^L + 4^(L-1) + 4^(L-2)) by shifts
+  wire [PART_BITS-1:0] s_ext = {{(PART_BITS - WIDTH_BITS - 1) {1'b0}}, substream1_reg};
+  reg  [PART_BITS-1:0] largest_part;
+  always @(*) begin
+    case (levels1_reg)
+      3'd1: largest_part = (s_ext << 3) + s_ext;
+      3'd2: largest_part = (s_ext << 5) + (s_ext << 2) + s_ext;
+      3'd3: largest_part = (s_ext << 7) + (s_ext << 4) + (s_ext << 2);
+      default: largest_part = (s_ext << 9) + (s_ext << 6) + (s_ext << 4);
+    endcase
+  end
+
+  reg                 ok2_reg;
+  reg                 decode2_reg;
+  reg                 bits16_2_reg;
+  reg [PART_BITS-1:0] largest_part2_reg;
+  reg [ SUM_BITS-1:0] part_sum2_reg;
+  reg [         31:0] budget2_reg;
+
+  always @(posedge clk) begin
+    ok2_reg <= ok1_reg && (decode1_reg || (stride1_reg >= {{(31 - WIDTH_BITS) {1'b0}}, row_bytes1_reg}));
+    decode2_reg <= decode1_reg;
+    bits16_2_reg <= bits16_1_reg;
+    largest_part2_reg <= largest_part;
+    part_sum2_reg <= part_sum1_reg;
+    budget2_reg <= budget1_reg;
+  end
+
+  // stage 3: field width w = bitlen(P), bits per pass = 4w + sum of part_max
+  reg [4:0] field_width;
+  integer bit_index;
+  always @(*) begin
+    field_width = 5'd0;
+    for (bit_index = 0; bit_index < PART_BITS; bit_index = bit_index + 1) begin
+      if (largest_part2_reg[bit_index]) field_width = bit_index[4:0] + 5'd1;
+    end
+  end
+
+  reg                  ok3_reg;
+  reg                  decode3_reg;
+  reg                  bits16_3_reg;
+  reg [FIELD_BITS-1:0] pass_bits3_reg;
+  reg [          31:0] budget3_reg;
+
+  always @(posedge clk) begin
+    ok3_reg <= ok2_reg;
+    decode3_reg <= decode2_reg;
+    bits16_3_reg <= bits16_2_reg;
+    pass_bits3_reg <= {{(FIELD_BITS - SUM_BITS) {1'b0}}, part_sum2_reg} + {{(FIELD_BITS - 7) {1'b0}}, field_width, 2'b00};
+    budget3_reg <= budget2_reg;
+  end
+
+  // stage 4 and 5: times mag_bits (17 = 16 + 1, 21 = 16 + 4 + 1)
+  wire [TOTAL_BITS-1:0] pass_bits_ext = {{(TOTAL_BITS - FIELD_BITS) {1'b0}}, pass_bits3_reg};
+
+  reg                   ok4_reg;
+  reg                   decode4_reg;
+  reg  [TOTAL_BITS-1:0] partial4_reg;
+  reg  [TOTAL_BITS-1:0] extra4_reg;
+  reg  [          31:0] budget4_reg;
+
+  always @(posedge clk) begin
+    ok4_reg <= ok3_reg;
+    decode4_reg <= decode3_reg;
+    partial4_reg <= (pass_bits_ext << 4) + pass_bits_ext;
+    extra4_reg <= bits16_3_reg ? (pass_bits_ext << 2) : {TOTAL_BITS{1'b0}};
+    budget4_reg <= budget3_reg;
+  end
+
+  reg                  ok5_reg;
+  reg                  decode5_reg;
+  reg [TOTAL_BITS-1:0] total_bits5_reg;
+  reg [          31:0] budget5_reg;
+
+  always @(posedge clk) begin
+    ok5_reg <= ok4_reg;
+    decode5_reg <= decode4_reg;
+    total_bits5_reg <= partial4_reg + extra4_reg;
+    budget5_reg <= budget4_reg;
+  end
+
+  // stage 6: bytes and the budget case, both rounded to 16 and plus the reserve
+  reg                  ok6_reg;
+  reg                  decode6_reg;
+  reg [TOTAL_BITS-1:0] body_bytes6_reg;
+  reg [          32:0] budget_need6_reg;
+  reg                  budget_zero6_reg;
+
+  always @(posedge clk) begin
+    ok6_reg <= ok5_reg;
+    decode6_reg <= decode5_reg;
+    body_bytes6_reg <= (total_bits5_reg + 24'd7) >> 3;
+    budget_need6_reg <= ({1'b0, budget5_reg} + 33'd31) & ~33'd15;
+    budget_zero6_reg <= (budget5_reg == 32'd0);
+  end
+
+  // stage 7: need of an unbudgeted stream
+  reg        ok7_reg;
+  reg        decode7_reg;
+  reg [32:0] need7_reg;
+
+  always @(posedge clk) begin
+    ok7_reg <= ok6_reg;
+    decode7_reg <= decode6_reg;
+    need7_reg <= budget_zero6_reg ? {9'd0, (body_bytes6_reg + FIT_OFFSET) & ~24'd15} : budget_need6_reg;
+  end
+
+  // stage 8: ring fit
+  reg ok8_reg;
+
+  always @(posedge clk) begin
+    ok8_reg <= ok7_reg && (decode7_reg || (need7_reg <= {1'b0, out_size}));
+  end
+
+  // valid shift
+  integer stage;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (stage = 0; stage < STAGES; stage = stage + 1) valid_reg[stage] <= 1'b0;
+    end else begin
+      valid_reg[0] <= in_valid;
+      for (stage = 1; stage < STAGES; stage = stage + 1) valid_reg[stage] <= valid_reg[stage-1];
+    end
+  end
+
+  assign out_valid = valid_reg[STAGES-1];
+  assign out_bad   = !ok8_reg;
+
+  wire unused_desc = &{1'b0, word0, word1, word2, word3, word4, word5, in_desc};
+
+endmodule

@@ -1,0 +1,63 @@
+icu_assembler.v
+icu_bit_packer.v
+icu_bit_reader.v
+icu_coef_store.v
+icu_crc32.v
+icu_dec_buffer.v
+icu_dec_front.v
+icu_dec_lane.v
+icu_dec_visit.v
+icu_desc_check.v
+icu_dwt_delay.v
+icu_dwt_linebuf.v
+icu_dwt_sat.v
+icu_enc_geometry.v
+icu_enc_lane.v
+icu_enc_scan.v
+icu_fifo.v
+icu_fifo_ram.v
+icu_fwd53_col.v
+icu_fwd53_level.v
+icu_fwd53_pack.v
+icu_fwd53_row.v
+icu_fwd97_col.v
+icu_fwd97_lane.v
+icu_fwd97_level.v
+icu_fwd97_row.v
+icu_fwd_dwt.v
+icu_hdr_check.v
+icu_inv53_col.v
+icu_inv53_level.v
+icu_inv53_row.v
+icu_inv97_col.v
+icu_inv97_lane.v
+icu_inv97_level.v
+icu_inv97_row.v
+icu_inv_dwt.v
+icu_inv_fetch.v
+icu_job_queue.v
+icu_lane_buffer.v
+icu_lift97_ahead.v
+icu_lift97_back.v
+icu_lift97_mul.v
+icu_maxplane.v
+icu_quality.v
+icu_ram_1r1w.v
+icu_ram_sp.v
+icu_read_dma.v
+icu_read_port.v
+icu_read_raw.v
+icu_read_unpack.v
+icu_recon_store.v
+icu_regs.v
+icu_row_pair.v
+icu_sample_pack.v
+icu_scheduler.v
+icu_secded_dec.v
+icu_secded_enc.v
+icu_tree_addr.v
+icu_tree_writer.v
+icu_write_dma.v
+icu_write_ring.v
+icu_write_rows.v
+icu_top.v

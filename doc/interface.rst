@@ -119,6 +119,28 @@ APB, AXI and the core share that clock, so there is no clock-domain crossing.
      - OR of the enabled interrupt status bits
 
 Every AXI burst is INCR with ``arsize``/``awsize`` = 4 (16 bytes), at most 16 beats, and never crosses a 4 KB boundary.
+Reads cover whole 16-byte beats, so the bytes of a beat past the end of a row or stream are read and discarded.
+Each traffic class has its own ID.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Read traffic
+     - Write traffic
+   * - 0
+     - descriptor fetch
+     - encode stream
+   * - 1
+     - first source read
+     - completion record
+   * - 2
+     - stream read for decoding
+     - decoded samples
+   * - 3
+     - second source read
+     - not used
+
 ``arlock`` and ``awlock`` are 0, the cache fields 4'b0011 and the protection fields 0.
 Up to 16 read bursts are outstanding.
 Read data can return out of order between IDs and in order within an ID.
@@ -371,7 +393,7 @@ Words 1, 5, 6 and 7 and bits 26 and 27 are 0.
      - decode-back rejected the header or the stream
 
 Codes 0x10 to 0x1F fail the segment.
-No stream is committed and nothing is written at a decode destination.
+No stream is committed, and nothing is written at a decode destination, except after an uncorrectable error in the reconstruction buffer (section Errors).
 Codes 0x20 to 0x2F are given to an encode job whose stream was written with OKAY responses throughout.
 That stream is complete and committed, and only its check failed.
 
@@ -380,8 +402,10 @@ Registers
 
 The registers are 32 bits wide at the byte offsets below.
 Accesses have no wait states.
+``PADDR`` bits 1:0, ``PSTRB`` and ``PPROT`` are ignored.
 An access to an offset not in the table completes with ``PSLVERR``, reads 0 and writes nothing.
 A write to a read-only register is ignored without an error.
+The ring registers keep only the bits listed in their fields, and the other bits read as 0.
 
 .. list-table::
    :header-rows: 1
@@ -590,6 +614,8 @@ Ring set-up
 
 The base and size registers can be written only while ``CTRL.ENABLE`` is clear, and writes at other times are ignored.
 Writing a ring's size register clears the unit-owned index of that ring (``DQ_HEAD``, ``CQ_HEAD``, or ``OUT_WPTR`` and the fill pointer).
+A descriptor ring of size 0 is never fetched from, and a completion ring of size 0 or 1 is always full.
+``CQ_TAIL`` and ``OUT_RPTR`` are stored without a range check, and software must keep them inside the ring.
 
 Operation
 ---------
@@ -619,6 +645,7 @@ An encode job passes through up to four stages.
      - inverse transform and the write of the decoded samples, ending when every write response is in
 
 Each stage works on one segment at a time.
+The unit fetches one descriptor at a time and holds at most eight consumed descriptors without a record.
 With decode-back off an encode job ends after S2.
 Records are written strictly in descriptor order, each only after every data write of its job has its response.
 
@@ -632,12 +659,30 @@ Errors
 A non-OKAY response on a segment's source read or stream write fails that segment (``READ_ERROR`` or ``WRITE_ERROR``).
 Its stream is not committed and the next descriptor proceeds.
 A failure of the decode-back of a stream that was written with OKAY responses is reported with a code from 0x20 and does not invalidate the stream.
-A non-OKAY response on a descriptor fetch or a record write halts the queue with ``HALT_CODE`` 1 or 2 and sets ``INT_STATUS.HALT``.
-A failed descriptor fetch does not advance ``DQ_HEAD``.
-A record whose write failed is not counted in ``CQ_HEAD``.
+A non-OKAY response on a descriptor fetch or a record write halts the queue with ``HALT_CODE`` 1 or 2, clears ``CTRL.ENABLE`` and sets ``INT_STATUS.HALT``.
+A failed descriptor fetch does not advance ``DQ_HEAD``, so the same descriptor is fetched again when the queue is enabled.
+Descriptors consumed before the failed fetch finish and get their records.
+A record whose write failed is not counted in ``CQ_HEAD``, and no later record is written.
+When the queue is enabled again the same record is written to the same slot, and an abort turns it into an ``ABORTED`` record.
+
+When one job meets several faults, the record reports the first that applies in this order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Order of precedence
+   * - encode
+     - ``READ_ERROR`` on the first source read; ``WRITE_ERROR``; ``ECC_ERROR``; ``CHECK_READ_ERROR`` on the read-back; ``CHECK_STREAM_ERROR``; ``CHECK_ECC_ERROR``; ``CHECK_READ_ERROR`` on the second source read; ``LOSSLESS_FAULT``
+   * - decode
+     - the decoder's status (``READ_ERROR``, ``HEADER_ERROR``, ``STREAM_ERROR``, ``TRUNCATED``); ``ECC_ERROR``; ``WRITE_ERROR``
+
+The interrupt bits ``DONE``, ``SEG_FAIL`` and ``LOSSLESS`` and the counters ``CNT_DONE``, ``CNT_FAILED`` and ``CNT_LOSSLESS`` change when the record's write response arrives.
+The SECDED bits and counters change for each word read with an error, and the AXI error counters for each transfer command that saw an error response.
 
 SECDED corrects and counts single-bit errors in the coefficient and reconstruction buffers.
 A double-bit error in a coefficient buffer fails the segment with ``ECC_ERROR``, and the next descriptor proceeds.
+A double-bit error in the reconstruction buffer of a decode job is found while the samples are written, so that job's destination can be partly written even though its status is ``ECC_ERROR``.
 
 Abort
 ~~~~~
@@ -651,6 +696,8 @@ A record whose write has started completes as it is.
 The fill pointer returns to ``OUT_WPTR``.
 The unit then sets ``STATUS.HALTED`` with ``HALT_CODE`` 3, clears ``STATUS.ABORTING`` and ``CTRL.ENABLE``, and sets ``INT_STATUS.HALT``.
 Writing 1 to ``CTRL.ENABLE`` after a halt clears ``STATUS.HALTED`` and ``HALT_CODE`` and resumes fetching at ``DQ_HEAD``.
+A ``CTRL`` write with ``ABORT`` set ignores its ``ENABLE`` bit.
+When the unit clears ``ENABLE`` in the cycle of a software write to ``CTRL``, the unit's clear wins.
 
 Reset
 ~~~~~
@@ -1002,7 +1049,7 @@ A significance bit of 1 whose sign bit is missing is not applied, so the coeffic
 A set bit counts on its own.
 A pass whose fields are cut by the end of the body is ignored.
 A cut pass whose fields were read counts as present for the last plane coded, even when every part length is 0.
-The decoder never reads past the available length.
+The decoder never reads a 16-byte beat beyond the one that holds the last available byte.
 
 When the complete-stream flag is set, the last four available bytes are the CRC.
 It is checked before any sample is written, and a mismatch gives ``STREAM_ERROR``.

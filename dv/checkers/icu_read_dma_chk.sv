@@ -86,6 +86,10 @@ module icu_read_dma_chk #(
     else outstanding_reg <= outstanding_reg + ar_transfer - r_done;
   end
 
+  // a cycle of reset has passed; flops are undefined before the first edge
+  reg held_in_reset_reg = 1'b0;
+  always @(posedge clk) held_in_reset_reg <= !rst_n;
+
   // address channel
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
@@ -100,8 +104,8 @@ module icu_read_dma_chk #(
   // read data: never stalled while a burst is outstanding
   assert property (@(posedge clk) disable iff (!rst_n) outstanding_reg != 6'd0 |-> m_axi_rready);
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> outstanding_reg != 6'd0);
-  assert property (@(posedge clk) $past(!rst_n) && !rst_n |-> !m_axi_arvalid && !m_axi_rready);
-  assert property (@(posedge clk) $past(!rst_n) && !rst_n |->
+  assert property (@(posedge clk) held_in_reset_reg && !rst_n |-> !m_axi_arvalid && !m_axi_rready);
+  assert property (@(posedge clk) held_in_reset_reg && !rst_n |->
                    !desc_cmd_ready && !src_cmd_ready && !strm_cmd_ready && !chk_cmd_ready &&
                    !desc_data_valid && !src_smp_valid && !strm_data_valid && !chk_smp_valid);
 

@@ -1,6 +1,7 @@
 """Build and run one cocotb test bench on Verilator."""
 
 import os
+import sys
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
@@ -55,8 +56,11 @@ def run(name, toplevel, sources, test_module, module_dir, parameters=None, testc
         build_dir=build_dir,
         timescale=("1ns", "1ps"),
     )
-    env = {"PYTHONPATH": os.pathsep.join([str(module_dir), str(ROOT / "dv"), str(ROOT / "dv" / "model"),
-                                           os.environ.get("PYTHONPATH", "")])}
+    # the runner hands this process's sys.path to the simulator as PYTHONPATH
+    for path in (str(module_dir), str(ROOT / "dv"), str(ROOT / "dv" / "model"), str(ROOT / "dv" / "tests")):
+        if path not in sys.path:
+            sys.path.insert(0, path)
+    env = {}
     if timeout_cycles is not None:
         env["ICU_WATCHDOG_CYCLES"] = str(timeout_cycles)
     env.update(extra_env or {})

@@ -1,0 +1,50 @@
+module icu_dec_front_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        flush,
+    input wire        start,
+    input wire        done,
+    input wire [ 7:0] status,
+    input wire [31:0] cfg_length,
+    input wire        strm_cmd_valid,
+    input wire        strm_cmd_ready,
+    input wire [31:0] strm_cmd_addr,
+    input wire [15:0] strm_cmd_bytes,
+    input wire        strm_data_valid,
+    input wire        strm_data_ready,
+    input wire [ 3:0] state_reg,
+    input wire        head_pop,
+    input wire        head_valid,
+    input wire        advance,
+    input wire        word_push,
+    input wire        part_push,
+    input wire [15:0] cut_length,
+    input wire [15:0] sub_part_max,
+    input wire [18:0] word_index_reg
+);
+
+  // checks start with the first reset, not with the random power-up state
+  reg reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  // read command handshake
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
+                   strm_cmd_valid && !strm_cmd_ready |=> strm_cmd_valid && $stable(
+      {strm_cmd_addr, strm_cmd_bytes}
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) strm_cmd_valid |-> strm_cmd_bytes != 16'd0);
+
+  // words are taken only when present, and never past the available length
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) head_pop |-> head_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) advance |-> {word_index_reg, 4'd0} + 24'd16 < {1'b0, cfg_length[22:0]} ||
+                   cfg_length > 32'h007F_FFFF);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) part_push |-> cut_length <= sub_part_max);
+
+  // a job starts idle and ends with one of the decoder's status codes
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) start |-> state_reg == 4'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   done |-> status == 8'h00 || status == 8'h01 || status == 8'h11 || status == 8'h13 || status == 8'h14);
+
+endmodule
+
+bind icu_dec_front icu_dec_front_chk u_dec_front_chk (.*);

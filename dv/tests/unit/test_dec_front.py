@@ -1,0 +1,289 @@
+"""Decoder front end, lanes and reconstruction store against the model's stream parser and decoder."""
+
+import os
+import sys
+from pathlib import Path
+
+import cocotb
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from icu_sim import BUILD_PARAMS, ROOT, RTL, run  # noqa: E402
+
+STREAM_ADDR = 0x1000
+
+
+def check_result(result, status, hdr, info):
+    from icu_model.spec import ST_HEADER_ERROR, ST_OK, ST_TRUNCATED
+    assert result["status"] == status, f"status {result['status']:#x}, model {status:#x} ({info.reason})"
+    if status == ST_HEADER_ERROR:
+        return
+    assert result["hdr_width"] == hdr.width
+    assert result["hdr_levels"] == hdr.levels
+    assert result["hdr_filter"] == hdr.filter
+    assert result["hdr_bits16"] == int(hdr.bits == 16)
+    assert result["hdr_band"] == hdr.band
+    assert result["hdr_tag"] == hdr.tag
+    assert result["hdr_n_top"] == hdr.n_top
+    assert result["hdr_final"] == hdr.final
+    assert result["hdr_budget"] == hdr.budget
+    if status in (ST_OK, ST_TRUNCATED):
+        assert result["last_plane"] == info.last_plane, (result["last_plane"], info.last_plane)
+        assert result["bytes_consumed"] == info.consumed, (result["bytes_consumed"], info.consumed)
+    if status == ST_OK:
+        assert result["crc"] == info.crc, (hex(result["crc"]), hex(info.crc))
+
+
+async def decode_and_compare(env, stream, avail=None, complete=False, addr=STREAM_ADDR, wrap=None,
+                             dest_stride=None, wr_buf=0, log=None, immediate=False):
+    from icu_dec_env import expected, expected_image
+    from icu_model.spec import ST_OK, ST_TRUNCATED
+    avail = len(stream) if avail is None else avail
+    if wrap is None:
+        env.mem[addr:addr + avail] = stream[:avail]
+    else:
+        base, size = wrap
+        first = min(avail, base + size - addr)
+        env.mem[addr:addr + first] = stream[:first]
+        env.mem[base:base + avail - first] = stream[first:avail]
+    status, hdr, nodes, info = expected(stream[:avail], avail, complete, dest_stride)
+    result = await env.decode(addr, avail, complete, wrap, dest_stride, wr_buf, immediate=immediate)
+    if log:
+        log.info("avail %d complete %d: status %#x model %#x, %d cycles", avail, complete, result["status"],
+                 status, result["cycles"])
+    check_result(result, status, hdr, info)
+    if wrap is None and env.requester.lowest is not None:
+        assert env.requester.lowest >= addr
+        assert env.requester.highest <= addr + (avail + 15) // 16 * 16, "read past the available length"
+    if status in (ST_OK, ST_TRUNCATED):
+        image, words = expected_image(nodes, hdr, env.lanes)
+        seen = await env.read_y(words)
+        for bank in range(env.lanes):
+            for a in range(words):
+                assert seen[bank][a] == image[bank][a], f"bank {bank} addr {a}: {seen[bank][a]} != {image[bank][a]}"
+    env.requester.lowest = env.requester.highest = None
+    return result, status, info
+
+
+@cocotb.test()
+async def lossless_round_trip(dut):
+    """Unbudgeted 5/3 segments to plane 0 with the complete-stream flag, every level count."""
+    from icu_dec_env import DecEnv, make_segment
+    from icu_model.stream import build_stream
+    env = DecEnv(dut, 1)
+    await env.reset()
+    bits = env.p["SAMPLE_BITS"]
+    for k, (name, width, levels) in enumerate([("texture", 128, 4), ("checkerboard", 64, 3), ("edges", 48, 4),
+                                               ("gradient", 32, 2), ("noise", 16, 4), ("periodic64", 128, 1),
+                                               ("all_zero_samples", 64, 4)]):
+        _, hdr, passes = make_segment(name, width, bits, "53", levels, k)
+        stream, info = build_stream(hdr, passes, 0)
+        result, status, _ = await decode_and_compare(env, stream, complete=True, wr_buf=k & 1, log=dut._log)
+        assert status == 0
+
+
+@cocotb.test()
+async def budget_ladder(dut):
+    """A ladder of budgets with the complete flag, as decode-back sees them, 5/3 and 9/7."""
+    from icu_dec_env import DecEnv, make_segment
+    from icu_model.stream import build_stream
+    env = DecEnv(dut, 2)
+    await env.reset()
+    bits = env.p["SAMPLE_BITS"]
+    for filt, name, levels in (("53", "texture", 4), ("97", "edges", 3)):
+        _, hdr, passes = make_segment(name, 128, bits, filt, levels, 7)
+        full, _ = build_stream(hdr, passes, 0)
+        for budget in (20, 21, 40, 64, 100, 257, 600, 1500, len(full) - 1, len(full), len(full) + 9):
+            stream, info = build_stream(hdr, passes, budget)
+            await decode_and_compare(env, stream, complete=True, log=dut._log)
+            # the same bytes without the flag: OK when the CRC is present
+            await decode_and_compare(env, stream, complete=False)
+
+
+@cocotb.test()
+async def final_planes(dut):
+    """Final planes above zero, including final >= n_top (empty body)."""
+    from icu_dec_env import DecEnv, make_segment
+    from icu_model.stream import build_stream
+    env = DecEnv(dut, 3)
+    await env.reset()
+    bits = env.p["SAMPLE_BITS"]
+    for final in (1, 3, 6, 30):
+        samples, hdr, passes = make_segment("texture", 64, bits, "53", 4, 11)
+        top = hdr.n_top
+        final = min(final, bits + 4)
+        _, hdr, passes = make_segment("texture", 64, bits, "53", 4, 11, final=final)
+        stream, info = build_stream(hdr, passes, 0)
+        await decode_and_compare(env, stream, complete=True, log=dut._log)
+        stream, info = build_stream(hdr, passes, 300)
+        await decode_and_compare(env, stream, complete=False)
+        assert top == hdr.n_top
+
+
+@cocotb.test()
+async def prefixes(dut):
+    """Prefixes of one stream: inside the header, the fields, the parts and the CRC."""
+    from icu_dec_env import DecEnv, make_segment
+    from icu_model.stream import build_stream
+    env = DecEnv(dut, 4)
+    await env.reset()
+    bits = env.p["SAMPLE_BITS"]
+    _, hdr, passes = make_segment("texture", 128, bits, "53", 4, 5)
+    stream, info = build_stream(hdr, passes, 900)
+    lengths = sorted({0, 1, 15, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 31, 32, 33, 47, 100, 255, 256, 257,
+                      len(stream) - 5, len(stream) - 4, len(stream) - 3, len(stream) - 2, len(stream) - 1,
+                      len(stream)})
+    for avail in lengths:
+        await decode_and_compare(env, stream, avail=avail, complete=False, log=dut._log)
+    full, _ = build_stream(hdr, passes, 0)
+    for avail in (len(full) // 3, len(full) - 4, len(full) - 1):
+        await decode_and_compare(env, full, avail=avail, complete=False)
+        await decode_and_compare(env, full, avail=avail, complete=True)
+
+
+@cocotb.test()
+async def corrupted_headers(dut):
+    """One error per header field, and the destination stride check of decode jobs."""
+    from icu_dec_env import DecEnv, make_segment
+    from icu_model.stream import build_stream
+    env = DecEnv(dut, 5)
+    await env.reset()
+    bits = env.p["SAMPLE_BITS"]
+    _, hdr, passes = make_segment("edges", 64, bits, "53", 4, 3)
+    stream, _ = build_stream(hdr, passes, 0)
+    patches = [(0, 0x1D), (1, 0x5B), (2, 2), (3, stream[3] | 0x20), (3, stream[3] & ~0x0E),
+               (3, (stream[3] & ~0x0E) | (5 << 1)), (4, 0x48), (5, 0x08), (4, 0), (5, 0),
+               (10, 30), (10, 0x80 | stream[10]), (11, 25), (12, 5), (13, 0)]
+    if env.p["SAMPLE_BITS"] == 12:
+        patches.append((3, stream[3] | 0x10))
+    for offset, value in patches:
+        bad = bytearray(stream)
+        bad[offset] = value & 0xFF
+        await decode_and_compare(env, bytes(bad), complete=False, log=dut._log)
+    row = 2 * 64 if bits == 16 else 96
+    await decode_and_compare(env, stream, complete=True, dest_stride=row)
+    await decode_and_compare(env, stream, complete=True, dest_stride=row - 16)
+
+
+@cocotb.test()
+async def stream_errors(dut):
+    """Oversized length fields, flipped bits with the complete flag, and a body that ends early."""
+    from icu_dec_env import DecEnv, make_segment
+    from icu_model.stream import build_stream
+    from icu_model.tree import geometry
+    env = DecEnv(dut, 6)
+    await env.reset()
+    bits = env.p["SAMPLE_BITS"]
+    _, hdr, passes = make_segment("texture", 128, bits, "53", 4, 9)
+    stream, info = build_stream(hdr, passes, 0)
+    geo = geometry(hdr.width, hdr.levels)
+    w = geo.w
+    # oversized field in the first and in a later pass
+    for start in (info.pass_starts[0], info.pass_starts[2]):
+        for v in range(4):
+            body = bytearray(stream[16:-4])
+            value = geo.part_max(v) + 1
+            for k in range(w):
+                bit = start + v * w + k
+                mask = 0x80 >> (bit % 8)
+                if (value >> (w - 1 - k)) & 1:
+                    body[bit // 8] |= mask
+                else:
+                    body[bit // 8] &= ~mask
+            bad = stream[:16] + bytes(body) + stream[-4:]
+            await decode_and_compare(env, bad, complete=True, log=dut._log)
+    # flipped bits
+    for bit in (128, 135, 228, 905, 8 * (len(stream) - 5) + 3, 8 * (len(stream) - 2)):
+        bad = bytearray(stream)
+        bad[bit // 8] ^= 0x80 >> (bit % 8)
+        await decode_and_compare(env, bytes(bad), complete=True)
+    # stream shorter or longer than its body with the flag
+    await decode_and_compare(env, stream + b"\0" * 16, complete=True)
+    await decode_and_compare(env, stream + b"\0" * 16, complete=False)
+
+
+@cocotb.test()
+async def ring_wrap_and_read_error(dut):
+    """A stream that wraps the output ring (two commands), then a read error."""
+    from icu_dec_env import DecEnv, make_segment
+    from icu_model.spec import ST_READ_ERROR
+    from icu_model.stream import build_stream
+    env = DecEnv(dut, 7)
+    await env.reset()
+    bits = env.p["SAMPLE_BITS"]
+    _, hdr, passes = make_segment("texture", 128, bits, "53", 3, 2)
+    stream, _ = build_stream(hdr, passes, 0)
+    base, size = 0x20000, 0x10000
+    for offset in (size - 16, size - 64, size - len(stream) // 32 * 16, size - ((len(stream) + 15) // 16) * 16):
+        await decode_and_compare(env, stream, complete=True, addr=base + offset, wrap=(base, size), log=dut._log)
+        assert len(env.requester.commands) >= 2 or offset + len(stream) <= size
+        env.requester.commands.clear()
+    env.requester.err_command = 0
+    env.mem[STREAM_ADDR:STREAM_ADDR + len(stream)] = stream
+    result = await env.decode(STREAM_ADDR, len(stream), True)
+    assert result["status"] == ST_READ_ERROR
+
+
+@cocotb.test()
+async def full_width(dut):
+    """The widest segment of the build at one and four levels, budgeted to one bit per sample."""
+    from icu_dec_env import DecEnv, make_segment
+    from icu_model.stream import build_stream
+    env = DecEnv(dut, 9, busy=0.1)
+    await env.reset()
+    bits = env.p["SAMPLE_BITS"]
+    width = env.p["MAX_COLUMNS"]
+    for k, (name, filt, levels) in enumerate((("texture", "97", 1), ("edges", "53", 4))):
+        _, hdr, passes = make_segment(name, width, bits, filt, levels, k)
+        stream, _ = build_stream(hdr, passes, 32 * width // 8)
+        await decode_and_compare(env, stream, complete=True, wr_buf=k & 1, log=dut._log)
+
+
+@cocotb.test()
+async def buffer_reuse(dut):
+    """A rich segment, then a tightly budgeted one in the same buffer: nothing old shows through."""
+    from icu_dec_env import DecEnv, make_segment
+    from icu_model.stream import build_stream
+    env = DecEnv(dut, 8)
+    await env.reset()
+    bits = env.p["SAMPLE_BITS"]
+    _, hdr, passes = make_segment("noise", 128, bits, "53", 4, 1)
+    stream, _ = build_stream(hdr, passes, 0)
+    await decode_and_compare(env, stream, complete=True, wr_buf=1)
+    _, hdr, passes = make_segment("texture", 128, bits, "53", 4, 2)
+    stream, _ = build_stream(hdr, passes, 40)
+    await decode_and_compare(env, stream, complete=True, wr_buf=1, log=dut._log)
+
+
+def sources():
+    names = ["icu_fifo.v", "icu_ram_1r1w.v", "icu_secded_enc.v", "icu_secded_dec.v", "icu_recon_store.v",
+             "icu_dec_buffer.v", "icu_bit_reader.v", "icu_dec_visit.v", "icu_dec_lane.v", "icu_crc32.v",
+             "icu_hdr_check.v", "icu_dec_front.v"]
+    return [RTL / n for n in names] + [Path(__file__).resolve().parent / "icu_dec_tb.v"]
+
+
+def checkers():
+    folder = ROOT / "dv" / "checkers"
+    names = ["icu_fifo_chk.sv", "icu_dec_front_chk.sv", "icu_dec_lane_chk.sv", "icu_recon_store_chk.sv",
+             "icu_dec_buffer_chk.sv", "icu_dec_visit_chk.sv"]
+    return [folder / n for n in names]
+
+
+def tb_parameters(build):
+    p = BUILD_PARAMS[build]
+    return {"LANES": p["LANES"], "SAMPLE_BITS": p["SAMPLE_BITS"], "MAX_COLUMNS": p["MAX_COLUMNS"]}
+
+
+TESTS = ["lossless_round_trip", "budget_ladder", "final_planes", "prefixes", "corrupted_headers", "stream_errors",
+         "ring_wrap_and_read_error", "full_width", "buffer_reuse"]
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("testcase", TESTS)
+def test_dec_front(build, testcase, monkeypatch):
+    # the runner refuses the relative results file while it sees pytest's marker variable
+    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+    run(f"dec_front_{build}_{testcase}", "icu_dec_tb", sources() + checkers(), "test_dec_front", Path(__file__).parent,
+        parameters=tb_parameters(build), testcase=testcase, seed=11, checkers=False,
+        extra_env={"ICU_BUILD": build}, timeout_cycles=3000000)

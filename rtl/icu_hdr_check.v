@@ -1,0 +1,211 @@
+`include "icu_defs.vh"
+
+// Header fields, their checks and the geometry derived from them, three
+// cycles after start.
+module icu_hdr_check #(
+    parameter SAMPLE_BITS = 16,
+    parameter MAX_COLUMNS = 2048,
+    parameter BLOCK_BITS = 13,
+    parameter LENGTH_BITS = 16,
+    parameter POS_BITS = 26
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire         start,
+    input wire [127:0] header,
+    input wire [ 31:0] cfg_length,
+    input wire         cfg_complete,
+    input wire         cfg_check_stride,
+    input wire [ 31:0] cfg_dest_stride,
+
+    output wire                     done,
+    output wire                     header_error,
+    output wire                     limit_error,
+    output wire [             11:0] width,
+    output wire [              2:0] levels,
+    output wire                     filter,
+    output wire                     bits16,
+    output wire [             15:0] band,
+    output wire [             15:0] tag,
+    output wire [              4:0] n_top,
+    output wire [              4:0] final_plane,
+    output wire [             31:0] budget,
+    output wire [   BLOCK_BITS-1:0] stride,
+    output wire [ 4*BLOCK_BITS-1:0] blocks,
+    output wire [4*LENGTH_BITS-1:0] part_max,
+    output wire [              4:0] field_bits,
+    output wire [     POS_BITS-1:0] limit_bits,
+    output wire                     limit_is_budget
+);
+
+  localparam WIDE_BITS = 24;
+
+  reg [2:0] valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= 3'b000;
+    end else begin
+      valid_reg <= {valid_reg[1:0], start};
+    end
+  end
+
+  // stage 1: fields and checks
+  wire [15:0] sync = header[15:0];
+  wire [7:0] version = header[23:16];
+  wire [7:0] format = header[31:24];
+  wire [15:0] hdr_width = header[47:32];
+  wire [7:0] hdr_n_top = header[87:80];
+  wire [7:0] hdr_final = header[95:88];
+  wire [31:0] hdr_budget = header[127:96];
+  wire [2:0] hdr_levels = format[`ICU_HDR_LEVELS];
+  wire hdr_bits16 = format[`ICU_HDR_BITS16];
+  wire [4:0] mag_bits = hdr_bits16 ? 5'd21 : 5'd17;
+  wire [17:0] row_bytes = hdr_bits16 ? {1'b0, hdr_width, 1'b0} : ({2'b0, hdr_width} + {3'b0, hdr_width[15:1]});
+
+  wire bad_sync = (sync != `ICU_HDR_SYNC) || (version != `ICU_HDR_VERSION) || (format[7:5] != 3'd0);
+  localparam [15:0] MAX_WIDTH = MAX_COLUMNS[15:0];
+  wire bad_width = (hdr_width[3:0] != 4'd0) || (hdr_width < 16'd16) || (hdr_width > MAX_WIDTH);
+  wire bad_stride = cfg_check_stride && ({14'd0, row_bytes} > cfg_dest_stride);
+  wire bad_levels = (hdr_levels == 3'd0) || (hdr_levels > 3'd4);
+  wire bad_bits = hdr_bits16 && (SAMPLE_BITS != 16);
+  wire bad_planes = (hdr_n_top > {3'd0, mag_bits}) || (hdr_final >= {3'd0, mag_bits});
+  wire bad_budget = (hdr_budget != 32'd0) && (hdr_budget < `ICU_MIN_BUDGET);
+
+  reg error_reg;
+  reg [11:0] width_reg;
+  reg [2:0] levels_reg;
+  reg filter_reg;
+  reg bits16_reg;
+  reg [15:0] band_reg;
+  reg [15:0] tag_reg;
+  reg [4:0] n_top_reg;
+  reg [4:0] final_reg;
+  reg [31:0] budget_reg;
+
+  always @(posedge clk) begin
+    if (start) begin
+      error_reg <= bad_sync || bad_width || bad_stride || bad_levels || bad_bits || bad_planes || bad_budget;
+      width_reg <= hdr_width[11:0];
+      levels_reg <= hdr_levels;
+      filter_reg <= format[`ICU_HDR_FILTER];
+      bits16_reg <= hdr_bits16;
+      band_reg <= header[63:48];
+      tag_reg <= header[79:64];
+      n_top_reg <= hdr_n_top[4:0];
+      final_reg <= hdr_final[4:0];
+      budget_reg <= hdr_budget;
+    end
+  end
+
+  // stage 2: block counts and body limit
+  wire [16:0] width_rows = {width_reg, 5'd0};
+  wire [16:0] block_count = width_rows >> {levels_reg, 1'b0};
+  wire [14:0] groups = block_count[16:2];
+  wire [1:0] remainder = block_count[1:0];
+  reg [1:0] digit_sum;
+  integer digit;
+  always @(*) begin
+    digit_sum = 2'd0;
+    for (digit = 0; digit < 7; digit = digit + 1) digit_sum = digit_sum + groups[digit*2+:2];
+  end
+
+  wire [33:0] avail_bytes = {2'd0, cfg_length} - (cfg_complete ? 34'd20 : 34'd16);
+  wire [33:0] budget_bytes = {2'd0, budget_reg} - 34'd20;
+  wire budget_first = (budget_reg != 32'd0) && (budget_bytes <= avail_bytes);
+
+  // the last partial group gives its blocks to sub-streams digit_sum onwards
+  wire [1:0] distance[0:3];
+  wire [3:0] extra_block;
+  genvar sub;
+  generate
+    for (sub = 0; sub < 4; sub = sub + 1) begin : g_extra
+      assign distance[sub] = sub[1:0] - digit_sum;
+      assign extra_block[sub] = (distance[sub] < remainder);
+    end
+  endgenerate
+
+  // body limit, clamped to the position counter
+  localparam [33:0] LIMIT_MAX = (34'd1 << (POS_BITS - 3)) - 34'd1;
+  wire [33:0] limit_bytes = budget_first ? budget_bytes : avail_bytes;
+  // the clamp leaves the upper bits zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [33:0] limit_clamped = (limit_bytes > LIMIT_MAX) ? LIMIT_MAX : limit_bytes;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [BLOCK_BITS-1:0] stride_reg;
+  reg [4*BLOCK_BITS-1:0] blocks_reg;
+  reg [9:0] set_bits_reg;
+  reg limit_error_reg;
+  reg [POS_BITS-1:0] limit_bits_reg;
+  reg limit_is_budget_reg;
+  integer v;
+
+  always @(posedge clk) begin
+    if (valid_reg[0]) begin
+      stride_reg <= groups[BLOCK_BITS-1:0] + {{(BLOCK_BITS - 1) {1'b0}}, (remainder != 2'd0)};
+      for (v = 0; v < 4; v = v + 1) begin
+        blocks_reg[v*BLOCK_BITS+:BLOCK_BITS] <= groups[BLOCK_BITS-1:0] +
+            {{(BLOCK_BITS - 1) {1'b0}}, extra_block[v]};
+      end
+      case (levels_reg)
+        3'd1: set_bits_reg <= 10'd9;
+        3'd2: set_bits_reg <= 10'd37;
+        3'd3: set_bits_reg <= 10'd148;
+        default: set_bits_reg <= 10'd592;
+      endcase
+      limit_error_reg <= avail_bytes[33];
+      limit_is_budget_reg <= budget_first;
+      limit_bits_reg <= {limit_clamped[POS_BITS-4:0], 3'd0};
+    end
+  end
+
+  // stage 3: largest parts and field width
+  reg [4*LENGTH_BITS-1:0] part_max_reg;
+  wire [WIDE_BITS-1:0] part_product[0:3];
+  generate
+    for (sub = 0; sub < 4; sub = sub + 1) begin : g_product
+      assign part_product[sub] = blocks_reg[sub*BLOCK_BITS+:BLOCK_BITS] * set_bits_reg;
+    end
+  endgenerate
+  reg [4:0] field_bits_reg;
+  wire [WIDE_BITS-1:0] worst_part = stride_reg * set_bits_reg;
+  reg [4:0] worst_bits;
+  integer position;
+  always @(*) begin
+    worst_bits = 5'd0;
+    for (position = 0; position < WIDE_BITS; position = position + 1) begin
+      if (worst_part[position]) worst_bits = position[4:0] + 5'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_reg[1]) begin
+      for (v = 0; v < 4; v = v + 1) begin
+        part_max_reg[v*LENGTH_BITS+:LENGTH_BITS] <= part_product[v][LENGTH_BITS-1:0];
+      end
+      field_bits_reg <= worst_bits;
+    end
+  end
+
+  assign done = valid_reg[2];
+  assign header_error = error_reg;
+  assign limit_error = limit_error_reg;
+  assign width = width_reg;
+  assign levels = levels_reg;
+  assign filter = filter_reg;
+  assign bits16 = bits16_reg;
+  assign band = band_reg;
+  assign tag = tag_reg;
+  assign n_top = n_top_reg;
+  assign final_plane = final_reg;
+  assign budget = budget_reg;
+  assign stride = stride_reg;
+  assign blocks = blocks_reg;
+  assign part_max = part_max_reg;
+  assign field_bits = field_bits_reg;
+  assign limit_bits = limit_bits_reg;
+  assign limit_is_budget = limit_is_budget_reg;
+
+endmodule

@@ -1,0 +1,300 @@
+`include "icu_defs.vh"
+
+// Lane and inverse-transform reads return their quad three cycles after the
+// request, the lanes in sign-magnitude and the inverse transform in two's
+// complement. A lane write is visible to a read issued two cycles later. A quad
+// not written since the last clear of its buffer reads as zero without an ECC
+// check, so quads the decoder never reached hold nothing from an earlier
+// segment.
+module icu_recon_store #(
+    parameter LANES = 4,
+    parameter SAMPLE_BITS = 16,
+    parameter MAX_COLUMNS = 2048,
+    parameter COEF_BITS = SAMPLE_BITS + 6,
+    parameter QUAD_BITS = 4 * COEF_BITS,
+    parameter BANK_QUADS = 8 * MAX_COLUMNS / LANES,
+    parameter ADDR_BITS = $clog2(BANK_QUADS)
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire wr_buf,
+    input wire clear,
+
+    input  wire [          LANES-1:0] ln_rd_en,
+    input  wire [LANES*ADDR_BITS-1:0] ln_rd_addr,
+    output wire [LANES*QUAD_BITS-1:0] ln_rd_quad,
+    output wire [          LANES-1:0] ln_rd_written,
+    output wire [          LANES-1:0] ln_rd_corr,
+    output wire [          LANES-1:0] ln_rd_uncorr,
+
+    input wire [          LANES-1:0] ln_wr_en,
+    input wire [LANES*ADDR_BITS-1:0] ln_wr_addr,
+    input wire [LANES*QUAD_BITS-1:0] ln_wr_quad,
+
+    input  wire                 yr_buf,
+    input  wire                 yr_en,
+    input  wire [          1:0] yr_bank,
+    input  wire [ADDR_BITS-1:0] yr_addr,
+    output wire [QUAD_BITS-1:0] yr_quad,
+    output wire                 yr_corr,
+    output wire                 yr_uncorr
+);
+
+  localparam CHECK_BITS = `ICU_SECDED_BITS;
+  localparam WORD_BITS = QUAD_BITS + CHECK_BITS;
+  localparam MAG_BITS = COEF_BITS - 1;
+  localparam BANK_SELECT_BITS = (LANES > 1) ? $clog2(LANES) : 1;
+
+  // inverse transform request, spread to the banks
+  wire [BANK_SELECT_BITS-1:0] yr_bank_index;
+  generate
+    if (LANES > 1) begin : g_bank_index
+      assign yr_bank_index = yr_bank[BANK_SELECT_BITS-1:0];
+    end else begin : g_one_bank
+      // the one-lane build has a single bank
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_bank = ^yr_bank;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign yr_bank_index = 1'b0;
+    end
+  endgenerate
+
+  // stage 1 selects of the inverse transform read
+  reg yr_valid_1_reg;
+  reg [BANK_SELECT_BITS-1:0] yr_bank_1_reg;
+  reg yr_valid_2_reg;
+  reg [BANK_SELECT_BITS-1:0] yr_bank_2_reg;
+  reg [LANES*WORD_BITS-1:0] yr_word_2_reg;
+  reg [LANES-1:0] yr_written_2_reg;
+
+  // per-bank read results after the RAM output register
+  wire [LANES*WORD_BITS-1:0] bank_rdata_buf0;
+  wire [LANES*WORD_BITS-1:0] bank_rdata_buf1;
+  wire [LANES-1:0] bank_written_buf0;
+  wire [LANES-1:0] bank_written_buf1;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_bank
+      wire [ADDR_BITS-1:0] lane_rd_addr = ln_rd_addr[lane*ADDR_BITS+:ADDR_BITS];
+      wire [ADDR_BITS-1:0] lane_wr_addr = ln_wr_addr[lane*ADDR_BITS+:ADDR_BITS];
+      wire yr_hit = yr_en && (yr_bank_index == lane[BANK_SELECT_BITS-1:0]);
+
+      // write stage: register, then encode and write
+      reg wr_valid_reg;
+      reg [ADDR_BITS-1:0] wr_addr_reg;
+      reg [QUAD_BITS-1:0] wr_quad_reg;
+      wire [CHECK_BITS-1:0] wr_check;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          wr_valid_reg <= 1'b0;
+        end else begin
+          wr_valid_reg <= ln_wr_en[lane];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (ln_wr_en[lane]) begin
+          wr_addr_reg <= lane_wr_addr;
+          wr_quad_reg <= ln_wr_quad[lane*QUAD_BITS+:QUAD_BITS];
+        end
+      end
+
+      icu_secded_enc #(
+          .DATA_BITS(QUAD_BITS)
+      ) u_enc (
+          .data (wr_quad_reg),
+          .check(wr_check)
+      );
+
+      // two buffers of this bank
+      genvar buffer;
+      for (buffer = 0; buffer < 2; buffer = buffer + 1) begin : g_buf
+        wire is_write_buf = (wr_buf == buffer[0]);
+        wire is_read_buf = (yr_buf == buffer[0]);
+        wire ram_re = is_write_buf ? ln_rd_en[lane] : (yr_hit && is_read_buf);
+        wire [ADDR_BITS-1:0] ram_raddr = is_write_buf ? lane_rd_addr : yr_addr;
+        wire ram_we = wr_valid_reg && is_write_buf;
+        wire [WORD_BITS-1:0] ram_rdata;
+
+        // written flags, cleared for the lanes' buffer at segment start
+        reg [BANK_QUADS-1:0] written_reg;
+        reg written_rd_reg;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            written_reg <= {BANK_QUADS{1'b0}};
+          end else if (clear && is_write_buf) begin
+            written_reg <= {BANK_QUADS{1'b0}};
+          end else if (ram_we) begin
+            written_reg[wr_addr_reg] <= 1'b1;
+          end
+        end
+
+        always @(posedge clk) begin
+          if (ram_re) written_rd_reg <= written_reg[ram_raddr];
+        end
+
+        icu_ram_1r1w #(
+            .DEPTH(BANK_QUADS),
+            .WIDTH(WORD_BITS)
+        ) u_ram (
+            .clk  (clk),
+            .re   (ram_re),
+            .raddr(ram_raddr),
+            .rdata(ram_rdata),
+            .we   (ram_we),
+            .waddr(wr_addr_reg),
+            .wdata({wr_check, wr_quad_reg})
+        );
+
+        if (buffer == 0) begin : g_out0
+          assign bank_rdata_buf0[lane*WORD_BITS+:WORD_BITS] = ram_rdata;
+          assign bank_written_buf0[lane] = written_rd_reg;
+        end else begin : g_out1
+          assign bank_rdata_buf1[lane*WORD_BITS+:WORD_BITS] = ram_rdata;
+          assign bank_written_buf1[lane] = written_rd_reg;
+        end
+      end
+
+      // lane read: register the RAM word, check, register the result
+      reg ln_valid_1_reg;
+      reg ln_valid_2_reg;
+      reg [WORD_BITS-1:0] ln_word_2_reg;
+      reg ln_written_2_reg;
+      reg [QUAD_BITS-1:0] ln_quad_3_reg;
+      reg ln_corr_3_reg;
+      reg ln_written_3_reg;
+      reg ln_uncorr_3_reg;
+      wire [QUAD_BITS-1:0] ln_fixed;
+      wire ln_fixed_corr;
+      wire ln_fixed_uncorr;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          ln_valid_1_reg <= 1'b0;
+          ln_valid_2_reg <= 1'b0;
+        end else begin
+          ln_valid_1_reg <= ln_rd_en[lane];
+          ln_valid_2_reg <= ln_valid_1_reg;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (ln_valid_1_reg) begin
+          ln_word_2_reg <= wr_buf ? bank_rdata_buf1[lane*WORD_BITS+:WORD_BITS] :
+              bank_rdata_buf0[lane*WORD_BITS+:WORD_BITS];
+          ln_written_2_reg <= wr_buf ? bank_written_buf1[lane] : bank_written_buf0[lane];
+        end
+        if (ln_valid_2_reg) begin
+          ln_quad_3_reg <= ln_written_2_reg ? ln_fixed : {QUAD_BITS{1'b0}};
+          ln_written_3_reg <= ln_written_2_reg;
+          ln_corr_3_reg <= ln_written_2_reg && ln_fixed_corr;
+          ln_uncorr_3_reg <= ln_written_2_reg && ln_fixed_uncorr;
+        end
+      end
+
+      icu_secded_dec #(
+          .DATA_BITS(QUAD_BITS)
+      ) u_ln_dec (
+          .data         (ln_word_2_reg[QUAD_BITS-1:0]),
+          .check        (ln_word_2_reg[WORD_BITS-1:QUAD_BITS]),
+          .data_out     (ln_fixed),
+          .corrected    (ln_fixed_corr),
+          .uncorrectable(ln_fixed_uncorr)
+      );
+
+      reg ln_valid_3_reg;
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          ln_valid_3_reg <= 1'b0;
+        end else begin
+          ln_valid_3_reg <= ln_valid_2_reg;
+        end
+      end
+
+      assign ln_rd_quad[lane*QUAD_BITS+:QUAD_BITS] = ln_quad_3_reg;
+      assign ln_rd_written[lane] = ln_written_3_reg;
+      assign ln_rd_corr[lane] = ln_valid_3_reg && ln_corr_3_reg;
+      assign ln_rd_uncorr[lane] = ln_valid_3_reg && ln_uncorr_3_reg;
+    end
+  endgenerate
+
+  // inverse transform read pipeline
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      yr_valid_1_reg <= 1'b0;
+      yr_valid_2_reg <= 1'b0;
+    end else begin
+      yr_valid_1_reg <= yr_en;
+      yr_valid_2_reg <= yr_valid_1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (yr_en) yr_bank_1_reg <= yr_bank_index;
+    if (yr_valid_1_reg) begin
+      yr_bank_2_reg <= yr_bank_1_reg;
+      yr_word_2_reg <= yr_buf ? bank_rdata_buf1 : bank_rdata_buf0;
+      yr_written_2_reg <= yr_buf ? bank_written_buf1 : bank_written_buf0;
+    end
+  end
+
+  wire [WORD_BITS-1:0] yr_word = yr_word_2_reg[yr_bank_2_reg*WORD_BITS+:WORD_BITS];
+  wire yr_written = yr_written_2_reg[yr_bank_2_reg];
+  wire [QUAD_BITS-1:0] yr_fixed;
+  wire yr_fixed_corr;
+  wire yr_fixed_uncorr;
+
+  icu_secded_dec #(
+      .DATA_BITS(QUAD_BITS)
+  ) u_yr_dec (
+      .data         (yr_word[QUAD_BITS-1:0]),
+      .check        (yr_word[WORD_BITS-1:QUAD_BITS]),
+      .data_out     (yr_fixed),
+      .corrected    (yr_fixed_corr),
+      .uncorrectable(yr_fixed_uncorr)
+  );
+
+  // sign-magnitude to two's complement
+  reg [QUAD_BITS-1:0] yr_signed;
+  integer node;
+  always @(*) begin
+    for (node = 0; node < 4; node = node + 1) begin
+      if (yr_fixed[node*COEF_BITS+MAG_BITS]) begin
+        yr_signed[node*COEF_BITS+:COEF_BITS] = {1'b0, {MAG_BITS{1'b0}}} -
+            {1'b0, yr_fixed[node*COEF_BITS+:MAG_BITS]};
+      end else begin
+        yr_signed[node*COEF_BITS+:COEF_BITS] = {1'b0, yr_fixed[node*COEF_BITS+:MAG_BITS]};
+      end
+    end
+  end
+
+  reg yr_valid_3_reg;
+  reg [QUAD_BITS-1:0] yr_quad_3_reg;
+  reg yr_corr_3_reg;
+  reg yr_uncorr_3_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      yr_valid_3_reg <= 1'b0;
+    end else begin
+      yr_valid_3_reg <= yr_valid_2_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (yr_valid_2_reg) begin
+      yr_quad_3_reg   <= yr_written ? yr_signed : {QUAD_BITS{1'b0}};
+      yr_corr_3_reg   <= yr_written && yr_fixed_corr;
+      yr_uncorr_3_reg <= yr_written && yr_fixed_uncorr;
+    end
+  end
+
+  assign yr_quad   = yr_quad_3_reg;
+  assign yr_corr   = yr_valid_3_reg && yr_corr_3_reg;
+  assign yr_uncorr = yr_valid_3_reg && yr_uncorr_3_reg;
+
+endmodule

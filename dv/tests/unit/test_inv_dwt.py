@@ -1,0 +1,266 @@
+"""Inverse 5/3 transform against the reference model, fed from a model of the reconstruction buffer."""
+
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+import numpy as np
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+from icu_sim import BUILD_PARAMS, CHECKERS, RTL, run  # noqa: E402
+
+SOURCES = ["icu_inv_dwt.v", "icu_inv_fetch.v", "icu_inv53_level.v", "icu_inv53_col.v", "icu_inv53_row.v",
+           "icu_inv97_level.v", "icu_inv97_col.v", "icu_inv97_row.v", "icu_inv97_lane.v", "icu_lift97_mul.v",
+           "icu_lift97_ahead.v", "icu_lift97_back.v", "icu_dwt_delay.v", "icu_dwt_sat.v", "icu_dwt_linebuf.v",
+           "icu_tree_addr.v", "icu_fifo.v", "icu_fifo_ram.v", "icu_ram_1r1w.v"]
+CHECKER_FILES = ("icu_inv_dwt_chk.sv", "icu_inv53_level_chk.sv", "icu_inv_fetch_chk.sv",
+                 "icu_inv97_level_chk.sv")
+GENERATORS = ("all_zero_coefficients", "all_zero_samples", "checkerboard", "gradient", "edges", "texture",
+              "periodic64", "noise")
+READ_LATENCY = 3
+
+
+def segment_cases(build, seed):
+    """(width, levels, bits, generator, seed, distortion, ready probability) of one build."""
+    params = BUILD_PARAMS[build]
+    max_columns = params["MAX_COLUMNS"]
+    rng = random.Random(seed)
+    bit_depths = (12, 16) if params["SAMPLE_BITS"] == 16 else (12,)
+    cases = []
+    for index, name in enumerate(GENERATORS):
+        for bits in bit_depths:
+            width = (16, 48, 80, 128)[(index + bits) % 4]
+            levels = 1 + (index + bits // 4) % 4
+            cases.append((width, levels, bits, name, rng.randrange(1 << 16), (index + bits) % 3, 0.8))
+    for width in (16, 48, 80):
+        for levels in range(1, 5):
+            cases.append((width, levels, rng.choice(bit_depths), rng.choice(GENERATORS), rng.randrange(1 << 16),
+                          rng.randint(0, 2), rng.choice((1.0, 0.5))))
+    for _ in range(6):
+        width = 16 * rng.randint(1, max_columns // 64)
+        cases.append((width, rng.randint(1, 4), rng.choice(bit_depths), rng.choice(GENERATORS),
+                      rng.randrange(1 << 16), rng.randint(0, 2), rng.choice((1.0, 0.7, 0.3))))
+    cases.append((max_columns, 4, bit_depths[-1], "texture", 7, 0, 1.0))
+    cases.append((max_columns, 2, bit_depths[0], "noise", 9, 1, 0.6))
+    cases.append((max_columns // 2, 3, bit_depths[-1], "checkerboard", 11, 2, 0.9))
+    return cases
+
+
+def make_segment(name, width, bits, seed):
+    from cases.cases import gen
+    return np.asarray(gen(name, width, bits, seed), dtype=np.int64)
+
+
+def coefficients(case, filt="53"):
+    """Forward coefficients of the case, distorted so that the reconstruction clips (1) or with a fifth of the
+    coefficients anywhere a decoded stream can put them, which the inverse saturates (2)."""
+    from icu_model.dwt import forward
+
+    width, levels, bits, name, seed, distortion, _ = case
+    coef = forward(make_segment(name, width, bits, seed), bits, filt, levels)
+    rng = np.random.default_rng(seed)
+    if distortion == 1:
+        coef = coef + rng.integers(-(1 << (bits - 2)), 1 << (bits - 2), size=coef.shape)
+    elif distortion == 2:
+        limit = (1 << (bits + 5)) - 1
+        wild = rng.integers(-limit, limit + 1, size=coef.shape)
+        coef = np.where(rng.random(coef.shape) < 0.2, wild, coef)
+    return coef
+
+
+async def reset(dut):
+    dut.rst_n.value = 0
+    dut.start.value = 0
+    dut.flush.value = 0
+    dut.out_ready.value = 0
+    dut.yr_quad.value = 0
+    dut.yr_uncorr.value = 0
+    dut.cfg_width.value = 16
+    dut.cfg_levels.value = 1
+    dut.cfg_filter.value = 0
+    dut.cfg_bits16.value = 0
+    for _ in range(5):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+
+
+async def run_segment(dut, params, case, log, uncorr_read=None, release_reset=False, filt="53"):
+    """Reconstruct one segment from its buffer image and compare every sample; returns cycles start to done."""
+    from icu_model.dwt import inverse
+    from icu_model.tree import ram_image, to_tree
+
+    lanes = params["SAMPLES_PER_CLOCK"]
+    sample_bits = params["SAMPLE_BITS"]
+    coef_bits = sample_bits + 6
+    width, levels, bits, name, seed, distortion, ready_prob = case
+    rng = random.Random(seed ^ 0x3C3C)
+    coef = coefficients(case, filt)
+    expected = inverse(coef, bits, filt, levels).reshape(-1)
+    image = ram_image(to_tree(coef, levels), levels, params["LANES"], width)
+    mask = (1 << coef_bits) - 1
+    beats = expected.size // lanes
+    watchdog = 16 * expected.size // lanes + 4000
+
+    if release_reset:
+        dut.rst_n.value = 1
+    else:
+        await FallingEdge(dut.clk)
+    dut.cfg_width.value = width
+    dut.cfg_levels.value = levels
+    dut.cfg_filter.value = int(filt == "97")
+    dut.cfg_bits16.value = int(bits == 16)
+    dut.start.value = 1
+    await FallingEdge(dut.clk)
+    dut.start.value = 0
+
+    pending = []
+    reads = 0
+    received = 0
+    cycles = 1
+    done_seen = False
+    ecc_expected = False
+    while not done_seen:
+        assert cycles < watchdog, f"watchdog: {case}, {received} of {beats} beats"
+        due = [entry for entry in pending if entry[0] == cycles]
+        pending = [entry for entry in pending if entry[0] != cycles]
+        if due:
+            _, quad, uncorr = due[0]
+            dut.yr_quad.value = sum((int(c) & mask) << (j * coef_bits) for j, c in enumerate(quad))
+            dut.yr_uncorr.value = int(uncorr)
+        else:
+            dut.yr_quad.value = rng.getrandbits(4 * coef_bits)
+            dut.yr_uncorr.value = 0
+        dut.out_ready.value = int(rng.random() < ready_prob)
+        await ReadOnly()
+        if int(dut.yr_en.value):
+            bank = int(dut.yr_bank.value)
+            addr = int(dut.yr_addr.value)
+            assert bank in image and addr < len(image[bank]) and image[bank][addr] is not None, \
+                f"{case}: read of bank {bank} address {addr} outside the tree image"
+            uncorr = uncorr_read is not None and reads == uncorr_read
+            ecc_expected = ecc_expected or uncorr
+            pending.append((cycles + READ_LATENCY, image[bank][addr], uncorr))
+            reads += 1
+        if int(dut.out_valid.value) and int(dut.out_ready.value):
+            data = int(dut.out_data.value)
+            for k in range(lanes):
+                got = (data >> (k * sample_bits)) & ((1 << sample_bits) - 1)
+                index = received * lanes + k
+                assert got == expected[index], \
+                    f"{case}: sample row {index // width} col {index % width} got {got} expected {expected[index]}"
+            received += 1
+            assert int(dut.out_last.value) == int(received == beats), f"{case}: out_last wrong at beat {received}"
+        if int(dut.done.value):
+            done_seen = True
+            assert int(dut.ecc_error.value) == int(ecc_expected), f"{case}: ecc_error flag"
+        await FallingEdge(dut.clk)
+        cycles += 1
+    assert received == beats, f"{case}: done after {received} of {beats} beats"
+    log.info("inv %s %s W=%d L=%d B=%d distortion=%d ready=%.1f: %d cycles, %d reads, %.3f samples/clock", filt,
+             name, width, levels, bits, distortion, ready_prob, cycles, reads, expected.size / cycles)
+    return cycles
+
+
+@cocotb.test()
+async def inv_matches_model(dut):
+    """Every case generator, widths and levels, clipping and backpressure."""
+    params = BUILD_PARAMS[os.environ["ICU_BUILD"]]
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    await reset(dut)
+    for case in segment_cases(os.environ["ICU_BUILD"], int(os.environ.get("ICU_CASE_SEED", "1"))):
+        await run_segment(dut, params, case, dut._log)
+
+
+@cocotb.test()
+async def inv97_matches_model(dut):
+    """9/7: every case generator, widths and levels, clipping, saturation and backpressure."""
+    params = BUILD_PARAMS[os.environ["ICU_BUILD"]]
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    await reset(dut)
+    for case in segment_cases(os.environ["ICU_BUILD"], int(os.environ.get("ICU_CASE_SEED", "2")) + 1):
+        await run_segment(dut, params, case, dut._log, filt="97")
+
+
+@cocotb.test()
+async def inv_ecc_and_flush(dut):
+    """An uncorrectable read is flagged at done; a flush mid-segment leaves the next segments, of either filter,
+    exact."""
+    params = BUILD_PARAMS[os.environ["ICU_BUILD"]]
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    await reset(dut)
+    await run_segment(dut, params, (64, 3, 12, "texture", 4, 0, 1.0), dut._log, uncorr_read=17)
+    await FallingEdge(dut.clk)
+    dut.cfg_width.value = 128
+    dut.cfg_levels.value = 4
+    dut.start.value = 1
+    await FallingEdge(dut.clk)
+    dut.start.value = 0
+    dut.out_ready.value = 1
+    for _ in range(200):
+        await FallingEdge(dut.clk)
+    dut.flush.value = 1
+    await FallingEdge(dut.clk)
+    dut.flush.value = 0
+    await ReadOnly()
+    assert not int(dut.out_valid.value), "output still valid after flush"
+    for _ in range(8):
+        await FallingEdge(dut.clk)
+    for filt in ("97", "53", "97"):
+        await run_segment(dut, params, (128, 4, 12, "gradient", 5, 1, 0.9), dut._log, filt=filt)
+
+
+@cocotb.test()
+async def inv_reset_mid_segment(dut):
+    """A reset in mid-segment; a segment started in the first cycle after reset is exact."""
+    params = BUILD_PARAMS[os.environ["ICU_BUILD"]]
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    await reset(dut)
+    await FallingEdge(dut.clk)
+    dut.cfg_width.value = 96
+    dut.cfg_levels.value = 3
+    dut.start.value = 1
+    await FallingEdge(dut.clk)
+    dut.start.value = 0
+    dut.out_ready.value = 1
+    for _ in range(300):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    await ReadOnly()
+    assert not int(dut.out_valid.value) and not int(dut.done.value), "ports active in reset"
+    await FallingEdge(dut.clk)
+    await run_segment(dut, params, (96, 3, 12, "edges", 6, 1, 0.8), dut._log, release_reset=True)
+
+
+@cocotb.test()
+async def inv_full_rate(dut):
+    """Segments without backpressure, to measure samples per clock."""
+    params = BUILD_PARAMS[os.environ["ICU_BUILD"]]
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    await reset(dut)
+    bits = params["SAMPLE_BITS"]
+    for filt in ("53", "97"):
+        for width in (128, params["MAX_COLUMNS"]):
+            for levels in (1, 4):
+                await run_segment(dut, params, (width, levels, bits, "noise", 3, 0, 1.0), dut._log, filt=filt)
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_inv_dwt(monkeypatch, build):
+    # the runner refuses the relative results file name of run() while PYTEST_CURRENT_TEST is set
+    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+    params = BUILD_PARAMS[build]
+    run(name=f"inv_dwt_{build}", toplevel="icu_inv_dwt", sources=[RTL / name for name in SOURCES] +
+        [CHECKERS / name for name in CHECKER_FILES],
+        test_module="test_inv_dwt", module_dir=Path(__file__).parent,
+        parameters={"LANES": params["LANES"], "SAMPLES_PER_CLOCK": params["SAMPLES_PER_CLOCK"],
+                    "MAX_COLUMNS": params["MAX_COLUMNS"], "SAMPLE_BITS": params["SAMPLE_BITS"]},
+        checkers=False, extra_env={"ICU_BUILD": build})

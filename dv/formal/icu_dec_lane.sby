@@ -1,0 +1,38 @@
+[tasks]
+rules
+table
+reach
+
+[options]
+rules: mode prove
+rules: depth 4
+table: mode bmc
+table: depth 24
+reach: mode cover
+reach: depth 24
+
+[engines]
+rules: smtbmc bitwuzla
+table: smtbmc yices
+reach: smtbmc yices
+
+[script]
+read_slang -I. --top icu_dec_lane_formal icu_dec_lane_formal.v icu_dec_lane.v icu_dec_visit.v icu_dec_buffer.v icu_bit_reader.v icu_ram_1r1w.v icu_fifo.v icu_state_rules_prop.v icu_dec_lane_prop.v bind.sv
+prep -top icu_dec_lane_formal
+
+[file bind.sv]
+rules: bind icu_dec_lane icu_dec_lane_prop #(.CHECK_LOAD(0)) u_prop (.*);
+table: bind icu_dec_lane icu_dec_lane_prop #(.CHECK_LOAD(1)) u_prop (.*);
+reach: bind icu_dec_lane icu_dec_lane_prop #(.CHECK_LOAD(1)) u_prop (.*);
+
+[files]
+../../rtl/icu_defs.vh
+../../rtl/icu_dec_lane.v
+../../rtl/icu_dec_visit.v
+../../rtl/icu_dec_buffer.v
+../../rtl/icu_bit_reader.v
+../../rtl/icu_ram_1r1w.v
+../../rtl/icu_fifo.v
+icu_state_rules_prop.v
+icu_dec_lane_prop.v
+icu_dec_lane_formal.v

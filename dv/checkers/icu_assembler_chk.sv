@@ -1,0 +1,55 @@
+module icu_assembler_chk #(
+    parameter LANES = 4,
+    parameter ROOM_BITS = 36,
+    parameter COUNT_BITS = 9
+) (
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  start,
+    input wire                  flush,
+    input wire                  busy,
+    input wire                  done,
+    input wire [31:0]           cfg_budget,
+    input wire [31:0]           result_bytes,
+    input wire                  result_cut,
+    input wire [LANES-1:0]      lane_part_valid,
+    input wire [LANES-1:0]      lane_part_ready,
+    input wire [LANES-1:0]      lane_read_enable,
+    input wire                  strm_begin,
+    input wire                  strm_valid,
+    input wire                  strm_ready,
+    input wire [127:0]          strm_data,
+    input wire                  strm_last,
+    input wire [COUNT_BITS-1:0] count_reg,
+    input wire                  read_pending_reg,
+    input wire                  limited_reg,
+    input wire [ROOM_BITS-1:0]  room_left_reg
+);
+
+  // stream port handshake
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   strm_valid && !strm_ready |=> strm_valid && strm_data == $past(strm_data) &&
+                   strm_last == $past(strm_last));
+  assert property (@(posedge clk) disable iff (!rst_n) start && !busy |=> strm_begin);
+  assert property (@(posedge clk) disable iff (!rst_n) strm_begin |-> !strm_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) strm_last |-> strm_valid);
+
+  // lane ports
+  assert property (@(posedge clk) disable iff (!rst_n) (lane_part_ready & ~lane_part_valid) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(lane_read_enable) <= 1);
+
+  // accumulator room and budget
+  assert property (@(posedge clk) disable iff (!rst_n) count_reg <= 9'd256);
+  assert property (@(posedge clk) disable iff (!rst_n) read_pending_reg |-> count_reg <= 9'd192);
+  assert property (@(posedge clk) disable iff (!rst_n || start)
+                   busy && limited_reg && $past(busy) |-> room_left_reg <= $past(room_left_reg));
+  assert property (@(posedge clk) disable iff (!rst_n) done && cfg_budget != 0 |-> result_bytes <= cfg_budget);
+  assert property (@(posedge clk) disable iff (!rst_n) done && result_cut |-> result_bytes == cfg_budget);
+
+endmodule
+
+bind icu_assembler icu_assembler_chk #(
+    .LANES(LANES),
+    .ROOM_BITS(ROOM_BITS),
+    .COUNT_BITS(COUNT_BITS)
+) u_assembler_chk (.*);

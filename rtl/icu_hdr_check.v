@@ -140,14 +140,15 @@ module icu_hdr_check #(
   reg limit_error_reg;
   reg [POS_BITS-1:0] limit_bits_reg;
   reg limit_is_budget_reg;
-  integer v;
+  integer block_sub;
+  integer part_sub;
 
   always @(posedge clk) begin
     if (valid_reg[0]) begin
       stride_reg <= groups[BLOCK_BITS-1:0] + {{(BLOCK_BITS - 1) {1'b0}}, (remainder != 2'd0)};
-      for (v = 0; v < 4; v = v + 1) begin
-        blocks_reg[v*BLOCK_BITS+:BLOCK_BITS] <= groups[BLOCK_BITS-1:0] +
-            {{(BLOCK_BITS - 1) {1'b0}}, extra_block[v]};
+      for (block_sub = 0; block_sub < 4; block_sub = block_sub + 1) begin
+        blocks_reg[block_sub*BLOCK_BITS+:BLOCK_BITS] <= groups[BLOCK_BITS-1:0] +
+            {{(BLOCK_BITS - 1) {1'b0}}, extra_block[block_sub]};
       end
       case (levels_reg)
         3'd1: set_bits_reg <= 10'd9;
@@ -182,8 +183,8 @@ module icu_hdr_check #(
 
   always @(posedge clk) begin
     if (valid_reg[1]) begin
-      for (v = 0; v < 4; v = v + 1) begin
-        part_max_reg[v*LENGTH_BITS+:LENGTH_BITS] <= part_product[v][LENGTH_BITS-1:0];
+      for (part_sub = 0; part_sub < 4; part_sub = part_sub + 1) begin
+        part_max_reg[part_sub*LENGTH_BITS+:LENGTH_BITS] <= part_product[part_sub][LENGTH_BITS-1:0];
       end
       field_bits_reg <= worst_bits;
     end

@@ -98,13 +98,16 @@ module icu_quality #(
     end
   end
 
-  integer k;
+  integer lane_compare;
+  integer lane_square;
+  integer lane_sum;
+  integer lane_max;
   reg [SPC*SAMPLE_BITS-1:0] magnitude;
   reg [SAMPLE_BITS:0] difference;
   always @(*) begin
-    for (k = 0; k < SPC; k = k + 1) begin
-      difference = {1'b0, dec_reg[k*SAMPLE_BITS+:SAMPLE_BITS]} - {1'b0, chk_reg[k*SAMPLE_BITS+:SAMPLE_BITS]};
-      magnitude[k*SAMPLE_BITS+:SAMPLE_BITS] = difference[SAMPLE_BITS] ? (~difference[SAMPLE_BITS-1:0] + 1'b1) :
+    for (lane_compare = 0; lane_compare < SPC; lane_compare = lane_compare + 1) begin
+      difference = {1'b0, dec_reg[lane_compare*SAMPLE_BITS+:SAMPLE_BITS]} - {1'b0, chk_reg[lane_compare*SAMPLE_BITS+:SAMPLE_BITS]};
+      magnitude[lane_compare*SAMPLE_BITS+:SAMPLE_BITS] = difference[SAMPLE_BITS] ? (~difference[SAMPLE_BITS-1:0] + 1'b1) :
           difference[SAMPLE_BITS-1:0];
     end
   end
@@ -115,12 +118,12 @@ module icu_quality #(
 
   // stages 3 and 4: square as two 8-bit by SAMPLE_BITS products, then their sum
   always @(posedge clk) begin
-    for (k = 0; k < SPC; k = k + 1) begin
+    for (lane_square = 0; lane_square < SPC; lane_square = lane_square + 1) begin
       if (valid_reg[1]) begin
-        product_high_reg[k*(SAMPLE_BITS+8)+:SAMPLE_BITS+8] <=
-            error_reg[k*SAMPLE_BITS+8+:SAMPLE_BITS-8] * error_reg[k*SAMPLE_BITS+:SAMPLE_BITS];
-        product_low_reg[k*(SAMPLE_BITS+8)+:SAMPLE_BITS+8] <=
-            error_reg[k*SAMPLE_BITS+:8] * error_reg[k*SAMPLE_BITS+:SAMPLE_BITS];
+        product_high_reg[lane_square*(SAMPLE_BITS+8)+:SAMPLE_BITS+8] <=
+            error_reg[lane_square*SAMPLE_BITS+8+:SAMPLE_BITS-8] * error_reg[lane_square*SAMPLE_BITS+:SAMPLE_BITS];
+        product_low_reg[lane_square*(SAMPLE_BITS+8)+:SAMPLE_BITS+8] <=
+            error_reg[lane_square*SAMPLE_BITS+:8] * error_reg[lane_square*SAMPLE_BITS+:SAMPLE_BITS];
       end
     end
   end
@@ -128,10 +131,10 @@ module icu_quality #(
   reg [SUM_BITS-1:0] square_sum;
   always @(*) begin
     square_sum = {SUM_BITS{1'b0}};
-    for (k = 0; k < SPC; k = k + 1) begin
+    for (lane_sum = 0; lane_sum < SPC; lane_sum = lane_sum + 1) begin
       square_sum = square_sum +
-          ({{(SUM_BITS - SAMPLE_BITS - 8) {1'b0}}, product_high_reg[k*(SAMPLE_BITS+8)+:SAMPLE_BITS+8]} << 8) +
-          {{(SUM_BITS - SAMPLE_BITS - 8) {1'b0}}, product_low_reg[k*(SAMPLE_BITS+8)+:SAMPLE_BITS+8]};
+          ({{(SUM_BITS - SAMPLE_BITS - 8) {1'b0}}, product_high_reg[lane_sum*(SAMPLE_BITS+8)+:SAMPLE_BITS+8]} << 8) +
+          {{(SUM_BITS - SAMPLE_BITS - 8) {1'b0}}, product_low_reg[lane_sum*(SAMPLE_BITS+8)+:SAMPLE_BITS+8]};
     end
   end
 
@@ -143,9 +146,9 @@ module icu_quality #(
   reg [SAMPLE_BITS-1:0] pair_max;
   always @(*) begin
     pair_max = max_reg;
-    for (k = 0; k < SPC; k = k + 1) begin
-      if (error_reg[k*SAMPLE_BITS+:SAMPLE_BITS] > pair_max)
-        pair_max = error_reg[k*SAMPLE_BITS+:SAMPLE_BITS];
+    for (lane_max = 0; lane_max < SPC; lane_max = lane_max + 1) begin
+      if (error_reg[lane_max*SAMPLE_BITS+:SAMPLE_BITS] > pair_max)
+        pair_max = error_reg[lane_max*SAMPLE_BITS+:SAMPLE_BITS];
     end
   end
 

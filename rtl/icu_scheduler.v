@@ -274,7 +274,7 @@ module icu_scheduler #(
   integer                       i;
 
   // ecc event counts
-  function [3:0] ones;
+  function automatic [3:0] ones;
     input [LANES-1:0] bits;
     integer k;
     begin
@@ -285,7 +285,7 @@ module icu_scheduler #(
 
   wire [3:0] x_corr_count = ones(x_corr);
 
-  function [15:0] add_saturate;
+  function automatic [15:0] add_saturate;
     input [15:0] count;
     input [15:0] increment;
     reg [16:0] sum;

@@ -1,0 +1,86 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+BUILDS := small large
+PYTHON ?= $(if $(wildcard .venv/bin/python),.venv/bin/python,python3)
+PYTEST_ARGS ?= -n auto -m "not slow"
+BUILD_DIR ?= build
+export ICU_BUILD_DIR ?= $(abspath $(BUILD_DIR))
+export TMPDIR ?= /tmp
+
+# sources and -G parameters of one build, taken from its file list and from BUILD_PARAMS of the simulation runner
+sources = $(addprefix rtl/,$(filter %.v,$(shell cat rtl/icu_$(1).f)))
+params = $(shell $(PYTHON) -c 'import ast, sys; \
+  tree = ast.parse(open("dv/tests/icu_sim.py").read()); \
+  table = next(ast.literal_eval(n.value) for n in tree.body if isinstance(n, ast.Assign) and \
+    getattr(n.targets[0], "id", "") == "BUILD_PARAMS"); \
+  print(" ".join(f"-G{k}={v}" for k, v in table[sys.argv[1]].items()))' $(1))
+
+.PHONY: all lint test elab coverage formal mutants synth pnr model psnr clean tools-lint tools-elab tools-test
+
+all: lint test elab
+
+tools-lint:
+	@for tool in verilator slang; do command -v $$tool >/dev/null || { echo "lint: $$tool not found" >&2; exit 1; }; done
+
+tools-elab:
+	@command -v yosys >/dev/null || { echo "elab: yosys not found" >&2; exit 1; }
+
+tools-test:
+	@$(PYTHON) -c 'import cocotb, cocotbext.axi, cocotbext.apb, pytest, xdist, numpy' \
+	  || { echo "test: the Python test packages are missing for $(PYTHON)" >&2; exit 1; }
+	@command -v verilator >/dev/null || { echo "test: verilator not found" >&2; exit 1; }
+
+lint: tools-lint
+	@for build in $(BUILDS); do \
+	  test -f rtl/icu_$$build.f || { echo "lint $$build: FAIL (rtl/icu_$$build.f missing)" >&2; exit 1; }; \
+	  params="$$($(MAKE) -s --no-print-directory params-$$build)"; \
+	  files="$$($(MAKE) -s --no-print-directory sources-$$build)"; \
+	  echo "lint $$build: verilator -Wall $$params"; \
+	  verilator --lint-only -Wall -Irtl --top-module icu_top $$params dv/lint/verilator.vlt $$files \
+	    || { echo "lint $$build: FAIL (verilator)" >&2; exit 1; }; \
+	  echo "lint $$build: slang"; \
+	  slang -q -Werror -Irtl --top icu_top $$params $$files || { echo "lint $$build: FAIL (slang)" >&2; exit 1; }; \
+	  echo "lint $$build: PASS"; \
+	done
+
+test: tools-test
+	$(PYTHON) -m pytest $(PYTEST_ARGS) -rfExX dv/tests
+
+elab: tools-elab
+	@status=0; \
+	for build in $(BUILDS); do \
+	  if [ ! -f rtl/icu_$$build.f ]; then echo "elab $$build: FAIL (rtl/icu_$$build.f missing)"; status=1; continue; fi; \
+	  log=$(ICU_BUILD_DIR)/elab_$$build.log; mkdir -p $(ICU_BUILD_DIR); \
+	  if ICU_ELAB_PARAMS="$$($(MAKE) -s --no-print-directory params-$$build)" \
+	     ICU_ELAB_FILES="$$($(MAKE) -s --no-print-directory sources-$$build)" \
+	     yosys -q -l $$log -c syn/elab.tcl >/dev/null 2>&1; then \
+	    echo "elab $$build: PASS"; \
+	  else \
+	    echo "elab $$build: FAIL (see $$log)"; grep -E "^(ERROR|Warning):" $$log | sed -E 's/ \[[0-9]+\]:?$$//' | sort | uniq -c | sort -rn | sed -n 1,20p; \
+	    status=1; \
+	  fi; \
+	done; exit $$status
+
+params-%:
+	@echo $(call params,$*)
+
+sources-%:
+	@echo $(call sources,$*)
+
+formal:
+	@for tool in sby yosys bitwuzla yices-smt2; do command -v $$tool >/dev/null || { echo "formal: $$tool not found" >&2; exit 1; }; done
+	$(PYTHON) dv/formal/run.py
+
+psnr:
+	$(PYTHON) dv/model/psnr_report.py
+
+coverage synth pnr model:
+	@echo "$@: not built yet" >&2; exit 1
+
+mutants:
+	$(PYTHON) dv/mutants/run.py
+
+clean:
+	rm -rf $(BUILD_DIR)

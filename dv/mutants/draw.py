@@ -1,0 +1,214 @@
+#!/usr/bin/env python3
+"""Draw the mutation lines once with shuf and write table.md.
+
+Candidate lines are the RTL lines of both builds' file lists on which an operator of OPERATORS applies. A line in an
+always block that holds an if, a case or a register or state assignment counts as control logic. Every candidate is
+written to one list, shuf orders it once with a random source made from a fixed seed, and the first HALF control lines and the
+first HALF other lines in that order are kept. Each kept line gets the first operator that applies, starting at
+its row's place in OPERATORS so that the operators are spread over the rows.
+"""
+
+import argparse
+import os
+import random
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
+RTL = ROOT / "rtl"
+TABLE = HERE / "table.md"
+RANDOM_SOURCE = Path(os.environ.get("ICU_BUILD_DIR", ROOT / "build")) / "mutants_random_source.bin"
+SEED = 20261220
+COUNT = 30
+HALF = COUNT // 2
+
+# unit file prefix -> test that is expected to catch a fault in it
+TESTS = [
+    ("icu_regs", "dv/tests/unit/test_regs.py"),
+    ("icu_job_queue", "dv/tests/top/test_top.py::test_top[small-top_descriptor_errors]"),
+    ("icu_desc_check", "dv/tests/top/test_top.py::test_top[small-top_descriptor_errors]"),
+    ("icu_scheduler", "dv/tests/top/test_top.py::test_top[small-top_record_order]"),
+    ("icu_read", "dv/tests/unit/test_read_dma.py"),
+    ("icu_fwd", "dv/tests/unit/test_fwd_dwt.py"),
+    ("icu_row_pair", "dv/tests/unit/test_tree_writer.py"),
+    ("icu_tree", "dv/tests/unit/test_tree_writer.py"),
+    ("icu_coef_store", "dv/tests/unit/test_tree_writer.py"),
+    ("icu_maxplane", "dv/tests/unit/test_tree_writer.py"),
+    ("icu_enc", "dv/tests/unit/test_enc_lane.py"),
+    ("icu_lane_buffer", "dv/tests/unit/test_enc_lane.py"),
+    ("icu_bit_packer", "dv/tests/unit/test_enc_lane.py"),
+    ("icu_dec", "dv/tests/unit/test_dec_front.py"),
+    ("icu_bit_reader", "dv/tests/unit/test_dec_front.py"),
+    ("icu_hdr_check", "dv/tests/unit/test_dec_front.py"),
+    ("icu_recon_store", "dv/tests/unit/test_dec_front.py"),
+    ("icu_inv", "dv/tests/unit/test_inv_dwt.py"),
+    ("icu_secded", "dv/tests/unit/test_secded.py"),
+    ("icu_write_dma", "dv/tests/top/test_top_traffic.py::test_top_traffic[small-top_stream_write_error]"),
+    ("icu_", "dv/tests/top/test_top.py::test_top[small-top_codec_texture]"),
+]
+
+
+def _first(pattern, replacement):
+    def apply(line):
+        new, count = re.subn(pattern, replacement, line, count=1)
+        return new if count else None
+    return apply
+
+
+def _invert_condition(line):
+    match = re.search(r"\bif\s*\(", line)
+    if not match:
+        return None
+    depth = 0
+    for index in range(match.end() - 1, len(line)):
+        depth += {"(": 1, ")": -1}.get(line[index], 0)
+        if depth == 0:
+            inner = line[match.end():index]
+            return f"{line[:match.end()]}!({inner}){line[index:]}"
+    return None
+
+
+def _swap_bit(line):
+    match = re.search(r"1'b([01])", line)
+    if not match:
+        return None
+    flipped = "1" if match.group(1) == "0" else "0"
+    return line[:match.start()] + f"1'b{flipped}" + line[match.end():]
+
+
+def _off_by_one(line):
+    # a decimal constant, plain or sized, outside a part select
+    for match in re.finditer(r"(\d+'d)(\d+)|(?<![\w'.$])(\d+)(?![\w'.])", line):
+        head = line[:match.start()]
+        if head.count("[") > head.count("]"):
+            continue
+        if match.group(1):
+            return head + match.group(1) + str(int(match.group(2)) + 1) + line[match.end():]
+        return head + str(int(match.group(3)) + 1) + line[match.end():]
+    return None
+
+
+def _drop_term(line):
+    new, count = re.subn(r"\s*(&&|\|\|)\s*!?[A-Za-z_][\w.]*(\[[^\]]*\])?(?=\s*[);])", "", line, count=1)
+    return new if count else None
+
+
+OPERATORS = [
+    ("eq_to_ne", _first(r"(?<![=!<>])==(?!=)", "!=")),
+    ("plus_to_minus", _first(r"(?<=[\w)\]]) \+ (?=[\w(])", " - ")),
+    ("and_to_or", _first(r"&&", "||")),
+    ("swap_constant", _swap_bit),
+    ("invert_condition", _invert_condition),
+    ("off_by_one", _off_by_one),
+    ("ne_to_eq", _first(r"!=(?!=)", "==")),
+    ("minus_to_plus", _first(r"(?<=[\w)\]]) - (?=[\w(])", " + ")),
+    ("or_to_and", _first(r"\|\|", "&&")),
+    ("bitand_to_bitor", _first(r"(?<=[\w)\]]) & (?=[\w(~!])", " | ")),
+    ("less_to_less_equal", _first(r"(?<=[\w)\]]) < (?=[\w(])", " <= ")),
+    ("drop_term", _drop_term),
+]
+
+
+def rtl_files():
+    names = []
+    for build in ("small", "large"):
+        for name in (RTL / f"icu_{build}.f").read_text().split():
+            if name.endswith(".v") and name not in names:
+                names.append(name)
+    return names
+
+
+def strip_comment(line):
+    return line.split("//", 1)[0]
+
+
+DECLARATION = re.compile(r"\s*(`|module\b|parameter\b|localparam\b|input\b|output\b|inout\b|wire\b|reg\b"
+                         r"|integer\b|genvar\b|function\b|\.|\)|endmodule)")
+CONTROL = re.compile(r"\bif\b|\bcase[zx]?\b|_next\b|_reg(\[[^\]]*\])*\s*<=|state")
+
+
+def candidates():
+    """(file, line number, text, is control) for every line an operator applies to."""
+    out = []
+    for name in rtl_files():
+        in_always = False
+        opened = False
+        depth = 0
+        for number, text in enumerate((RTL / name).read_text().splitlines(), 1):
+            code = strip_comment(text)
+            if re.search(r"\balways\b", code):
+                in_always, opened, depth = True, False, 0
+            if in_always:
+                opens = len(re.findall(r"\bbegin\b|\bcase[zx]?\b", code))
+                depth += opens - len(re.findall(r"\bend\b|\bendcase\b", code))
+                opened = opened or opens > 0
+            if code.strip() and not DECLARATION.match(code) and any(apply(code) for _, apply in OPERATORS):
+                out.append((name, number, text, in_always and bool(CONTROL.search(code))))
+            if in_always and (opened and depth <= 0 or not opened and code.rstrip().endswith(";")):
+                in_always = False
+    return out
+
+
+def pick_operator(code, row):
+    for k in range(len(OPERATORS)):
+        name, apply = OPERATORS[(row + k) % len(OPERATORS)]
+        new = apply(code)
+        if new and new != code:
+            return name, new
+    return None, None
+
+
+def test_for(name):
+    return next(test for prefix, test in TESTS if name.startswith(prefix))
+
+
+def cell(text):
+    return "`` " + text.strip().replace("|", "\\|") + " ``"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--force", action="store_true", help="draw again although table.md exists")
+    args = parser.parse_args()
+    if TABLE.exists() and not args.force:
+        sys.exit("table.md exists: the draw is made once, later rows are only added")
+    RANDOM_SOURCE.parent.mkdir(parents=True, exist_ok=True)
+    RANDOM_SOURCE.write_bytes(random.Random(SEED).randbytes(1 << 16))
+
+    pool = candidates()
+    listing = "\n".join(f"{k}" for k in range(len(pool))) + "\n"
+    order = subprocess.run(["shuf", f"--random-source={RANDOM_SOURCE}"], input=listing, capture_output=True,
+                           text=True, check=True).stdout.split()
+    control = [pool[int(k)] for k in order if pool[int(k)][3]][:HALF]
+    other = [pool[int(k)] for k in order if not pool[int(k)][3]][:COUNT - len(control)]
+    if len(control) < HALF:
+        print(f"only {len(control)} control lines found", file=sys.stderr)
+
+    rows = []
+    for row, (name, number, text, is_control) in enumerate(control + other, 1):
+        code = strip_comment(text)
+        operator, new = pick_operator(code, row)
+        new_text = text.replace(code, new, 1)
+        rows.append(f"| {row} | {name}:{number} | {'control' if is_control else 'data'} | {operator} | "
+                    f"{cell(text)} | {cell(new_text)} | {test_for(name)} |")
+
+    head = [
+        "# Mutants",
+        "",
+        "Each row is a deliberate one-line fault, a test bug put in on purpose. It is applied to a copy of rtl/ by",
+        "run.py and never to rtl/ itself. The lines were drawn once by draw.py with shuf and a random source",
+        f"of 64 KiB that draw.py makes from seed {SEED}, half of them in control logic. A row leaves the table only when",
+        "its mutant does not build or its line is gone, and later draws only add rows.",
+        "",
+        "| row | line | kind | operator | old text | new text | test |",
+        "|---|---|---|---|---|---|---|",
+    ]
+    TABLE.write_text("\n".join(head + rows) + "\n")
+    print(f"wrote {len(rows)} rows to {TABLE}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,135 @@
+#!/usr/bin/env python3
+"""Apply each row of table.md to a copy of the repository and run its test.
+
+A failing test kills the mutant, and so does the testbench's cycle watchdog. A mutant that does not build, or whose
+run passes the wall-clock limit, is reported as such and counts as neither killed nor survived. Every test is first
+run on the unchanged RTL, and a row whose test already fails there is reported as not run.
+"""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
+TABLE = HERE / "table.md"
+WORK = Path(os.environ.get("ICU_BUILD_DIR", ROOT / "build")) / "mutants"
+IGNORE = shutil.ignore_patterns(".git", "build", ".venv", "__pycache__", ".pytest_cache")
+BUILD_ERRORS = ("does not build", "%Error", "CalledProcessError", "Build failed")
+
+
+def rows():
+    out = []
+    for line in TABLE.read_text().splitlines():
+        cells = [c.strip() for c in re.split(r"(?<!\\)\|", line)[1:-1]]
+        if len(cells) == 7 and cells[0].isdigit():
+            row, where, kind, operator, old, new, test = cells
+            path, number = where.rsplit(":", 1)
+            out.append({"row": int(row), "file": path, "line": int(number), "kind": kind, "operator": operator,
+                        "old": unquote(old), "new": unquote(new), "test": test})
+    return out
+
+
+def unquote(text):
+    return text.strip().removeprefix("``").removesuffix("``").strip().replace("\\|", "|")
+
+
+def copy_repo(target):
+    if target.exists():
+        shutil.rmtree(target)
+    shutil.copytree(ROOT, target, ignore=IGNORE, symlinks=True)
+
+
+def apply(repo, mutant):
+    path = repo / "rtl" / mutant["file"]
+    if not path.exists():
+        return "line gone"
+    lines = path.read_text().splitlines(keepends=True)
+    index = mutant["line"] - 1
+    if index >= len(lines) or lines[index].strip() != mutant["old"].strip():
+        return "line gone"
+    ending = "\n" if lines[index].endswith("\n") else ""
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + mutant["new"].strip() + ending
+    path.write_text("".join(lines))
+    return None
+
+
+def run_test(repo, test, build_dir, timeout):
+    env = dict(os.environ, ICU_BUILD_DIR=str(build_dir))
+    command = [sys.executable, "-m", "pytest", "-x", "-q", "--runxfail", "-p", "no:cacheprovider", "-p", "no:xdist",
+               test]
+    try:
+        done = subprocess.run(command, cwd=repo, env=env, capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "timeout", ""
+    output = done.stdout + done.stderr
+    if done.returncode == 0:
+        return "passed", output
+    if "watchdog" in output:
+        return "watchdog", output
+    if any(marker in output for marker in BUILD_ERRORS) and "cocotb tests failed" not in output:
+        return "build error", output
+    return "failed", output
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per test run")
+    parser.add_argument("--rows", type=str, default="", help="comma-separated rows to run")
+    args = parser.parse_args()
+    if not TABLE.exists():
+        sys.exit("mutants: table.md has not been drawn yet")
+    mutants = rows()
+    if args.rows:
+        wanted = {int(r) for r in args.rows.split(",")}
+        mutants = [m for m in mutants if m["row"] in wanted]
+    if not mutants:
+        sys.exit("mutants: no rows to run")
+    WORK.mkdir(parents=True, exist_ok=True)
+
+    # baseline: every test must pass on the unchanged RTL
+    baseline_repo = WORK / "baseline"
+    copy_repo(baseline_repo)
+    tests = sorted({m["test"] for m in mutants})
+    with ThreadPoolExecutor(args.jobs) as pool:
+        base = dict(zip(tests, pool.map(
+            lambda t: run_test(baseline_repo, t, WORK / "baseline_build" / str(tests.index(t)), args.timeout)[0],
+            tests)))
+
+    def one(mutant):
+        if base[mutant["test"]] != "passed":
+            return mutant, f"not run (test {base[mutant['test']]} on unchanged RTL)"
+        repo = WORK / f"row{mutant['row']}" / "repo"
+        copy_repo(repo)
+        problem = apply(repo, mutant)
+        if problem:
+            return mutant, problem
+        outcome, output = run_test(repo, mutant["test"], WORK / f"row{mutant['row']}" / "build", args.timeout)
+        (WORK / f"row{mutant['row']}" / "log.txt").write_text(output)
+        verdict = {"failed": "killed", "watchdog": "killed (watchdog)", "passed": "SURVIVED"}.get(outcome, outcome)
+        return mutant, verdict
+
+    with ThreadPoolExecutor(args.jobs) as pool:
+        results = list(pool.map(one, mutants))
+
+    lines = ["| row | line | operator | result |", "|---|---|---|---|"]
+    for mutant, verdict in results:
+        lines.append(f"| {mutant['row']} | {mutant['file']}:{mutant['line']} | {mutant['operator']} | {verdict} |")
+    report = "\n".join(lines)
+    (WORK / "results.md").write_text(report + "\n")
+    print(report)
+    killed = sum(v.startswith("killed") for _, v in results)
+    survived = sum(v == "SURVIVED" for _, v in results)
+    print(f"mutants: {killed} killed, {survived} survived, {len(results) - killed - survived} not counted")
+    sys.exit(1 if survived or killed + survived == 0 else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,66 @@
+"""Steps shared by the top-level tests."""
+
+from . import spec
+from .driver import CQ_BASE, OUT_BASE, Driver
+from .env import Env
+from .samples import generate
+from .scoreboard import Scoreboard
+
+
+async def bring_up(dut, read_latency=None, configure=True, **driver_options):
+    env = Env(dut, read_latency=read_latency)
+    await env.start()
+    driver = Driver(env, Scoreboard(env), **driver_options)
+    if configure:
+        await driver.configure()
+    return env, driver
+
+
+def segment(env, name, width=128, bits=None, seed=None):
+    bits = bits or env.params["SAMPLE_BITS"]
+    return generate(name, width, bits, env.seed if seed is None else seed)
+
+
+def record_write_cycle(env, driver, job):
+    """Cycle at which the record of `job` was written (AW of its completion-ring slot)."""
+    slot = driver.done.index(job) % driver.cq_size
+    address = CQ_BASE + slot * spec.REC_BYTES
+    cycles = [b.cycle for b in env.mem.write_log[job.writes_before:] if b.addr == address]
+    return cycles[0] if cycles else None
+
+
+def stream_bursts(env, driver, job):
+    """Write bursts of `job`'s stream in the output ring."""
+    start = OUT_BASE + job.ring_offset if getattr(job, "ring_offset", None) is not None else OUT_BASE
+    length = spec.roundup16(len(job.expected.stream))
+    return [b for b in env.mem.write_log[job.writes_before:]
+            if OUT_BASE <= b.addr < OUT_BASE + driver.out_size
+            and (b.addr - start) % driver.out_size < length]
+
+
+def stream_last_beat(driver, job, offset=None):
+    offset = driver.fill if offset is None else offset
+    length = spec.roundup16(len(job.expected.stream))
+    return OUT_BASE + (offset + length - 16) % driver.out_size
+
+
+async def expect_int_status(env, mask, value, what):
+    seen = await env.apb.read(spec.INT_STATUS)
+    env.check(seen & mask == value, f"{what}: INT_STATUS 0x{seen:02x}, expected bits 0x{mask:02x} = 0x{value:02x}")
+    return seen
+
+
+def parse_pass_starts(stream, build_geometry=spec.geometry_w):
+    """Body bit offsets of each pass of an unbudgeted stream, read from its length fields."""
+    width = int.from_bytes(stream[4:6], "little")
+    levels = stream[3] >> 1 & 7
+    n_top, final = stream[10], stream[11]
+    w, _ = build_geometry(width, levels)
+    bits = "".join(f"{byte:08b}" for byte in stream[spec.HEADER_BYTES:-spec.CRC_BYTES])
+    starts = []
+    pos = 0
+    for _ in range(max(n_top - final, 0)):
+        starts.append(pos)
+        lengths = [int(bits[pos + v * w:pos + (v + 1) * w], 2) for v in range(4)]
+        pos += 4 * w + sum(lengths)
+    return starts, w

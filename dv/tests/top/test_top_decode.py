@@ -1,0 +1,325 @@
+"""Top-level tests: decode-only jobs, abort, the budget ladder and throughput."""
+
+from pathlib import Path
+
+import cocotb
+import pytest
+
+from icu_tb import expect, launch, spec
+from icu_tb.driver import DQ_BASE, OUT_BASE
+from icu_tb.flows import bring_up, parse_pass_starts, record_write_cycle, segment
+from icu_tb.params import Case, params
+from icu_tb.samples import flat
+
+HERE = Path(__file__).resolve().parent
+
+CASES = {
+    "top_decode_prefix": Case(builds=("small", "large")),
+    "top_decode_corrupt_header": Case(builds=("small", "large")),
+    "top_decode_length_fields": Case(),
+    "top_decode_flat_and_empty": Case(),
+    "top_abort_fetch": Case(),
+    "top_abort_mid_segment": Case(),
+    "top_budget_ladder": Case(builds=("small", "large")),
+    "top_throughput": Case(builds=("large",), slow=True, watchdog=20_000_000),
+    "top_throughput_small": Case(builds=("small",), slow=True, watchdog=20_000_000),
+}
+
+
+def model_stream(env, name, width=128, budget=0, final=0, levels=4, filt="53", bits=None, tag=0x55):
+    bits = bits or env.params["SAMPLE_BITS"]
+    samples = segment(env, name, width, bits=bits)
+    stream, info = expect.codec().encode_segment(samples, bits, filt, levels, budget, final, tag=tag)
+    return bytes(stream), info
+
+
+def header_patch(stream, offset, value, nbytes=1):
+    data = bytearray(stream)
+    data[offset:offset + nbytes] = value.to_bytes(nbytes, "little")
+    return bytes(data)
+
+
+# decode-only
+@cocotb.test()
+async def top_decode_prefix(dut):
+    env, driver = await bring_up(dut, dq_size=64, cq_size=64)
+    stream, info = model_stream(env, "texture", budget=900)
+    full, _ = model_stream(env, "edges", budget=0, final=3)
+    w = spec.geometry_w(128, 4)[0]
+    body = spec.HEADER_BYTES
+    first_part = body + (4 * w) // 8 + 2
+    lengths = sorted({0, 1, 8, 15, 16, 17, body + 1, body + (4 * w) // 8 - 1, first_part, 200, 450, 700,
+                      len(stream) - 5, len(stream) - 4, len(stream) - 3, len(stream) - 2, len(stream) - 1})
+    jobs = []
+    for length in lengths:
+        jobs.append(driver.expect(driver.decode_job(stream, length=length)))
+    jobs.append(driver.expect(driver.decode_job(stream, complete=False)))
+    jobs.append(driver.expect(driver.decode_job(stream, complete=True)))
+    jobs.append(driver.expect(driver.decode_job(full, complete=True)))
+    jobs.append(driver.expect(driver.decode_job(full, complete=False)))
+    jobs.append(driver.expect(driver.decode_job(full, length=len(full) - 1)))
+    # the stream followed by unrelated bytes, no complete flag: the CRC follows the final pass
+    jobs.append(driver.expect(driver.decode_job(full + bytes(64), complete=False)))
+    await driver.run(jobs, 4_000_000)
+    statuses = {job.record.status for job in jobs if job.record}
+    env.check({spec.ST_OK, spec.ST_TRUNCATED, spec.ST_HEADER_ERROR} <= statuses,
+              f"prefix sweep did not reach every outcome: {sorted(statuses)}")
+    env.finish()
+
+
+@cocotb.test()
+async def top_decode_corrupt_header(dut):
+    env, driver = await bring_up(dut, dq_size=64, cq_size=64)
+    bits = env.params["SAMPLE_BITS"]
+    stream, _ = model_stream(env, "gradient", width=64, budget=400)
+    mag = spec.mag_bits(bits)
+    corruptions = [
+        ("sync low byte", 0, 0x1D, 1), ("sync high byte", 1, 0x5B, 1), ("version 0", 2, 0, 1),
+        ("version 2", 2, 2, 1), ("reserved bits of byte 3", 3, stream[3] | 0x80, 1),
+        ("levels 0", 3, stream[3] & ~0xE, 1), ("levels 5", 3, (stream[3] & ~0xE) | 5 << 1, 1),
+        ("levels 7", 3, (stream[3] & ~0xE) | 7 << 1, 1),
+        ("width 0", 4, 0, 2), ("width 8", 4, 8, 2), ("width 40", 4, 40, 2),
+        ("width above the build", 4, env.params["MAX_COLUMNS"] + 16, 2), ("width 4096", 4, 4096, 2),
+        ("n_top above the magnitude bits", 10, mag + 1, 1), ("n_top upper bits", 10, stream[10] | 0x20, 1),
+        ("final plane above the magnitude bits", 11, mag, 1), ("final plane upper bits", 11, 0x40, 1),
+        ("budget 1", 12, 1, 4), ("budget 19", 12, 19, 4),
+    ]
+    if bits == 12:
+        corruptions.append(("16-bit samples on the small build", 3, stream[3] | 1 << 4, 1))
+    jobs = []
+    for what, offset, value, nbytes in corruptions:
+        for complete in (False, True):
+            job = driver.decode_job(header_patch(stream, offset, value, nbytes), complete=complete, width=64,
+                                    bits=bits)
+            job.what = what
+            jobs.append(driver.expect(job))
+    # a width wider than the destination stride
+    job = driver.decode_job(stream, complete=True, dest_stride=spec.roundup16(spec.row_bytes(64, bits)) - 16)
+    jobs.append(driver.expect(job, spec.ST_HEADER_ERROR))
+    job = driver.decode_job(stream, length=15)
+    jobs.append(driver.expect(job, spec.ST_HEADER_ERROR))
+    for job in jobs:
+        env.check(job.expected.status in (spec.ST_HEADER_ERROR, spec.ST_STREAM_ERROR),
+                  f"{getattr(job, 'what', 'stride')}: the model accepts the corrupted header")
+    await driver.run(jobs, 4_000_000)
+    env.finish()
+
+
+def set_length_field(stream, sub, value, flip_bit=None):
+    """Rewrite (or flip one bit of) length field `sub` of the first pass."""
+    width = int.from_bytes(stream[4:6], "little")
+    levels = stream[3] >> 1 & 7
+    w, _ = spec.geometry_w(width, levels)
+    bits = [int(b) for byte in stream[spec.HEADER_BYTES:] for b in f"{byte:08b}"]
+    start = sub * w
+    if flip_bit is None:
+        bits[start:start + w] = [int(b) for b in f"{value:0{w}b}"]
+    else:
+        bits[start + flip_bit] ^= 1
+    body = bytes(int("".join(map(str, bits[k:k + 8])), 2) for k in range(0, len(bits), 8))
+    return stream[:spec.HEADER_BYTES] + body
+
+
+@cocotb.test()
+async def top_decode_length_fields(dut):
+    env, driver = await bring_up(dut, dq_size=32, cq_size=32)
+    stream, _ = model_stream(env, "texture", budget=0, final=2)
+    _, part_max = spec.geometry_w(128, 4)
+    w = spec.geometry_w(128, 4)[0]
+    jobs = []
+    for sub in range(4):
+        oversized = set_length_field(stream, sub, part_max[sub] + 1)
+        jobs.append(driver.expect(driver.decode_job(oversized, complete=False), spec.ST_STREAM_ERROR))
+    jobs.append(driver.expect(driver.decode_job(set_length_field(stream, 0, (1 << w) - 1), complete=True),
+                              spec.ST_STREAM_ERROR))
+    for bit in (w - 1, w // 2, 0):
+        flipped = set_length_field(stream, 1, 0, flip_bit=bit)
+        job = driver.expect(driver.decode_job(flipped, complete=True))
+        env.check(job.expected.status == spec.ST_STREAM_ERROR, f"model accepts a flipped length bit {bit}")
+        jobs.append(job)
+    corrupt_crc = bytearray(stream)
+    corrupt_crc[-1] ^= 0x40
+    jobs.append(driver.expect(driver.decode_job(bytes(corrupt_crc), complete=True), spec.ST_STREAM_ERROR))
+    jobs.append(driver.expect(driver.decode_job(bytes(corrupt_crc), complete=False), spec.ST_STREAM_ERROR))
+    jobs.append(driver.expect(driver.decode_job(stream + bytes(16), complete=True), spec.ST_STREAM_ERROR))
+    await driver.run(jobs, 3_000_000)
+    env.finish()
+
+
+@cocotb.test()
+async def top_decode_flat_and_empty(dut):
+    env, driver = await bring_up(dut)
+    bits = env.params["SAMPLE_BITS"]
+    jobs = []
+
+    # flat segment: every sample at mid-scale, so every coefficient is zero
+    samples = flat(128, 12, 2048)
+    encode = driver.encode_job(samples, bits=12, levels=4)
+    jobs.append(encode)
+    stream, info = expect.codec().encode_segment(samples, 12, "53", 4)
+    env.check(stream[10] == 0, f"model n_top {stream[10]} for a flat segment")
+    jobs.append(driver.expect(driver.decode_job(stream, complete=True)))
+
+    # final plane at or above n_top: empty body, every coefficient decodes to zero
+    samples = segment(env, "gradient", 64)
+    for final in (8, spec.mag_bits(bits) - 1):
+        job = driver.encode_job(samples, final=final)
+        jobs.append(job)
+        stream, _ = expect.codec().encode_segment(samples, bits, "53", 4, 0, final)
+        if final >= stream[10]:
+            jobs.append(driver.expect(driver.decode_job(stream, complete=True)))
+    stream, _ = model_stream(env, "edges", final=spec.mag_bits(bits) - 1)
+    jobs.append(driver.expect(driver.decode_job(stream, complete=True)))
+    await driver.run(jobs, 2_000_000)
+    decoded = [job for job in jobs if job.kind == "decode"]
+    env.check(all(job.record and job.record.status == spec.ST_OK for job in decoded),
+              "a flat or empty stream did not decode with OK")
+    env.finish()
+
+
+# abort
+async def wait_halted(env, limit=200_000):
+    async def halted():
+        return await env.apb.read(spec.STATUS) & spec.STATUS_HALTED
+    await env.wait_for(halted, limit, poll=16, what="HALTED after abort")
+    status = await env.apb.read(spec.STATUS)
+    env.check(status >> 8 & 0xF == spec.HALT_ABORTED, f"HALT_CODE {status >> 8 & 0xF} after abort")
+    env.check(not status & spec.STATUS_ABORTING, "ABORTING still set after the halt")
+    env.check(not await env.apb.read(spec.CTRL) & spec.CTRL_ENABLE, "ENABLE still set after abort")
+
+
+@cocotb.test()
+async def top_abort_fetch(dut):
+    env, driver = await bring_up(dut, read_latency=400)
+    await env.apb.write(spec.INT_ENABLE, spec.INT_HALT)
+    job = driver.encode_job(segment(env, "texture", 32), budget=300)
+    await driver.submit(job)
+    await env.wait_for(lambda: any(b.addr == DQ_BASE for b in env.mem.read_log), 2000, what="descriptor fetch")
+    await env.apb.write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ABORT)
+    env.check(await env.apb.read(spec.STATUS) & (spec.STATUS_ABORTING | spec.STATUS_HALTED),
+              "STATUS shows neither ABORTING nor HALTED after the abort write")
+    env.check(await env.apb.read(spec.CTRL) & spec.CTRL_ABORT == 0, "CTRL.ABORT reads 1")
+    await wait_halted(env)
+    await env.cycles(600)
+    env.check(await env.apb.read(spec.DQ_HEAD) == 0, "a descriptor whose fetch was cut by abort was consumed")
+    env.check(await env.apb.read(spec.CQ_HEAD) == 0, "a record was written for an unconsumed descriptor")
+    env.check(env.irq_level() == 1, "irq low after the abort halt with HALT enabled")
+
+    # resume: the same descriptor is fetched again and completes
+    env.mem.read_latency = 0
+    await env.apb.write(spec.INT_STATUS, spec.INT_ALL)
+    await env.apb.write(spec.CTRL, spec.CTRL_ENABLE)
+    await driver.wait_all(400_000)
+    await driver.check_final_pointers()
+    env.finish()
+
+
+@cocotb.test()
+async def top_abort_mid_segment(dut):
+    env, driver = await bring_up(dut)
+    jobs = [driver.encode_job(segment(env, name, 256), budget=2500) for name in ("texture", "edges", "noise")]
+    for job in jobs:
+        job.allow_abort = True
+        await driver.submit(job)
+    first = jobs[0]
+    await env.wait_for(lambda: env.mem.writes_in(OUT_BASE, OUT_BASE + driver.out_size, since=first.writes_before),
+                       400_000, poll=4, what="the first stream write")
+    await env.apb.write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ABORT)
+    await wait_halted(env, 400_000)
+    consumed = await env.apb.read(spec.DQ_HEAD)
+    await env.cycles(200)
+    unconsumed = list(driver.pending)[consumed:]
+    driver.pending = type(driver.pending)(list(driver.pending)[:consumed])
+    await driver.wait_all(10_000)
+    records = [job.record for job in jobs[:consumed]]
+    env.check(all(r is not None for r in records), "a consumed descriptor has no record after abort")
+    statuses = [r.status for r in records if r]
+    aborted = [s == spec.ST_ABORTED for s in statuses]
+    env.check(any(aborted), f"no ABORTED record after an abort mid-segment: {statuses}")
+    env.check(aborted == sorted(aborted), f"a finished record follows an ABORTED one: {statuses}")
+    wptr = await env.apb.read(spec.OUT_WPTR)
+    env.check(wptr == driver.fill, f"OUT_WPTR 0x{wptr:x} after abort, software expects 0x{driver.fill:x}")
+
+    # resume: unconsumed descriptors run, the next stream starts at the committed pointer
+    for job in unconsumed:
+        job.allow_abort = False
+        driver.pending.append(job)
+    extra = driver.encode_job(segment(env, "gradient", 64), budget=400)
+    await env.apb.write(spec.CTRL, spec.CTRL_ENABLE)
+    await driver.run([extra], 2_000_000)
+    await driver.check_final_pointers()
+    env.finish()
+
+
+# budget ladder
+def masked_bits(stream, starts, w):
+    """Body bits with the cut pass's length fields set aside, as a string."""
+    body = "".join(f"{byte:08b}" for byte in stream[spec.HEADER_BYTES:-spec.CRC_BYTES])
+    room = len(body)
+    cut = max((s for s in starts if s <= room), default=0)
+    hide = range(cut, min(cut + 4 * w, room))
+    return "".join("x" if k in hide else bit for k, bit in enumerate(body))
+
+
+@cocotb.test()
+async def top_budget_ladder(dut):
+    env, driver = await bring_up(dut, dq_size=32, cq_size=32)
+    samples = segment(env, "texture", 128)
+    budgets = [20, 21, 23, 24, 25, 30, 40, 64, 100, 177, 256, 400, 640, 1000, 1600, 0]
+    jobs = [driver.encode_job(samples, budget=b, decode_back=(k % 3 == 0), tag=0x777) for k, b in enumerate(budgets)]
+    await driver.run(jobs, 6_000_000)
+    streams = {job.budget: job.ring_stream for job in jobs if job.ring_stream}
+    env.check(len(streams) == len(budgets), "not every budget gave a committed stream")
+    full = streams.get(0)
+    if full:
+        starts, w = parse_pass_starts(full)
+        full_bits = "".join(f"{byte:08b}" for byte in full[spec.HEADER_BYTES:-spec.CRC_BYTES])
+        for budget, stream in sorted(streams.items()):
+            if not budget:
+                continue
+            env.check(len(stream) <= budget, f"budget {budget}: stream of {len(stream)} bytes")
+            env.check(stream[:12] == full[:12], f"budget {budget}: header differs outside the budget field")
+            mine = masked_bits(stream, starts, w)
+            for k, bit in enumerate(mine):
+                if bit != "x" and k < len(full_bits) and bit != full_bits[k]:
+                    env.error(f"budget {budget}: body bit {k} differs from the unbudgeted stream")
+                    break
+    env.finish()
+
+
+# throughput
+async def throughput(dut, width, budget_bits_per_sample, target, count=4):
+    env, driver = await bring_up(dut, read_latency=100, out_size=1 << 20)
+    bits = env.params["SAMPLE_BITS"]
+    budget = 32 * width * budget_bits_per_sample // 8
+    names = ("texture", "periodic64")
+    jobs = [driver.encode_job(segment(env, names[k % 2], width, seed=k), budget=budget, decode_back=True)
+            for k in range(count)]
+    for job in jobs:
+        driver.expect(job)
+    await driver.run(jobs, 20_000_000)
+    cycles = [record_write_cycle(env, driver, job) for job in jobs]
+    if None in cycles:
+        env.error("a record write was not found in the write log")
+        env.finish()
+    steady = (cycles[-1] - cycles[0]) / (count - 1)
+    rate = 32 * width / steady
+    env.log.info("throughput: %.3f samples per clock (%d cycles per segment, %s-bit, width %d, target %.2f)",
+                 rate, steady, bits, width, target)
+    env.check(rate >= target, f"throughput {rate:.3f} samples per clock, target {target}")
+    env.finish()
+
+
+@cocotb.test()
+async def top_throughput(dut):
+    await throughput(dut, 2048, 2, 1.0)
+
+
+@cocotb.test()
+async def top_throughput_small(dut):
+    await throughput(dut, 1024, 2, 0.25)
+
+
+@pytest.mark.parametrize("build,case", params(CASES))
+def test_top_decode(build, case):
+    launch.run_case(build, case, "test_top_decode", HERE, seed=3, watchdog=CASES[case].watchdog)

@@ -337,7 +337,8 @@ A record is 32 bytes, written as two 128-bit beats.
      - corrected SECDED errors of the segment, saturating
 
 Fields that a job does not measure are 0.
-A record with a status from 0x10 to 0x1F carries only the tag, the status and the decode-job bit, and its other fields are 0.
+A record with a status from 0x10 to 0x1F carries only the tag, the status and the decode-job bit (set for job type 1 only), and its other fields are 0.
+For ``CHECK_READ_ERROR`` the error figures are 0, because they were not measured.
 The lossless bit is set for every 5/3 encode job with final plane 0 whose stream was not cut, with or without decode-back.
 
 For a decode job the record carries n_top from the header, the last plane from the parse (the plane of the last pass whose length fields were read, or n_top when none) and cut sub-stream 7.
@@ -393,7 +394,7 @@ Words 1, 5, 6 and 7 and bits 26 and 27 are 0.
      - decode-back rejected the header or the stream
 
 Codes 0x10 to 0x1F fail the segment.
-No stream is committed, and nothing is written at a decode destination, except after an uncorrectable error in the reconstruction buffer (section Errors).
+No stream is committed, and nothing is written at a decode destination, except that a decode job's samples can be partly written before a write error or an uncorrectable error in the reconstruction buffer ends it (section Errors).
 Codes 0x20 to 0x2F are given to an encode job whose stream was written with OKAY responses throughout.
 That stream is complete and committed, and only its check failed.
 

@@ -76,7 +76,15 @@ formal:
 psnr:
 	$(PYTHON) dv/model/psnr_report.py
 
-coverage synth pnr model:
+PNR_UNITS ?= icu_regs
+
+synth:
+	syn/run.sh synth top large
+
+pnr:
+	@for unit in $(PNR_UNITS); do syn/run.sh pnr $$unit small || exit 1; done
+
+coverage model:
 	@echo "$@: not built yet" >&2; exit 1
 
 mutants:

@@ -1,0 +1,58 @@
+export PLATFORM = asap7
+
+ICU_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+ICU_RTL_DIR := $(abspath $(ICU_SYN_DIR)/../rtl)
+
+# syn/run.sh sets the unit, the build and the build's parameters
+ICU_UNIT ?= icu_top
+ICU_BUILD ?= small
+ifeq ($(strip $(ICU_TOP_PARAMS)),)
+  $(error ICU_TOP_PARAMS is not set, run the flow through syn/run.sh)
+endif
+
+export DESIGN_NAME = $(ICU_UNIT)
+export DESIGN_NICKNAME = $(ICU_UNIT)
+export FLOW_VARIANT = $(ICU_BUILD)
+export VERILOG_TOP_PARAMS = $(ICU_TOP_PARAMS)
+
+# The block reads the build's file list, and a unit finds its submodules in rtl/.
+# The RAM wrappers map to macros in place of the behavioural models.
+ICU_RAM_MODELS = icu_ram_sp.v icu_ram_1r1w.v
+ICU_RAM_MACROS = $(ICU_SYN_DIR)/icu_ram_sp_asap7.v $(ICU_SYN_DIR)/icu_ram_1r1w_asap7.v
+ifeq ($(ICU_UNIT),icu_top)
+  export VERILOG_FILES = $(addprefix $(ICU_RTL_DIR)/, \
+      $(filter-out $(ICU_RAM_MODELS),$(filter %.v,$(shell cat $(ICU_RTL_DIR)/icu_$(ICU_BUILD).f)))) \
+      $(ICU_RAM_MACROS)
+else
+  export VERILOG_FILES = $(ICU_RTL_DIR)/$(ICU_UNIT).v $(ICU_RAM_MACROS)
+  export SYNTH_SLANG_ARGS = -y $(ICU_RTL_DIR) --libext .v
+endif
+export VERILOG_INCLUDE_DIRS = $(ICU_RTL_DIR)
+export SDC_FILE = $(ICU_SYN_DIR)/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export ADDER_MAP_FILE :=
+
+# RAM macros of the platform
+ICU_MACROS = \
+    fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
+    fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \
+    fakeram_32x46 fakeram_64x20 fakeram_64x22 fakeram_256x64 fakeram_256x128 fakeram_512x8 \
+    fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(ICU_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(ICU_MACROS),$(LIB_DIR)/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan and placement
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2

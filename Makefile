@@ -17,7 +17,7 @@ params = $(shell $(PYTHON) -c 'import ast, sys; \
     getattr(n.targets[0], "id", "") == "BUILD_PARAMS"); \
   print(" ".join(f"-G{k}={v}" for k, v in table[sys.argv[1]].items()))' $(1))
 
-.PHONY: all lint test elab coverage formal mutants synth pnr model psnr clean tools-lint tools-elab tools-test
+.PHONY: all lint test test-slow elab coverage formal mutants synth pnr model psnr clean tools-lint tools-elab tools-test
 
 all: lint test elab
 
@@ -47,6 +47,9 @@ lint: tools-lint
 
 test: tools-test
 	$(PYTHON) -m pytest $(PYTEST_ARGS) -rfExX dv/tests
+
+test-slow: tools-test
+	$(PYTHON) -m pytest -n auto -m slow -rfExX dv/tests
 
 elab: tools-elab
 	@status=0; \

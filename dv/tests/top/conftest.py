@@ -6,6 +6,3 @@ for path in (DV / "tb", DV / "tests", DV / "model", DV / "tests" / "cases"):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
 
-
-def pytest_configure(config):
-    config.addinivalue_line("markers", "slow: long top-level run kept out of the default CI set")

@@ -249,7 +249,9 @@ async def stage_flush_and_reset(dut):
 STAGE_BUILDS = [("large", None), ("small", None), ("large", 128), ("small", 256)]
 
 
-@pytest.mark.parametrize("build,buffer_words", STAGE_BUILDS,
+@pytest.mark.parametrize("build,buffer_words",
+                         [pytest.param(*case, marks=pytest.mark.slow) if case == ("small", 256) else case
+                          for case in STAGE_BUILDS],
                          ids=[b + (f"_buffer{w}" if w else "") for b, w in STAGE_BUILDS])
 def test_assembler(monkeypatch, build, buffer_words):
     """Small lane buffers (still one worst-case pass at width 128) with a slow sink make the lanes stall."""

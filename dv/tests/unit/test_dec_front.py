@@ -279,8 +279,12 @@ TESTS = ["lossless_round_trip", "budget_ladder", "final_planes", "prefixes", "co
          "ring_wrap_and_read_error", "full_width", "buffer_reuse"]
 
 
-@pytest.mark.parametrize("build", ["large", "small"])
-@pytest.mark.parametrize("testcase", TESTS)
+SLOW_CASES = {("budget_ladder", "large"), ("full_width", "large")}
+
+
+@pytest.mark.parametrize("testcase,build",
+                         [pytest.param(t, b, marks=pytest.mark.slow) if (t, b) in SLOW_CASES else (t, b)
+                          for t in TESTS for b in ("large", "small")])
 def test_dec_front(build, testcase, monkeypatch):
     # the runner refuses the relative results file while it sees pytest's marker variable
     monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)

@@ -431,7 +431,13 @@ LANE_BUILDS = [("large", 0, None), ("large", 1, None), ("large", 2, None), ("lar
                ("small", 0, None), ("large", 0, 128), ("small", 0, 256)]
 
 
-@pytest.mark.parametrize("build,lane,buffer_words", LANE_BUILDS,
+# lanes 1 to 3 differ from lane 0 only in their sub-stream numbers, and the small buffers only in stalls
+SLOW_LANES = {("large", 1, None), ("large", 2, None), ("large", 3, None), ("small", 0, 256)}
+
+
+@pytest.mark.parametrize("build,lane,buffer_words",
+                         [pytest.param(*case, marks=pytest.mark.slow) if case in SLOW_LANES else case
+                          for case in LANE_BUILDS],
                          ids=[f"{b}{l}" + (f"_buffer{w}" if w else "") for b, l, w in LANE_BUILDS])
 def test_enc_lane(monkeypatch, build, lane, buffer_words):
     """Small buffers (still one worst-case pass at width 128) make the slow reader stall the lane."""

@@ -381,13 +381,13 @@ module icu_scheduler #(
   always @(*) begin
     s4_status = status_reg[s4_slot_reg];
     if (s4_encode) begin
-      if (check_read_error_reg) s4_status = `ICU_ST_CHECK_READ_ERROR;
-      else if (s4_y_error) s4_status = `ICU_ST_CHECK_ECC_ERROR;
+      if (s4_y_error) s4_status = `ICU_ST_CHECK_ECC_ERROR;
+      else if (check_read_error_reg) s4_status = `ICU_ST_CHECK_READ_ERROR;
       else if (s4_lossless && (max_error_reg[s4_slot_reg] != 17'd0))
         s4_status = `ICU_ST_LOSSLESS_FAULT;
     end else begin
-      if (smp_error_reg) s4_status = `ICU_ST_WRITE_ERROR;
-      else if (s4_y_error) s4_status = `ICU_ST_ECC_ERROR;
+      if (s4_y_error) s4_status = `ICU_ST_ECC_ERROR;
+      else if (smp_error_reg) s4_status = `ICU_ST_WRITE_ERROR;
     end
   end
 
@@ -573,6 +573,12 @@ module icu_scheduler #(
     if (s4_finish) begin
       status_reg[s4_slot_reg] <= s4_status;
       corrected_reg[s4_slot_reg] <= add_saturate(corrected_reg[s4_slot_reg], s4_corr_reg);
+
+      // a second source read with an error response measured nothing
+      if (s4_status == `ICU_ST_CHECK_READ_ERROR) begin
+        max_error_reg[s4_slot_reg] <= 17'd0;
+        sse_reg[s4_slot_reg] <= 48'd0;
+      end
     end
   end
 

@@ -79,9 +79,14 @@ module icu_axi_chk (
     end
   end
 
-  // a cycle of reset has passed; flops are undefined before the first edge
+  // two edges in reset have passed; flops are undefined before the first edge
+  // the simulator can run this block once at time 0 without a clock edge, so one stage is not enough
+  reg entered_reset_reg = 1'b0;
   reg held_in_reset_reg = 1'b0;
-  always @(posedge clk) held_in_reset_reg <= !rst_n;
+  always @(posedge clk) begin
+    entered_reset_reg <= !rst_n;
+    held_in_reset_reg <= entered_reset_reg && !rst_n;
+  end
 
   // read address: held until accepted, at most 16 beats, inside one 4 KB page
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -338,7 +338,7 @@ A record is 32 bytes, written as two 128-bit beats.
 
 Fields that a job does not measure are 0.
 A record with a status from 0x10 to 0x1F carries only the tag, the status and the decode-job bit (set for job type 1 only), and its other fields are 0.
-For ``CHECK_READ_ERROR`` the error figures are 0, because they were not measured.
+For ``CHECK_READ_ERROR`` and ``CHECK_STREAM_ERROR`` the error figures are 0, because they were not measured, and for ``CHECK_ECC_ERROR`` they are measured on the reconstruction as it was read.
 The lossless bit is set for every 5/3 encode job with final plane 0 whose stream was not cut, with or without decode-back.
 
 For a decode job the record carries n_top from the header, the last plane from the parse (the plane of the last pass whose length fields were read, or n_top when none) and cut sub-stream 7.
@@ -676,7 +676,7 @@ When one job meets several faults, the record reports the first that applies in 
    * - encode
      - ``READ_ERROR`` on the first source read; ``WRITE_ERROR``; ``ECC_ERROR``; ``CHECK_READ_ERROR`` on the read-back; ``CHECK_STREAM_ERROR``; ``CHECK_ECC_ERROR``; ``CHECK_READ_ERROR`` on the second source read; ``LOSSLESS_FAULT``
    * - decode
-     - the decoder's status (``READ_ERROR``, ``HEADER_ERROR``, ``STREAM_ERROR``, ``TRUNCATED``); ``ECC_ERROR``; ``WRITE_ERROR``
+     - the decoder's errors (``READ_ERROR``, ``HEADER_ERROR``, ``STREAM_ERROR``); ``ECC_ERROR``; ``WRITE_ERROR``; ``TRUNCATED``
 
 The interrupt bits ``DONE``, ``SEG_FAIL`` and ``LOSSLESS`` and the counters ``CNT_DONE``, ``CNT_FAILED`` and ``CNT_LOSSLESS`` change when the record's write response arrives.
 The SECDED bits and counters change for each word read with an error, and the AXI error counters for each transfer command that saw an error response.

@@ -228,7 +228,8 @@ class Driver:
             job.expected = expect.encode(job, self.env.build)
             if status is not None:
                 job.expected.status = status
-                if status >= spec.ST_CHECK_READ_ERROR:
+                # a failed read-back or second read, or a rejected read-back, measures nothing
+                if status in (spec.ST_CHECK_READ_ERROR, spec.ST_CHECK_STREAM_ERROR):
                     job.expected.fields["max_err"] = 0
                     job.expected.fields["sse"] = 0
         return job

@@ -12,19 +12,14 @@ from icu_tb.params import Case, params
 
 HERE = Path(__file__).resolve().parent
 
-# seed 2 gives an initial state in which a read DMA requester handshake is still active one clock into reset
-RESET_QUIET = ("icu_read_dma_chk: requester handshakes not quiet at the second clock of reset from the random "
-               "initial state of seed 2")
-
 CASES = {
-    "top_back_to_back_wrap": Case(builds=("small", "large"), known=RESET_QUIET),
-    "top_small_output_ring": Case(known=RESET_QUIET),
-    "top_bresp_delays": Case(known=RESET_QUIET),
-    "top_random_latency_backpressure": Case(builds=("small", "large"), known=RESET_QUIET),
-    "top_stream_write_error": Case(known=RESET_QUIET),
-    "top_read_errors": Case(known=RESET_QUIET + "; past that, a CHECK_READ_ERROR record reports max_err and SSE "
-                                               "measured against the failed source beat where 0 is expected"),
-    "top_reset_each_stage": Case(known=RESET_QUIET),
+    "top_back_to_back_wrap": Case(builds=("small", "large")),
+    "top_small_output_ring": Case(),
+    "top_bresp_delays": Case(),
+    "top_random_latency_backpressure": Case(builds=("small", "large")),
+    "top_stream_write_error": Case(),
+    "top_read_errors": Case(),
+    "top_reset_each_stage": Case(),
 }
 
 NAMES = ("texture", "edges", "noise", "gradient", "periodic64", "checkerboard")

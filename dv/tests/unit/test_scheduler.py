@@ -96,10 +96,10 @@ class Job:
                 return CHECK_STREAM_ERROR
             if "y_decode_uncorr" in f:
                 return CHECK_ECC_ERROR
-            if "chk_err" in f:
-                return CHECK_READ_ERROR
             if "inv_ecc" in f:
                 return CHECK_ECC_ERROR
+            if "chk_err" in f:
+                return CHECK_READ_ERROR
             if "lossless" in f:
                 return LOSSLESS_FAULT
             return OK
@@ -371,7 +371,9 @@ class SchedulerBench:
                          cut_sub=job.cut_sub,
                          lossless=int(job.filter == 0 and job.final_plane == 0 and job.cut == 0))
             if job.runs(4):
-                e.update(max_error=job.max_error, sse=job.sse)
+                # figures of a failed second read were not measured
+                measured = status != CHECK_READ_ERROR
+                e.update(max_error=job.max_error if measured else 0, sse=job.sse if measured else 0)
         return e
 
 

@@ -77,7 +77,7 @@ formal:
 	$(PYTHON) dv/formal/run.py
 
 psnr:
-	$(PYTHON) dv/model/psnr_report.py
+	@status=0; for bits in 12 16; do $(PYTHON) dv/model/psnr_report.py --bits $$bits || status=1; done; exit $$status
 
 PNR_UNITS ?= icu_regs
 

@@ -90,8 +90,10 @@ pnr:
 coverage model:
 	@echo "$@: not built yet" >&2; exit 1
 
+MUTANT_ARGS ?=
+
 mutants:
-	$(PYTHON) dv/mutants/run.py
+	$(PYTHON) dv/mutants/run.py $(MUTANT_ARGS)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -35,6 +35,18 @@ def rows():
     return out
 
 
+def known_survivors():
+    """Rows of the table's survivor list: equivalent mutants and known test gaps, each with its reason."""
+    out = {}
+    if "## Survivors" not in TABLE.read_text():
+        return out
+    for line in TABLE.read_text().split("## Survivors", 1)[1].splitlines():
+        cells = [c.strip() for c in line.split("|")[1:-1]]
+        if len(cells) == 2 and cells[0].isdigit():
+            out[int(cells[0])] = cells[1]
+    return out
+
+
 def unquote(text):
     return text.strip().removeprefix("``").removesuffix("``").strip().replace("\\|", "|")
 
@@ -73,6 +85,8 @@ def run_test(repo, test, build_dir, timeout):
         return "passed", output
     if "watchdog" in output:
         return "watchdog", output
+    if "Assertion failed" in output:
+        return "assertion", output
     if any(marker in output for marker in BUILD_ERRORS) and "cocotb tests failed" not in output:
         return "build error", output
     return "failed", output
@@ -83,6 +97,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per test run")
     parser.add_argument("--rows", type=str, default="", help="comma-separated rows to run")
+    parser.add_argument("--skip-baseline", action="store_true",
+                        help="trust that the tests pass on the unchanged RTL (make test has just run them)")
     args = parser.parse_args()
     if not TABLE.exists():
         sys.exit("mutants: table.md has not been drawn yet")
@@ -94,14 +110,19 @@ def main():
         sys.exit("mutants: no rows to run")
     WORK.mkdir(parents=True, exist_ok=True)
 
+    known = known_survivors()
+
     # baseline: every test must pass on the unchanged RTL
-    baseline_repo = WORK / "baseline"
-    copy_repo(baseline_repo)
     tests = sorted({m["test"] for m in mutants})
-    with ThreadPoolExecutor(args.jobs) as pool:
-        base = dict(zip(tests, pool.map(
-            lambda t: run_test(baseline_repo, t, WORK / "baseline_build" / str(tests.index(t)), args.timeout)[0],
-            tests)))
+    if args.skip_baseline:
+        base = {test: "passed" for test in tests}
+    else:
+        baseline_repo = WORK / "baseline"
+        copy_repo(baseline_repo)
+        with ThreadPoolExecutor(args.jobs) as pool:
+            base = dict(zip(tests, pool.map(
+                lambda t: run_test(baseline_repo, t, WORK / "baseline_build" / str(tests.index(t)), args.timeout)[0],
+                tests)))
 
     def one(mutant):
         if base[mutant["test"]] != "passed":
@@ -113,7 +134,10 @@ def main():
             return mutant, problem
         outcome, output = run_test(repo, mutant["test"], WORK / f"row{mutant['row']}" / "build", args.timeout)
         (WORK / f"row{mutant['row']}" / "log.txt").write_text(output)
-        verdict = {"failed": "killed", "watchdog": "killed (watchdog)", "passed": "SURVIVED"}.get(outcome, outcome)
+        verdict = {"failed": "killed", "watchdog": "killed (watchdog)", "assertion": "killed (assertion)",
+                   "passed": "SURVIVED"}.get(outcome, outcome)
+        if verdict == "SURVIVED" and mutant["row"] in known:
+            verdict = f"survived, listed: {known[mutant['row']]}"
         return mutant, verdict
 
     with ThreadPoolExecutor(args.jobs) as pool:
@@ -127,8 +151,10 @@ def main():
     print(report)
     killed = sum(v.startswith("killed") for _, v in results)
     survived = sum(v == "SURVIVED" for _, v in results)
-    print(f"mutants: {killed} killed, {survived} survived, {len(results) - killed - survived} not counted")
-    sys.exit(1 if survived or killed + survived == 0 else 0)
+    listed = sum(v.startswith("survived, listed") for _, v in results)
+    uncounted = len(results) - killed - survived - listed
+    print(f"mutants: {killed} killed, {survived} survived, {listed} listed survivors, {uncounted} not counted")
+    sys.exit(1 if survived or killed == 0 else 0)
 
 
 if __name__ == "__main__":

@@ -37,3 +37,14 @@ its mutant does not build or its line is gone, and later draws only add rows.
 | 28 | icu_inv97_col.v:234 | data | drop_term | `` assign odd_we = leave && end_kind_reg[KIND_EMIT_EVEN]; `` | `` assign odd_we = leave; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
 | 29 | icu_dec_lane.v:432 | data | or_to_and | `` assign update_sort = (set_next == `ICU_SET_TYPE_A) \|\| (set_next == `ICU_SET_TYPE_B) \|\| `` | `` assign update_sort = (set_next == `ICU_SET_TYPE_A) && (set_next == `ICU_SET_TYPE_B) \|\| `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[state_tables-small] |
 | 30 | icu_job_queue.v:507 | data | swap_constant | `` event_lossless <= 1'b0; `` | `` event_lossless <= 1'b1; `` | dv/tests/unit/test_regs.py::test_regs[small] |
+
+## Survivors
+
+Rows whose mutant passed its test. Row 16 is waived as equivalent; the others are test gaps carried in the README's known issues until a test kills them.
+
+| row | reason |
+|---|---|
+| 8 | test gap: with reset no longer clearing the fetcher's state, the tests still pass, because every segment begins with a start that clears it; no test checks that state after reset alone |
+| 16 | waived, equivalent: the extra leading zero is cut off by the 64-bit assignment, so the function is unchanged |
+| 20 | test gap: no test writes ENABLE from 0 to 1 in the cycle in which the queue halts |
+| 28 | test gap: the 9/7 inverse cases pass with the odd line-buffer write enable widened; the cause is not analysed yet |

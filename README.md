@@ -118,6 +118,6 @@ The large build passes lint, elaboration and the top-level register, reset, desc
 - Bound checkers can fire at time 0 for some random initial states other than the fixed seeds, because each instance's copy of the clock starts at its own random value; the tests use fixed seeds on which this does not happen.
 - The proof of state-table coherence is bounded to 24 clocks, within which the encoder never re-reads an entry it wrote; the rule that an entry leaves `IDLE` only when its parent's set splits is not proved.
 - Not tested yet: alternating encode and decode-only jobs, a rich segment followed by a tightly budgeted one at the top level, the 64-column periodic throughput run with each lane's share of decisions, and uncorrectable SECDED errors at the top level.
-- Three mutants of `dv/mutants/table.md` survive their tests and wait for a test that kills them: row 8 (the inverse fetcher's reset term), row 20 (an ENABLE write in the cycle the queue halts) and row 28 (the 9/7 inverse column's odd write enable). Row 16 is waived as equivalent.
+- Four mutants of `dv/mutants/table.md` survive their tests and wait for a test that kills them: row 5 (the reset value of the scheduler's stage-2 corrected count), row 8 (the inverse fetcher's reset term), row 20 (an ENABLE write in the cycle the queue halts) and row 28 (the 9/7 inverse column's odd write enable). Row 16 is waived as equivalent.
 - `make coverage` is not built.
 - The platform's `fakeregfile` simulation models carry the one-port pin list, so the gate-level reset check in Icarus needs project models of the 1R1W macros; it has not been run.

@@ -44,6 +44,7 @@ Rows whose mutant passed its test. Row 16 is waived as equivalent; the others ar
 
 | row | reason |
 |---|---|
+| 5 | test gap: the scheduler test passes with the stage-2 corrected count reset to 1; every encode job clears it at its start, and whether a stale value can reach a record is not analysed yet |
 | 8 | test gap: with reset no longer clearing the fetcher's state, the tests still pass, because every segment begins with a start that clears it; no test checks that state after reset alone |
 | 16 | waived, equivalent: the extra leading zero is cut off by the 64-bit assignment, so the function is unchanged |
 | 20 | test gap: no test writes ENABLE from 0 to 1 in the cycle in which the queue halts |

@@ -69,6 +69,7 @@ CI runs `.ci/run`, which installs what is missing, makes a Python environment in
 ## Measured results
 
 Every figure below names the command that measured it.
+`.ci/run` on a clean clone with an empty HOME passed lint and elaboration of both builds and 199 tests of `make test`, and `make mutants` killed 25 of the 30 mutants and found the other five in the table's survivor list, in 19 minutes on 8 cores.
 Throughput and PSNR are measured on the segments of `dv/tests/cases/cases.py`.
 
 | Target (requirements) | Measured | Command | Met |

@@ -82,7 +82,9 @@ psnr:
 PNR_UNITS ?= icu_regs
 
 synth:
-	syn/run.sh synth top large
+	@for tool in yosys openroad; do command -v $$tool >/dev/null || { echo "synth: $$tool not found" >&2; exit 1; }; done
+	@test -n "$${FLOW_HOME:-}" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
+	@status=0; for build in $(BUILDS); do syn/run.sh design $$build || status=1; done; exit $$status
 
 pnr:
 	@for unit in $(PNR_UNITS); do syn/run.sh pnr $$unit small || exit 1; done

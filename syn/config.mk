@@ -3,16 +3,18 @@ export PLATFORM = asap7
 ICU_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 ICU_RTL_DIR := $(abspath $(ICU_SYN_DIR)/../rtl)
 
-# syn/run.sh sets the unit, the build and the build's parameters
+# syn/run.sh sets the unit, the build, the parameters, and for the design mode the variant, the black
+# boxes of the top and the unit netlists linked under it
 ICU_UNIT ?= icu_top
 ICU_BUILD ?= small
+ICU_VARIANT ?= $(ICU_BUILD)
 ifeq ($(strip $(ICU_TOP_PARAMS)),)
   $(error ICU_TOP_PARAMS is not set, run the flow through syn/run.sh)
 endif
 
 export DESIGN_NAME = $(ICU_UNIT)
 export DESIGN_NICKNAME = $(ICU_UNIT)
-export FLOW_VARIANT = $(ICU_BUILD)
+export FLOW_VARIANT = $(ICU_VARIANT)
 export VERILOG_TOP_PARAMS = $(ICU_TOP_PARAMS)
 
 # The block reads the build's file list, and a unit finds its submodules in rtl/.
@@ -29,6 +31,8 @@ else
 endif
 export VERILOG_INCLUDE_DIRS = $(ICU_RTL_DIR)
 export SDC_FILE = $(ICU_SYN_DIR)/constraint.sdc
+export SYNTH_BLACKBOXES = $(ICU_BLACKBOXES)
+export SYNTH_NETLIST_FILES = $(ICU_NETLISTS)
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -1,0 +1,90 @@
+#!/usr/bin/env python3
+"""Split the top into its units for synthesis, and link the unit netlists back under it.
+
+list: print one line per unit instance of the black-boxed top netlist, as
+  variant module NAME=VALUE ...
+link: write the top netlist with every unit instance pointing at its variant's
+  module, and each unit netlist with its top module renamed to its variant.
+"""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+INSTANCE = re.compile(r"^(\s*)(\w+) #\((.*?)\n\s*\) (\S+)\s+\(", re.S | re.M)
+PARAMETER = re.compile(r"\.(\w+)\((\d+)'b([01]+)\)")
+
+
+def instances(text, units):
+    found = []
+    for match in INSTANCE.finditer(text):
+        module, body, name = match.group(2), match.group(3), match.group(4)
+        if module not in units:
+            continue
+        params = {key: int(bits, 2) for key, _, bits in PARAMETER.findall(body)}
+        if body.count("(") != len(params):
+            raise SystemExit(f"units: unparsed parameter of {name}: {body.strip()[:80]}")
+        found.append((match, module, name, params))
+    return found
+
+
+def variants(found):
+    # one variant per module and parameter set, numbered in order of appearance
+    table = {}
+    for _, module, _, params in found:
+        key = (module, tuple(sorted(params.items())))
+        if key not in table:
+            count = sum(1 for other in table if other[0] == module)
+            table[key] = f"{module}_v{count}"
+    return table
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("mode", choices=("list", "link"))
+    parser.add_argument("--top", required=True, help="black-boxed top netlist")
+    parser.add_argument("--units", required=True, help="unit module names, space separated")
+    parser.add_argument("--netlists", help="folder holding <variant>.v unit netlists (link)")
+    parser.add_argument("--out", help="output folder (link)")
+    args = parser.parse_args()
+
+    text = Path(args.top).read_text()
+    units = set(args.units.split())
+    found = instances(text, units)
+    missing = units - {module for _, module, _, _ in found}
+    if missing:
+        print(f"units: no instance of {' '.join(sorted(missing))} in {args.top}", file=sys.stderr)
+        return 1
+    table = variants(found)
+
+    if args.mode == "list":
+        for (module, params), variant in table.items():
+            print(variant, module, " ".join(f"{key}={value}" for key, value in params))
+        return 0
+
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    pieces = []
+    last = 0
+    for match, module, name, params in found:
+        variant = table[(module, tuple(sorted(params.items())))]
+        pieces.append(text[last:match.start()])
+        pieces.append(f"{match.group(1)}{variant} {name} (")
+        last = match.end()
+    pieces.append(text[last:])
+    (out / "icu_top.v").write_text("".join(pieces))
+
+    for (module, _), variant in table.items():
+        netlist = Path(args.netlists) / f"{variant}.v"
+        unit = netlist.read_text()
+        renamed, count = re.subn(rf"^module {re.escape(module)}\s*\(", f"module {variant}(", unit, flags=re.M)
+        if count != 1:
+            print(f"units: {netlist} has {count} modules named {module}", file=sys.stderr)
+            return 1
+        (out / f"{variant}.v").write_text(renamed)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

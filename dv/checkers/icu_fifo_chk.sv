@@ -16,19 +16,15 @@ module icu_fifo_chk #(
   wire push = in_valid && in_ready;
   wire pop = out_valid && out_ready;
 
-  // nothing is checked before the first reset
-  reg reset_seen_reg = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen_reg <= 1'b1;
-
   // occupancy
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_reg) count <= DEPTH);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_reg) in_ready == (count != DEPTH));
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_reg) out_valid == (count != 0));
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_reg) !flush |=> count == $past(count) + $past(push) - $past(pop));
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_reg) flush |=> count == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (count != DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (count != 0));
+  assert property (@(posedge clk) disable iff (!rst_n) !flush |=> count == $past(count) + $past(push) - $past(pop));
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> count == 0);
 
   // output handshake
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_reg)
+  assert property (@(posedge clk) disable iff (!rst_n)
                    out_valid && !out_ready && !flush |=> out_valid && out_data == $past(out_data));
 
 endmodule

@@ -19,31 +19,27 @@ module icu_quality_chk #(
     input wire [2*SAMPLE_BITS-24:0] pending_high_reg
 );
 
-  // checks start with the first reset, not with the random power-up state
-  reg reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-
   // both streams move together, one transfer each
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (dec_valid && dec_ready) == take);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (chk_valid && chk_ready) == take);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) take |-> busy_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) (dec_valid && dec_ready) == take);
+  assert property (@(posedge clk) disable iff (!rst_n) (chk_valid && chk_ready) == take);
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> busy_reg);
 
   // one segment at a time, and the figures only grow inside it
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) start |-> !busy_reg);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) done |-> !busy_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !busy_reg);
   // the split accumulator plus what it still owes its high half
   wire [47:0] total = sse + (48'(pending_high_reg) << 24) + (48'(carry_reg) << 24);
   reg watch_reg;
   reg [47:0] last_sse_reg;
   reg [16:0] last_max_reg;
   always @(posedge clk) begin
-    watch_reg <= busy_reg && !start && !flush;
+    watch_reg <= rst_n && busy_reg && !start && !flush;
     last_sse_reg <= total;
     last_max_reg <= max_error;
   end
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n)
                    watch_reg |-> total >= last_sse_reg && max_error >= last_max_reg);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) max_error < (17'd1 << SAMPLE_BITS));
+  assert property (@(posedge clk) disable iff (!rst_n) max_error < (17'd1 << SAMPLE_BITS));
 
 endmodule
 

@@ -15,15 +15,11 @@ module icu_recon_store_chk #(
     input wire                       yr_en
 );
 
-  // checks start with the first reset, not with the random power-up state
-  reg reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-
   // the inverse transform never reads the buffer the lanes own
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) yr_en |-> yr_buf != wr_buf);
+  assert property (@(posedge clk) disable iff (!rst_n) yr_en |-> yr_buf != wr_buf);
 
   // the lanes' buffer does not change while they use it
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (|ln_wr_en) |=> wr_buf == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) (|ln_wr_en) |=> wr_buf == $past(
       wr_buf
   ));
 
@@ -34,15 +30,15 @@ module icu_recon_store_chk #(
       wire [ADDR_BITS-1:0] wr_addr = ln_wr_addr[lane*ADDR_BITS+:ADDR_BITS];
 
       // a write becomes visible two cycles later: no lane read of it before then
-      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      assert property (@(posedge clk) disable iff (!rst_n)
                        ln_rd_en[lane] && ln_wr_en[lane] |-> rd_addr != wr_addr);
       reg last_wr_en;
       reg [ADDR_BITS-1:0] last_wr_addr;
       always @(posedge clk) begin
-        last_wr_en   <= ln_wr_en[lane];
+        last_wr_en   <= rst_n && ln_wr_en[lane];
         last_wr_addr <= wr_addr;
       end
-      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      assert property (@(posedge clk) disable iff (!rst_n)
                        last_wr_en && ln_rd_en[lane] |-> rd_addr != last_wr_addr);
     end
   endgenerate

@@ -3,7 +3,6 @@
 import fcntl
 import hashlib
 import json
-import os
 import sys
 from pathlib import Path
 
@@ -11,47 +10,21 @@ DV = Path(__file__).resolve().parents[2]
 ROOT = DV.parent
 BUILD_CHECK = "top_build_check"
 
-
-def _sim():
-    for path in (DV / "tests", DV / "tb"):
-        if str(path) not in sys.path:
-            sys.path.insert(0, str(path))
-    import icu_sim
-    return icu_sim
+if str(DV / "tests") not in sys.path:
+    sys.path.insert(0, str(DV / "tests"))
+import icu_sim  # noqa: E402
 
 
-def python_path(module_dir):
-    parts = [module_dir, DV, DV / "model", DV / "tb", DV / "tests" / "cases"]
-    extra = os.environ.get("PYTHONPATH", "")
-    return os.pathsep.join([str(p) for p in parts] + ([extra] if extra else []))
-
-
-def _signature(icu_sim, build):
-    sources = icu_sim.file_list(build) + icu_sim.checker_files() + [icu_sim.RTL / f"icu_{build}.f"]
-    sources += sorted(icu_sim.RTL.glob("*.vh"))
+def _signature(build):
+    sources = icu_sim.file_list(build) + icu_sim.checker_files() + icu_sim.support_files()
+    sources += [icu_sim.RTL / f"icu_{build}.f"] + sorted(icu_sim.RTL.glob("*.vh"))
     text = json.dumps([[str(p), p.stat().st_mtime] for p in sources] + [icu_sim.BUILD_PARAMS[build]])
     return hashlib.sha1(text.encode()).hexdigest()
 
 
 def run_case(build, case, module, module_dir, seed=1, watchdog=None, extra_env=None):
-    # the runner refuses run()'s relative results file name while PYTEST_CURRENT_TEST is set
-    current = os.environ.pop("PYTEST_CURRENT_TEST", None)
-    try:
-        _run_case(build, case, module, module_dir, seed, watchdog, extra_env)
-    finally:
-        if current is not None:
-            os.environ["PYTEST_CURRENT_TEST"] = current
-
-
-def _run_case(build, case, module, module_dir, seed, watchdog, extra_env):
-    icu_sim = _sim()
-
-    # the cocotb runner hands the simulator this process's sys.path as PYTHONPATH
-    for path in reversed([module_dir, DV / "tb", DV / "model", DV / "tests" / "cases", DV]):
-        if str(path) not in sys.path:
-            sys.path.insert(0, str(path))
     name = f"top_{build}"
-    env = {"PYTHONPATH": python_path(module_dir), "ICU_BUILD": build}
+    env = {"ICU_BUILD": build}
     env.update(extra_env or {})
     sources = icu_sim.file_list(build)
     kwargs = dict(parameters=icu_sim.BUILD_PARAMS[build], extra_env=env, timeout_cycles=watchdog)
@@ -61,7 +34,7 @@ def _run_case(build, case, module, module_dir, seed, watchdog, extra_env):
     stamp = icu_sim.BUILD / f"{name}.stamp"
     with open(icu_sim.BUILD / f"{name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        signature = _signature(icu_sim, build)
+        signature = _signature(build)
         state = json.loads(stamp.read_text()) if stamp.exists() else {}
         if state.get("signature") != signature:
             try:

@@ -142,8 +142,7 @@ async def quality_figures(dut):
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_quality(build, monkeypatch):
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+def test_quality(build):
     p = BUILD_PARAMS[build]
     run(f"quality_{build}", "icu_quality", [RTL / "icu_quality.v", ROOT / "dv" / "checkers" / "icu_quality_chk.sv"],
         "test_quality", Path(__file__).parent,

@@ -134,9 +134,7 @@ async def abort_over_axi(dut):
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_queue_axi(monkeypatch, build):
-    # the runner refuses the relative results file name of run() while PYTEST_CURRENT_TEST is set
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+def test_queue_axi(build):
     names = ["icu_fifo.v", "icu_fifo_ram.v", "icu_ram_1r1w.v", "icu_ram_sp.v", "icu_regs.v", "icu_desc_check.v",
              "icu_job_queue.v"]
     sources = [RTL / name for name in names]

@@ -459,10 +459,8 @@ def read_dma_sources():
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_read_dma(monkeypatch, build):
+def test_read_dma(build):
     spc, bits = (2, 16) if build == "large" else (1, 12)
-    # the runner refuses the relative results file name of run() while PYTEST_CURRENT_TEST is set
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
     run(f"read_dma_{build}", "icu_read_dma", read_dma_sources(), "test_read_dma", Path(__file__).parent,
         parameters={"SAMPLES_PER_CLOCK": spc, "SAMPLE_BITS": bits}, checkers=False,
         extra_env={"ICU_SPC": str(spc), "ICU_SAMPLE_BITS": str(bits)})

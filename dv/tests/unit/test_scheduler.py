@@ -509,9 +509,7 @@ async def flush_mid_run(dut):
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_scheduler(monkeypatch, build):
-    # the runner refuses the relative results file name of run() while PYTEST_CURRENT_TEST is set
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+def test_scheduler(build):
     params = BUILD_PARAMS[build]
     run(
         name=f"scheduler_{build}",

@@ -99,21 +99,16 @@ async def decoder_single_and_double(dut):
             assert (corrected, uncorrectable) == (0, 1), f"flips {first} {second}"
 
 
-def run_unit(monkeypatch, *args, **kwargs):
-    # the runner refuses the relative results file name of run() while PYTEST_CURRENT_TEST is set
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
-    run(*args, **kwargs)
-
-
 @pytest.mark.parametrize("data_bits", [72, 88])
-def test_secded_enc(monkeypatch, data_bits):
-    run_unit(monkeypatch, f"secded_enc_{data_bits}", "icu_secded_enc", [RTL / "icu_secded_enc.v"], "test_secded",
+def test_secded_enc(data_bits):
+    run(f"secded_enc_{data_bits}", "icu_secded_enc", [RTL / "icu_secded_enc.v"], "test_secded",
         Path(__file__).parent, parameters={"DATA_BITS": data_bits}, testcase="encoder_matches",
-        checkers=False, extra_env={"ICU_DATA_BITS": str(data_bits)})
+        checkers=False, extra_env={"ICU_DATA_BITS": str(data_bits)}, clock=None)
 
 
 @pytest.mark.parametrize("data_bits", [72, 88])
-def test_secded_dec(monkeypatch, data_bits):
-    run_unit(monkeypatch, f"secded_dec_{data_bits}", "icu_secded_dec", [RTL / "icu_secded_dec.v", RTL / "icu_secded_enc.v"],
+def test_secded_dec(data_bits):
+    run(f"secded_dec_{data_bits}", "icu_secded_dec", [RTL / "icu_secded_dec.v", RTL / "icu_secded_enc.v"],
         "test_secded", Path(__file__).parent, parameters={"DATA_BITS": data_bits},
-        testcase="decoder_single_and_double", checkers=False, extra_env={"ICU_DATA_BITS": str(data_bits)})
+        testcase="decoder_single_and_double", checkers=False, extra_env={"ICU_DATA_BITS": str(data_bits)},
+        clock=None)

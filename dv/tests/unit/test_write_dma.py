@@ -554,9 +554,7 @@ def write_dma_sources():
     return [RTL / n for n in names] + [ROOT / "dv" / "checkers" / n for n in checkers]
 
 
-def test_write_dma(monkeypatch):
-    # the runner refuses the relative results file name of run() while PYTEST_CURRENT_TEST is set
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+def test_write_dma():
     tests = ",".join(["ring_streams_wrap", "room_wait_others_proceed", "commit_and_rollback", "write_errors",
                       "late_responses", "sample_rows", "sample_flush", "reset_mid_traffic"])
     run("write_dma", "icu_write_dma", write_dma_sources(), "test_write_dma", Path(__file__).parent,
@@ -564,9 +562,8 @@ def test_write_dma(monkeypatch):
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_sample_pack(monkeypatch, build):
+def test_sample_pack(build):
     spc, bits = (2, 16) if build == "large" else (1, 12)
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
     sources = [RTL / "icu_sample_pack.v", RTL / "icu_fifo.v", ROOT / "dv" / "checkers" / "icu_sample_pack_chk.sv",
                ROOT / "dv" / "checkers" / "icu_fifo_chk.sv"]
     run(f"sample_pack_{build}", "icu_sample_pack", sources, "test_write_dma", Path(__file__).parent,

@@ -86,15 +86,6 @@ module icu_read_dma_chk #(
     else outstanding_reg <= outstanding_reg + ar_transfer - r_done;
   end
 
-  // two edges in reset have passed; flops are undefined before the first edge
-  // the simulator can run this block once at time 0 without a clock edge, so one stage is not enough
-  reg entered_reset_reg = 1'b0;
-  reg held_in_reset_reg = 1'b0;
-  always @(posedge clk) begin
-    entered_reset_reg <= !rst_n;
-    held_in_reset_reg <= entered_reset_reg && !rst_n;
-  end
-
   // address channel
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
@@ -109,8 +100,8 @@ module icu_read_dma_chk #(
   // read data: never stalled while a burst is outstanding
   assert property (@(posedge clk) disable iff (!rst_n) outstanding_reg != 6'd0 |-> m_axi_rready);
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> outstanding_reg != 6'd0);
-  assert property (@(posedge clk) held_in_reset_reg && !rst_n |-> !m_axi_arvalid && !m_axi_rready);
-  assert property (@(posedge clk) held_in_reset_reg && !rst_n |->
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !m_axi_arvalid && !m_axi_rready);
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |->
                    !desc_cmd_ready && !src_cmd_ready && !strm_cmd_ready && !chk_cmd_ready &&
                    !desc_data_valid && !src_smp_valid && !strm_data_valid && !chk_smp_valid);
 

@@ -78,15 +78,6 @@ module icu_write_dma_chk (
     end
   end
 
-  // two edges in reset have passed; flops are undefined before the first edge
-  // the simulator can run this block once at time 0 without a clock edge, so one stage is not enough
-  reg entered_reset_reg = 1'b0;
-  reg held_in_reset_reg = 1'b0;
-  always @(posedge clk) begin
-    entered_reset_reg <= !rst_n;
-    held_in_reset_reg <= entered_reset_reg && !rst_n;
-  end
-
   // address channel
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
@@ -110,10 +101,10 @@ module icu_write_dma_chk (
   // responses
   assert property (@(posedge clk) disable iff (!rst_n) outstanding_reg != 6'd0 |-> m_axi_bready);
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> outstanding_reg != 6'd0);
-  assert property (@(posedge clk) held_in_reset_reg && !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
 
   // requester handshakes, none taken in reset
-  assert property (@(posedge clk) held_in_reset_reg && !rst_n |->
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |->
                    !strm_ready && !rec_ready && !smp_cmd_ready && !smp_ready);
   assert property (@(posedge clk) disable iff (!rst_n)
                    strm_valid && !strm_ready |=> strm_valid && $stable(strm_data) && $stable(strm_last));

@@ -1,8 +1,13 @@
 #!/usr/bin/env python3
-"""Run every SymbiYosys proof of dv/formal and fail on any result other than PASS."""
+"""Run every SymbiYosys proof of dv/formal and fail on any result other than PASS.
+
+Each line of the output gives the proof's mode and depth as its .sby file sets them for the task. An undecided proof
+(UNKNOWN, TIMEOUT, ERROR), a proof whose mode or depth cannot be read, and a missing tool all fail the run.
+"""
 
 import argparse
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -38,6 +43,45 @@ def work_root():
     return Path(os.environ.get("ICU_BUILD_DIR", ROOT / "build")) / "formal"
 
 
+MODES = {"prove": "unbounded, k-induction to depth", "bmc": "bounded, BMC to depth", "cover": "cover to depth"}
+
+
+def task_options(sby_file, task):
+    """The mode and depth that sby_file sets for task, following task names, tags and ~ prefixes."""
+    section = None
+    active = {task}
+    options = {}
+    for raw in (HERE / sby_file).read_text().splitlines():
+        line = raw.strip()
+        if line.startswith("["):
+            section = line.strip("[]").split()[0]
+            continue
+        if not line or line.startswith("#"):
+            continue
+        if section == "tasks":
+            names = line.replace(":", " ").split()
+            if names and names[0] == task:
+                active.update(names[1:])
+        elif section == "options":
+            match = re.match(r"((?:~?[\w]+\s*)+):\s*(.*)$", line)
+            if match:
+                names = match.group(1).split()
+                if not any(n.lstrip("~") in active if not n.startswith("~") else n[1:] not in active
+                           for n in names):
+                    continue
+                line = match.group(2)
+            key, _, value = line.partition(" ")
+            options[key] = value.strip()
+    return options.get("mode"), options.get("depth")
+
+
+def describe(sby_file, task):
+    mode, depth = task_options(sby_file, task)
+    if mode not in MODES or not (depth or "").isdigit():
+        return None
+    return f"{MODES[mode]} {depth}"
+
+
 def run_one(sby_file, task, root, timeout):
     work = root / f"{Path(sby_file).stem}_{task}"
     env = dict(os.environ, TMPDIR="/tmp")
@@ -71,6 +115,11 @@ def main():
         print(f"formal: FAIL (no proof matches '{args.keyword}')", file=sys.stderr)
         return 1
 
+    unread = [f"{p[0]}:{p[1]}" for p in proofs if describe(*p) is None]
+    if unread:
+        print(f"formal: FAIL (no mode or depth for {', '.join(unread)})", file=sys.stderr)
+        return 1
+
     root = work_root()
     root.mkdir(parents=True, exist_ok=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -78,7 +127,7 @@ def main():
 
     failed = 0
     for sby_file, task, status, seconds, work in results:
-        print(f"{sby_file:20} {task:14} {status:8} {seconds:7.1f} s  {work}")
+        print(f"{sby_file:20} {task:14} {status:8} {describe(sby_file, task):34} {seconds:7.1f} s  {work}")
         failed += status != "PASS"
     print(f"formal: {'FAIL' if failed else 'PASS'} ({len(results) - failed} of {len(results)} passed)")
     return 1 if failed else 0

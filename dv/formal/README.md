@@ -1,7 +1,9 @@
 # Formal proofs
 
 SymbiYosys proves the tree address map and the state-table rules of the coder lanes at small sizes.
-`python3 dv/formal/run.py` runs every proof in parallel, prints one line per proof and exits non-zero when any proof ends in anything but PASS (FAIL, UNKNOWN, TIMEOUT or ERROR).
+`make formal` (or `python3 dv/formal/run.py`) runs every proof in parallel and prints one line per proof with its result, its mode and its depth as the `.sby` file sets them, for example `bounded, BMC to depth 24`.
+The run fails when any proof ends in anything but PASS (FAIL, UNKNOWN, TIMEOUT after `--timeout` seconds, or ERROR), when `sby`, `yosys`, `yosys-smtbmc`, `bitwuzla` or `yices-smt2` is missing, and when a proof's mode or depth cannot be read.
+CI runs `make formal` on every change.
 Proof folders go under `$ICU_BUILD_DIR/formal` (or `$ICU_FORMAL_DIR`), never into the repository.
 `-k text` runs only the proofs whose file or task contains the text.
 

@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
-"""Draw the mutation lines once with shuf and write table.md.
+"""Add mutation rows to table.md until it holds COUNT live rows, half of them in control logic.
 
 Candidate lines are the RTL lines of both builds' file lists on which an operator of OPERATORS applies. A line in an
-always block that holds an if, a case or a register or state assignment counts as control logic. Every candidate is
-written to one list, shuf orders it once with a random source made from a fixed seed, and the first HALF control lines and the
-first HALF other lines in that order are kept. Each kept line gets the first operator that applies, starting at
-its row's place in OPERATORS so that the operators are spread over the rows.
+always block that holds an if, a case or a register or state assignment counts as control logic. A row is live while
+its line still reads as its old text. Each draw orders every candidate not already in the table once with shuf,
+from a random source made from SEED plus the draw number, and appends the first control and other lines needed to
+bring both kinds back to HALF. Existing rows are never changed or renumbered. Each new line gets the first operator
+that applies, starting at its row's place in OPERATORS so that the operators are spread over the rows.
 """
 
 import argparse
@@ -20,7 +21,7 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
 RTL = ROOT / "rtl"
 TABLE = HERE / "table.md"
-RANDOM_SOURCE = Path(os.environ.get("ICU_BUILD_DIR", ROOT / "build")) / "mutants_random_source.bin"
+RANDOM_DIR = Path(os.environ.get("ICU_BUILD_DIR", ROOT / "build"))
 SEED = 20261220
 COUNT = 30
 HALF = COUNT // 2
@@ -178,45 +179,113 @@ def cell(text):
     return "`` " + text.strip().replace("|", "\\|") + " ``"
 
 
+def unquote(text):
+    return text.strip().removeprefix("``").removesuffix("``").strip().replace("\\|", "|")
+
+
+def table_rows(lines):
+    """(index in lines, row number, file, line number, kind, old text) of every mutant row."""
+    out = []
+    for index, line in enumerate(lines):
+        cells = [c.strip() for c in re.split(r"(?<!\\)\|", line)[1:-1]]
+        if len(cells) == 7 and cells[0].isdigit():
+            name, number = cells[1].rsplit(":", 1)
+            out.append((index, int(cells[0]), name, int(number), cells[2], unquote(cells[4])))
+    return out
+
+
+def is_live(name, number, old):
+    path = RTL / name
+    if not path.exists():
+        return False
+    lines = path.read_text().splitlines()
+    return number <= len(lines) and lines[number - 1].strip() == old.strip()
+
+
+def collected_tests(tests):
+    """The test ids among `tests` that pytest collects."""
+    done = subprocess.run([sys.executable, "-m", "pytest", "--collect-only", "-q", "-p", "no:cacheprovider",
+                           *sorted({t.split("::")[0] for t in tests})], cwd=ROOT, capture_output=True, text=True)
+    return {line.strip() for line in done.stdout.splitlines()} & set(tests) | {t for t in tests if "::" not in t}
+
+
+HEAD = [
+    "# Mutants",
+    "",
+    "Each row is a deliberate one-line fault, a test bug put in on purpose. It is applied to a copy of rtl/ by",
+    "run.py and never to rtl/ itself. The lines are drawn by draw.py with shuf, half of them in control logic, from a",
+    "random source of 64 KiB that draw.py makes from the seed of each draw. A row leaves the table only when its mutant",
+    "does not build or its line is gone, and a later draw only adds rows until 30 are live. The table is committed",
+    "before any run.",
+    "",
+    "| row | line | kind | operator | old text | new text | test |",
+    "|---|---|---|---|---|---|---|",
+]
+DRAWS_HEAD = ["## Draws", "", "| draw | seed | rows added |", "|---|---|---|"]
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--force", action="store_true", help="draw again although table.md exists")
+    parser.add_argument("--dry-run", action="store_true", help="print the rows that would be added")
     args = parser.parse_args()
-    if TABLE.exists() and not args.force:
-        sys.exit("table.md exists: the draw is made once, later rows are only added")
-    RANDOM_SOURCE.parent.mkdir(parents=True, exist_ok=True)
-    RANDOM_SOURCE.write_bytes(random.Random(SEED).randbytes(1 << 16))
 
-    pool = candidates()
+    lines = TABLE.read_text().splitlines() if TABLE.exists() else list(HEAD)
+    existing = table_rows(lines)
+    live = [r for r in existing if is_live(r[2], r[3], r[5])]
+    live_control = sum(r[4] == "control" for r in live)
+    need_control = max(0, HALF - live_control)
+    need_other = max(0, COUNT - HALF - (len(live) - live_control))
+    if need_control + need_other == 0:
+        print(f"table.md already holds {len(live)} live rows")
+        return
+
+    draws = [line for line in lines if re.match(r"\|\s*\d+\s*\|\s*\d+\s*\|[^|]*\|\s*$", line)]
+    draw = len(draws) + 1 if existing else 1
+    seed = SEED + draw - 1
+    random_source = RANDOM_DIR / f"mutants_random_source_{draw}.bin"
+    random_source.parent.mkdir(parents=True, exist_ok=True)
+    random_source.write_bytes(random.Random(seed).randbytes(1 << 16))
+
+    taken = {(r[2], r[5].strip()) for r in existing}
+    pool = [c for c in candidates() if (c[0], c[2].strip()) not in taken]
     listing = "\n".join(f"{k}" for k in range(len(pool))) + "\n"
-    order = subprocess.run(["shuf", f"--random-source={RANDOM_SOURCE}"], input=listing, capture_output=True,
+    order = subprocess.run(["shuf", f"--random-source={random_source}"], input=listing, capture_output=True,
                            text=True, check=True).stdout.split()
-    control = [pool[int(k)] for k in order if pool[int(k)][3]][:HALF]
-    other = [pool[int(k)] for k in order if not pool[int(k)][3]][:COUNT - len(control)]
-    if len(control) < HALF:
-        print(f"only {len(control)} control lines found", file=sys.stderr)
+    control = [pool[int(k)] for k in order if pool[int(k)][3]][:need_control]
+    other = [pool[int(k)] for k in order if not pool[int(k)][3]][:need_other]
+    if len(control) < need_control or len(other) < need_other:
+        sys.exit(f"draw: only {len(control)} control and {len(other)} other lines left")
 
+    first = max((r[1] for r in existing), default=0) + 1
+    tests = {test_for(name) for name, _, _, _ in control + other}
+    missing = tests - collected_tests(tests)
+    if missing:
+        sys.exit("draw: pytest does not collect " + ", ".join(sorted(missing)))
     rows = []
-    for row, (name, number, text, is_control) in enumerate(control + other, 1):
+    for row, (name, number, text, is_control) in enumerate(control + other, first):
         code = strip_comment(text)
         operator, new = pick_operator(code, row)
         new_text = text.replace(code, new, 1)
         rows.append(f"| {row} | {name}:{number} | {'control' if is_control else 'data'} | {operator} | "
                     f"{cell(text)} | {cell(new_text)} | {test_for(name)} |")
+    if args.dry_run:
+        print("\n".join(rows))
+        return
 
-    head = [
-        "# Mutants",
-        "",
-        "Each row is a deliberate one-line fault, a test bug put in on purpose. It is applied to a copy of rtl/ by",
-        "run.py and never to rtl/ itself. The lines were drawn once by draw.py with shuf and a random source",
-        f"of 64 KiB that draw.py makes from seed {SEED}, half of them in control logic. A row leaves the table only when",
-        "its mutant does not build or its line is gone, and later draws only add rows.",
-        "",
-        "| row | line | kind | operator | old text | new text | test |",
-        "|---|---|---|---|---|---|---|",
-    ]
-    TABLE.write_text("\n".join(head + rows) + "\n")
-    print(f"wrote {len(rows)} rows to {TABLE}")
+    # new rows go after the last row, and the draw is recorded
+    last = existing[-1][0] if existing else len(lines) - 1
+    lines[last + 1:last + 1] = rows
+    record = f"| {draw} | {seed} | {first} to {first + len(rows) - 1} |"
+    if "## Draws" in lines:
+        at = lines.index("## Draws") + 4
+        while at < len(lines) and lines[at].startswith("|"):
+            at += 1
+        lines.insert(at, record)
+    else:
+        at = last + 1 + len(rows)
+        lines[at:at] = [""] + DRAWS_HEAD + [record]
+    TABLE.write_text("\n".join(lines) + "\n")
+    print(f"draw {draw}: added rows {first} to {first + len(rows) - 1} to {TABLE}")
 
 
 if __name__ == "__main__":

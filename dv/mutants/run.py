@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Apply each row of table.md to a copy of the repository and run its test.
 
-A failing test kills the mutant, and so does the testbench's cycle watchdog. A mutant that does not build, or whose
-run passes the wall-clock limit, is reported as such and counts as neither killed nor survived. Every test is first
-run on the unchanged RTL, and a row whose test already fails there is reported as not run.
+A failing test kills the mutant, and so do the testbench's cycle watchdog and a checker assertion. Every test is first
+run on the unchanged RTL. The run fails when a mutant survives without a reason in the survivor list, and also when a
+row cannot be judged: its line is gone, it does not build, its run passes the wall-clock limit, or its test fails on
+the unchanged RTL. Rows run only from a table that is committed unchanged.
 """
 
 import argparse
@@ -92,6 +93,13 @@ def run_test(repo, test, build_dir, timeout):
     return "failed", output
 
 
+def table_committed():
+    tracked = subprocess.run(["git", "ls-files", "--error-unmatch", str(TABLE)], cwd=ROOT, capture_output=True)
+    changed = subprocess.run(["git", "status", "--porcelain", "--", str(TABLE)], cwd=ROOT, capture_output=True,
+                             text=True)
+    return tracked.returncode == 0 and changed.returncode == 0 and not changed.stdout.strip()
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
@@ -102,6 +110,8 @@ def main():
     args = parser.parse_args()
     if not TABLE.exists():
         sys.exit("mutants: table.md has not been drawn yet")
+    if not table_committed():
+        sys.exit("mutants: table.md has changes that are not committed; commit the table before any run")
     mutants = rows()
     if args.rows:
         wanted = {int(r) for r in args.rows.split(",")}
@@ -153,8 +163,8 @@ def main():
     survived = sum(v == "SURVIVED" for _, v in results)
     listed = sum(v.startswith("survived, listed") for _, v in results)
     uncounted = len(results) - killed - survived - listed
-    print(f"mutants: {killed} killed, {survived} survived, {listed} listed survivors, {uncounted} not counted")
-    sys.exit(1 if survived or killed == 0 else 0)
+    print(f"mutants: {killed} killed, {survived} survived, {listed} listed survivors, {uncounted} not judged")
+    sys.exit(1 if survived or uncounted or killed == 0 else 0)
 
 
 if __name__ == "__main__":

@@ -1,9 +1,10 @@
 # Mutants
 
 Each row is a deliberate one-line fault, a test bug put in on purpose. It is applied to a copy of rtl/ by
-run.py and never to rtl/ itself. The lines were drawn once by draw.py with shuf and a random source
-of 64 KiB that draw.py makes from seed 20261220, half of them in control logic. A row leaves the table only when
-its mutant does not build or its line is gone, and later draws only add rows.
+run.py and never to rtl/ itself. The lines are drawn by draw.py with shuf, half of them in control logic, from a
+random source of 64 KiB that draw.py makes from the seed of each draw. A row leaves the table only when its mutant
+does not build or its line is gone, and a later draw only adds rows until 30 are live. The table is committed
+before any run.
 
 | row | line | kind | operator | old text | new text | test |
 |---|---|---|---|---|---|---|
@@ -37,6 +38,12 @@ its mutant does not build or its line is gone, and later draws only add rows.
 | 28 | icu_inv97_col.v:234 | data | drop_term | `` assign odd_we = leave && end_kind_reg[KIND_EMIT_EVEN]; `` | `` assign odd_we = leave; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
 | 29 | icu_dec_lane.v:432 | data | or_to_and | `` assign update_sort = (set_next == `ICU_SET_TYPE_A) \|\| (set_next == `ICU_SET_TYPE_B) \|\| `` | `` assign update_sort = (set_next == `ICU_SET_TYPE_A) && (set_next == `ICU_SET_TYPE_B) \|\| `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[state_tables-small] |
 | 30 | icu_job_queue.v:507 | data | swap_constant | `` event_lossless <= 1'b0; `` | `` event_lossless <= 1'b1; `` | dv/tests/unit/test_regs.py::test_regs[small] |
+
+## Draws
+
+| draw | seed | rows added |
+|---|---|---|
+| 1 | 20261220 | 1 to 30 |
 
 ## Survivors
 

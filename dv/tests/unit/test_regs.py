@@ -14,7 +14,7 @@ from pathlib import Path
 import cocotb
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
@@ -736,10 +736,56 @@ async def abort_during_fetch(dut):
         assert bench.record(index) == expected_record(words, bench.results[words[0] >> 16])
 
 
+@cocotb.test()
+async def enable_write_in_halt_cycle(dut):
+    """ENABLE written from 0 to 1 in the cycle the queue halts stays 0, the halt stands and nothing is fetched."""
+    bench = await start_bench(dut, 10)
+    bench.fetch_latency = (40, 40)
+    descriptors = [encode_descriptor(600 + i) for i in range(3)]
+    bench.fetch_errors.add(DQ_ADDR)
+    await run_ring(bench, descriptors)
+    while not bench.fetches:
+        await bench.wait_cycles(1)
+    await bench.write(CTRL, 0)
+
+    # the failing last beat is seen one cycle before halt_set, so the setup phase goes out in that cycle
+    while True:
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.u_job_queue.halt_event.value):
+            break
+    await Timer(100, unit="ps")
+    dut.s_apb_paddr.value = CTRL
+    dut.s_apb_pwdata.value = 1
+    dut.s_apb_pwrite.value = 1
+    dut.s_apb_pstrb.value = 0xF
+    dut.s_apb_psel.value = 1
+    dut.s_apb_penable.value = 0
+    await FallingEdge(dut.clk)
+    dut.s_apb_penable.value = 1
+    await ReadOnly()
+    assert int(dut.u_regs.halt_set.value) and int(dut.u_regs.enable_set.value), "write missed the halt cycle"
+    await FallingEdge(dut.clk)
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = 0
+
+    fetches = len(bench.fetches)
+    assert await bench.read(CTRL) == 0, "the halt clears ENABLE over a write in the same cycle"
+    assert (await bench.read(STATUS)) & 0xF02 == 0x102
+    await bench.wait_cycles(300)
+    assert len(bench.fetches) == fetches, "a descriptor was fetched after the halt"
+    assert await bench.read(DQ_HEAD) == 0
+
+    bench.fetch_errors.clear()
+    await bench.write(CTRL, 1)
+    await bench.poll(CQ_HEAD, 3)
+    for index, words in enumerate(descriptors):
+        assert bench.record(index) == expected_record(words, bench.results[words[0] >> 16])
+
+
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_regs(monkeypatch, build):
-    # the runner refuses the relative results file name of run() while PYTEST_CURRENT_TEST is set
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+def test_regs(build):
     sources = [RTL / name for name in ("icu_fifo.v", "icu_regs.v", "icu_desc_check.v", "icu_job_queue.v")]
     sources.append(Path(__file__).resolve().parent / "icu_ctrl_tb.v")
     run(

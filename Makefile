@@ -5,9 +5,14 @@ SHELL := bash
 BUILDS := small large
 PYTHON ?= $(if $(wildcard .venv/bin/python),.venv/bin/python,python3)
 PYTEST_ARGS ?= -n auto -m "not slow"
+TEST_DIRS ?= dv/tests
+COVERAGE ?= 0
+COVERAGE_WAIVERS ?= 0
+FORMAL_ARGS ?=
 BUILD_DIR ?= build
 export ICU_BUILD_DIR ?= $(abspath $(BUILD_DIR))
 export TMPDIR ?= /tmp
+export ICU_INIT_SEED ?= 1
 
 # sources and -G parameters of one build, taken from its file list and from BUILD_PARAMS of the simulation runner
 sources = $(addprefix rtl/,$(filter %.v,$(shell cat rtl/icu_$(1).f)))
@@ -45,8 +50,12 @@ lint: tools-lint
 	  echo "lint $$build: PASS"; \
 	done
 
+# COVERAGE=1 builds every simulation with line, branch and cover-point coverage
 test: tools-test
-	$(PYTHON) -m pytest $(PYTEST_ARGS) -rfExX dv/tests
+ifeq ($(COVERAGE),1)
+	rm -rf $(ICU_BUILD_DIR)/coverage
+endif
+	ICU_COVERAGE=$(COVERAGE) $(PYTHON) -m pytest $(PYTEST_ARGS) -rfExX $(TEST_DIRS)
 
 test-slow: tools-test
 	$(PYTHON) -m pytest -n auto -m slow -rfExX dv/tests
@@ -73,8 +82,16 @@ sources-%:
 	@echo $(call sources,$*)
 
 formal:
-	@for tool in sby yosys bitwuzla yices-smt2; do command -v $$tool >/dev/null || { echo "formal: $$tool not found" >&2; exit 1; }; done
-	$(PYTHON) dv/formal/run.py
+	$(PYTHON) dv/formal/run.py $(FORMAL_ARGS)
+
+# when test has run with COVERAGE=1 in the same make, coverage only merges and reports
+coverage: tools-test
+	@status=0; \
+	if [ "$(COVERAGE)" != 1 ] || [ -z "$(filter test,$(MAKECMDGOALS))" ]; then \
+	  $(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
+	fi; \
+	$(PYTHON) dv/coverage/report.py $(if $(filter 1,$(COVERAGE_WAIVERS)),--waivers) || status=1; \
+	exit $$status
 
 psnr:
 	@status=0; for bits in 12 16; do $(PYTHON) dv/model/psnr_report.py --bits $$bits || status=1; done; exit $$status
@@ -87,7 +104,7 @@ synth:
 pnr:
 	@for unit in $(PNR_UNITS); do syn/run.sh pnr $$unit small || exit 1; done
 
-coverage model:
+model:
 	@echo "$@: not built yet" >&2; exit 1
 
 MUTANT_ARGS ?=

@@ -12,6 +12,7 @@ module icu_axi_chk (
     input wire [ 2:0] m_axi_arprot,
     input wire        m_axi_arvalid,
     input wire        m_axi_arready,
+    input wire [ 1:0] m_axi_rresp,
     input wire        m_axi_rlast,
     input wire        m_axi_rvalid,
     input wire        m_axi_rready,
@@ -31,6 +32,7 @@ module icu_axi_chk (
     input wire         m_axi_wlast,
     input wire         m_axi_wvalid,
     input wire         m_axi_wready,
+    input wire [  1:0] m_axi_bresp,
     input wire         m_axi_bvalid,
     input wire         m_axi_bready
 );
@@ -79,15 +81,6 @@ module icu_axi_chk (
     end
   end
 
-  // two edges in reset have passed; flops are undefined before the first edge
-  // the simulator can run this block once at time 0 without a clock edge, so one stage is not enough
-  reg entered_reset_reg = 1'b0;
-  reg held_in_reset_reg = 1'b0;
-  always @(posedge clk) begin
-    entered_reset_reg <= !rst_n;
-    held_in_reset_reg <= entered_reset_reg && !rst_n;
-  end
-
   // read address: held until accepted, at most 16 beats, inside one 4 KB page
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(ar_payload));
@@ -123,8 +116,22 @@ module icu_axi_chk (
   assert property (@(posedge clk) disable iff (!rst_n) writes_reg != 6'd0 |-> m_axi_bready);
 
   // quiet in reset
-  assert property (@(posedge clk) held_in_reset_reg && !rst_n |->
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |->
                    !m_axi_arvalid && !m_axi_rready && !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
+
+  // response kinds on both channels
+  covergroup response_cg with function sample (bit is_write, logic [1:0] resp);
+    channel: coverpoint is_write {bins read = {1'b0}; bins write = {1'b1};}
+    response: coverpoint resp {bins okay = {2'b00}; bins slverr = {2'b10}; bins decerr = {2'b11};}
+    channel_x_response: cross channel, response;
+  endgroup
+
+  response_cg response_cov = new();
+
+  always @(posedge clk) begin
+    if (rst_n && m_axi_rvalid && m_axi_rready && m_axi_rlast) response_cov.sample(1'b0, m_axi_rresp);
+    if (rst_n && m_axi_bvalid && m_axi_bready) response_cov.sample(1'b1, m_axi_bresp);
+  end
 
 endmodule
 

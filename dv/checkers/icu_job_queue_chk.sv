@@ -102,6 +102,16 @@ module icu_job_queue_chk #(
   consumed_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) shadow_write - shadow_read <= ORDER_DEPTH + 1);
 
+  // ring wraps
+  covergroup ring_cg @(posedge clk);
+    descriptor_wrap: coverpoint dq_head == dq_size - 16'd1
+        iff (rst_n && consume) {bins no_wrap = {1'b0}; bins wrap = {1'b1};}
+    completion_wrap: coverpoint cq_head == cq_size - 16'd1
+        iff (rst_n && record_ok) {bins no_wrap = {1'b0}; bins wrap = {1'b1};}
+  endgroup
+
+  ring_cg ring_cov = new();
+
 endmodule
 
 bind icu_job_queue icu_job_queue_chk #(.ORDER_DEPTH(ORDER_DEPTH)) u_chk (.*);

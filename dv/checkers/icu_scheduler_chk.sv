@@ -1,11 +1,24 @@
 `include "icu_defs.vh"
 
 module icu_scheduler_chk #(
+    parameter LANES = 4,
     parameter SLOT_BITS = 3
 ) (
     input logic               clk,
     input logic               rst_n,
     input logic               flush,
+    input logic               job_valid,
+    input logic               job_ready,
+    input logic               job_decode,
+    input logic               job_filter,
+    input logic [        2:0] job_levels,
+    input logic               ret_cut,
+    input logic [  LANES-1:0] x_corr,
+    input logic [  LANES-1:0] x_uncorr,
+    input logic               y_decode_corr,
+    input logic               y_decode_uncorr,
+    input logic               y_read_corr,
+    input logic               y_read_uncorr,
     input logic               ret_valid,
     input logic               ret_ready,
     input logic [       15:0] ret_tag,
@@ -136,6 +149,79 @@ module icu_scheduler_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       lag1 <= lag2 && lag2 <= lag3 && lag3 <= lag4 && lag4 <= lag_retire && lag_retire <= SLOTS);
 
+  // job kinds and encode settings per build
+  wire large_build = LANES > 1;
+
+  covergroup job_cg @(posedge clk);
+    kind: coverpoint job_decode iff (rst_n && job_valid && job_ready) {
+      bins encode = {1'b0}; bins decode = {1'b1};
+    }
+    filter: coverpoint job_filter iff (rst_n && job_valid && job_ready && !job_decode) {
+      bins reversible_53 = {1'b0}; bins irreversible_97 = {1'b1};
+    }
+    levels: coverpoint job_levels iff (rst_n && job_valid && job_ready && !job_decode) {
+      bins one = {3'd1}; bins two = {3'd2}; bins three = {3'd3}; bins four = {3'd4};
+    }
+    build: coverpoint large_build iff (rst_n && job_valid && job_ready && !job_decode) {
+      bins small_build = {1'b0}; bins large_build = {1'b1};
+    }
+    filter_x_levels_x_build: cross filter, levels, build;
+  endgroup
+
+  job_cg job_cov = new();
+
+  // record statuses and budget cuts
+  covergroup record_cg @(posedge clk);
+    status: coverpoint ret_status iff (rst_n && ret_valid && ret_ready) {
+      bins ok = {`ICU_ST_OK};
+      bins truncated = {`ICU_ST_TRUNCATED};
+      bins desc_error = {`ICU_ST_DESC_ERROR};
+      bins read_error = {`ICU_ST_READ_ERROR};
+      bins write_error = {`ICU_ST_WRITE_ERROR};
+      bins header_error = {`ICU_ST_HEADER_ERROR};
+      bins stream_error = {`ICU_ST_STREAM_ERROR};
+      bins ecc_error = {`ICU_ST_ECC_ERROR};
+      bins aborted = {`ICU_ST_ABORTED};
+      bins lossless_fault = {`ICU_ST_LOSSLESS_FAULT};
+      bins check_read_error = {`ICU_ST_CHECK_READ_ERROR};
+      bins check_ecc_error = {`ICU_ST_CHECK_ECC_ERROR};
+      bins check_stream_error = {`ICU_ST_CHECK_STREAM_ERROR};
+    }
+    budget: coverpoint ret_cut iff (rst_n && ret_valid && ret_ready && ret_status == `ICU_ST_OK) {
+      bins whole = {1'b0}; bins cut = {1'b1};
+    }
+  endgroup
+
+  record_cg record_cov = new();
+
+  // abort in each stage
+  covergroup abort_cg @(posedge clk);
+    stage1: coverpoint s1_busy_reg iff (rst_n && flush) {bins busy = {1'b1};}
+    stage2: coverpoint s2_busy_reg iff (rst_n && flush) {bins busy = {1'b1};}
+    stage3: coverpoint s3_busy_reg iff (rst_n && flush) {bins busy = {1'b1};}
+    stage4: coverpoint s4_busy_reg iff (rst_n && flush) {bins busy = {1'b1};}
+  endgroup
+
+  abort_cg abort_cov = new();
+
+  // SECDED results of each buffer read
+  covergroup secded_cg @(posedge clk);
+    coefficient: coverpoint {|x_uncorr, |x_corr} iff (rst_n && (|x_corr || |x_uncorr)) {
+      bins corrected = {2'b01}; bins uncorrectable = {2'b10, 2'b11};
+    }
+    decode_back: coverpoint {y_decode_uncorr, y_decode_corr} iff (rst_n && (y_decode_corr || y_decode_uncorr)) {
+      bins corrected = {2'b01}; bins uncorrectable = {2'b10, 2'b11};
+    }
+    sample_read: coverpoint {y_read_uncorr, y_read_corr} iff (rst_n && (y_read_corr || y_read_uncorr)) {
+      bins corrected = {2'b01}; bins uncorrectable = {2'b10, 2'b11};
+    }
+  endgroup
+
+  secded_cg secded_cov = new();
+
 endmodule
 
-bind icu_scheduler icu_scheduler_chk #(.SLOT_BITS(SLOT_BITS)) u_chk (.*);
+bind icu_scheduler icu_scheduler_chk #(
+    .LANES(LANES),
+    .SLOT_BITS(SLOT_BITS)
+) u_chk (.*);

@@ -55,6 +55,13 @@ module icu_write_ring_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) strm_done |-> bursts_reg == 5'd0);
   assert property (@(posedge clk) disable iff (!rst_n) strm_valid && strm_ready |-> active_reg);
 
+  // bursts that end at the top of the output ring
+  covergroup ring_cg @(posedge clk);
+    output_wrap: coverpoint cand_wrap_reg iff (rst_n && req_grant) {bins no_wrap = {1'b0}; bins wrap = {1'b1};}
+  endgroup
+
+  ring_cg ring_cov = new();
+
 endmodule
 
 bind icu_write_ring icu_write_ring_chk #(

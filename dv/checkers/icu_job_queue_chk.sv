@@ -112,6 +112,27 @@ module icu_job_queue_chk #(
 
   ring_cg ring_cov = new();
 
+  // status of every record written
+  covergroup record_cg @(posedge clk);
+    status: coverpoint rec_data[`ICU_REC_STATUS] iff (rst_n && record_ok) {
+      bins ok = {`ICU_ST_OK};
+      bins truncated = {`ICU_ST_TRUNCATED};
+      bins desc_error = {`ICU_ST_DESC_ERROR};
+      bins read_error = {`ICU_ST_READ_ERROR};
+      bins write_error = {`ICU_ST_WRITE_ERROR};
+      bins header_error = {`ICU_ST_HEADER_ERROR};
+      bins stream_error = {`ICU_ST_STREAM_ERROR};
+      bins ecc_error = {`ICU_ST_ECC_ERROR};
+      bins aborted = {`ICU_ST_ABORTED};
+      bins lossless_fault = {`ICU_ST_LOSSLESS_FAULT};
+      bins check_read_error = {`ICU_ST_CHECK_READ_ERROR};
+      bins check_ecc_error = {`ICU_ST_CHECK_ECC_ERROR};
+      bins check_stream_error = {`ICU_ST_CHECK_STREAM_ERROR};
+    }
+  endgroup
+
+  record_cg record_cov = new();
+
 endmodule
 
 bind icu_job_queue icu_job_queue_chk #(.ORDER_DEPTH(ORDER_DEPTH)) u_chk (.*);

@@ -170,23 +170,8 @@ module icu_scheduler_chk #(
 
   job_cg job_cov = new();
 
-  // record statuses and budget cuts
+  // budget cuts of streams that completed
   covergroup record_cg @(posedge clk);
-    status: coverpoint ret_status iff (rst_n && ret_valid && ret_ready) {
-      bins ok = {`ICU_ST_OK};
-      bins truncated = {`ICU_ST_TRUNCATED};
-      bins desc_error = {`ICU_ST_DESC_ERROR};
-      bins read_error = {`ICU_ST_READ_ERROR};
-      bins write_error = {`ICU_ST_WRITE_ERROR};
-      bins header_error = {`ICU_ST_HEADER_ERROR};
-      bins stream_error = {`ICU_ST_STREAM_ERROR};
-      bins ecc_error = {`ICU_ST_ECC_ERROR};
-      bins aborted = {`ICU_ST_ABORTED};
-      bins lossless_fault = {`ICU_ST_LOSSLESS_FAULT};
-      bins check_read_error = {`ICU_ST_CHECK_READ_ERROR};
-      bins check_ecc_error = {`ICU_ST_CHECK_ECC_ERROR};
-      bins check_stream_error = {`ICU_ST_CHECK_STREAM_ERROR};
-    }
     budget: coverpoint ret_cut iff (rst_n && ret_valid && ret_ready && ret_status == `ICU_ST_OK) {
       bins whole = {1'b0}; bins cut = {1'b1};
     }

@@ -54,6 +54,7 @@ class AxiBench(Bench):
         self.flushes = 0
         self.cycle = 0
         self.next_offset = 0
+        self.out_of_reset = False
         for name in ("job_ready", "ret_valid", "sched_busy"):
             getattr(dut, name).value = 0
         self.set_ret(None)
@@ -67,7 +68,7 @@ class AxiBench(Bench):
     async def commit_monitor(self):
         while True:
             await RisingEdge(self.dut.clk)
-            if self.dut.out_commit.value:
+            if self.out_of_reset and self.dut.out_commit.value:
                 self.commits.append(int(self.dut.out_commit_ptr.value))
 
 

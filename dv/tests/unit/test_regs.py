@@ -146,6 +146,7 @@ class Bench:
         self.flushes = 0
         self.cycle = 0
         self.next_offset = 0
+        self.out_of_reset = False
         for name in ("desc_cmd_ready", "desc_data_valid", "desc_data_last", "desc_err", "rec_ready", "rec_done",
                      "rec_err", "job_ready", "ret_valid", "sched_busy", "event_ecc_corr", "event_ecc_uncorr",
                      "event_read_error", "event_write_error"):
@@ -161,6 +162,7 @@ class Bench:
         assert int(dut.s_apb_pready.value) == 0, "PREADY must be low in reset"
         dut.rst_n.value = 1
         await RisingEdge(dut.clk)
+        self.out_of_reset = True
 
     def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
@@ -220,6 +222,8 @@ class Bench:
             if wait:
                 wait -= 1
             await ReadOnly()
+            if not self.out_of_reset:
+                continue
             if dut.desc_cmd_valid.value and dut.desc_cmd_ready.value:
                 addr = int(dut.desc_cmd_addr.value)
                 assert int(dut.desc_cmd_rows.value) == 1 and int(dut.desc_cmd_bytes.value) == 32
@@ -249,6 +253,8 @@ class Bench:
                 dut.rec_done.value = 1
                 dut.rec_err.value = int(error)
             await ReadOnly()
+            if not self.out_of_reset:
+                continue
             if dut.rec_valid.value and dut.rec_ready.value:
                 due = self.cycle + self.rng.randint(*self.record_latency)
                 inflight.append((due, int(dut.rec_addr.value), int(dut.rec_data.value)))
@@ -293,6 +299,8 @@ class Bench:
             self.set_ret(presenting)
             dut.sched_busy.value = int(bool(jobs) or presenting is not None)
             await ReadOnly()
+            if not self.out_of_reset:
+                continue
             if dut.sched_flush.value:
                 self.flushes += 1
                 jobs.clear()

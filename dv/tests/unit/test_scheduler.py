@@ -144,6 +144,7 @@ class SchedulerBench:
         self.current = {}
         self.s4_done = set()
         self.failed_stream = None
+        self.out_of_reset = False
         inputs = ["job_valid", "ret_ready", "flush", "abort_rollback", "x_corr", "x_uncorr", "y_decode_corr",
                   "y_decode_uncorr", "y_read_corr", "y_read_uncorr", "src_cmd_ready", "src_err", "fwd_done",
                   "tw_done", "tw_n_top", "asm_done", "asm_bytes", "asm_crc", "asm_last_plane", "asm_cut",
@@ -173,6 +174,7 @@ class SchedulerBench:
         for _ in range(4):
             await RisingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
+        self.out_of_reset = True
 
     def pulse(self, delay, values):
         """Drive `values` for one cycle, `delay` cycles from now."""
@@ -230,7 +232,9 @@ class SchedulerBench:
             else:
                 dut.job_valid.value = 0
             await ReadOnly()
-            if dut.flush.value:
+
+            # outputs hold their random power-up values until the first reset
+            if dut.flush.value or not self.out_of_reset:
                 continue
             if dut.job_valid.value and dut.job_ready.value:
                 pending.pop(0)

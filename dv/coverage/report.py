@@ -4,6 +4,7 @@
 Line coverage counts the source lines of the statement blocks Verilator instruments. Branch coverage counts the arms
 of every if, case and conditional operator. Points are merged over instances, parameter sets and tests, so a line is
 covered when any instance of its file ran it. Points on the lines of the exclusion table in waivers.md are dropped.
+A file of instances and continuous assignments only has no points, because Verilator instruments neither.
 A unit below the threshold in either figure, or a cover bin never hit, fails. With --waivers, such a gap passes only
 while the known-gap table names it with a reason and the measured figure has not fallen below the listed one.
 """
@@ -31,6 +32,12 @@ def units():
             if name.endswith(".v") and name not in names:
                 names.append(name)
     return names
+
+
+def structural(name):
+    """True when the file holds only instances and plain assignments, which carry no coverage points."""
+    code = re.sub(r"//.*", "", (RTL / name).read_text())
+    return not re.search(r"\balways\b|\?|\bfunction\b", code)
 
 
 def parse_points(path):
@@ -180,6 +187,9 @@ def main():
     print("|---|---|---|---|---|---|")
     figures = code_figures(points, names, exclusions)
     for name in sorted(names):
+        if name not in figures and structural(name):
+            print(f"| {name} | 0/0 | - | 0/0 | - | ok (instances and assignments only) |")
+            continue
         if name not in figures:
             failures.append(f"{name} has no coverage data")
             print(f"| {name} | - | - | - | - | FAIL (not simulated) |")

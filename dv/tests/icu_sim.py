@@ -16,7 +16,8 @@ CHECKERS = DV / "checkers"
 ASSERT_GATE = DV / "tests" / "icu_assert_gate.sv"
 BUILD_ROOT = Path(os.environ.get("ICU_BUILD_DIR", ROOT / "build"))
 COVERAGE = os.environ.get("ICU_COVERAGE", "0") == "1"
-BUILD = BUILD_ROOT / ("sim_cov" if COVERAGE else "sim")
+# one build folder with and without coverage, because some tests derive it from ICU_BUILD_DIR themselves
+BUILD = BUILD_ROOT / "sim"
 COVERAGE_DATA = BUILD_ROOT / "coverage" / "data"
 PYTHON_DIRS = [DV, DV / "model", DV / "tb", DV / "tests", DV / "tests" / "cases"]
 

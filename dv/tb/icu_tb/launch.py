@@ -18,7 +18,7 @@ import icu_sim  # noqa: E402
 def _signature(build):
     sources = icu_sim.file_list(build) + icu_sim.checker_files() + icu_sim.support_files()
     sources += [icu_sim.RTL / f"icu_{build}.f"] + sorted(icu_sim.RTL.glob("*.vh"))
-    text = json.dumps([[str(p), p.stat().st_mtime] for p in sources] + [icu_sim.BUILD_PARAMS[build]])
+    text = json.dumps([[str(p), p.stat().st_mtime] for p in sources] + [icu_sim.BUILD_PARAMS[build], icu_sim.COVERAGE])
     return hashlib.sha1(text.encode()).hexdigest()
 
 

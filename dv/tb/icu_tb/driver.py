@@ -141,12 +141,13 @@ class Driver:
         self.done = []
 
     # set-up
-    async def configure(self, int_enable=spec.INT_ALL, enable=True):
+    async def configure(self, int_enable=spec.INT_ALL, enable=True, dq_base=True):
         self.reset_state()
         self.mem.fill_random(DQ_BASE, self.dq_size * spec.DESC_BYTES)
         self.mem.fill_random(CQ_BASE, self.cq_size * spec.REC_BYTES)
         await self.apb.write(spec.CTRL, 0)
-        await self.apb.write(spec.DQ_BASE, DQ_BASE)
+        if dq_base:
+            await self.apb.write(spec.DQ_BASE, DQ_BASE)
         await self.apb.write(spec.DQ_SIZE, self.dq_size)
         await self.apb.write(spec.CQ_BASE, CQ_BASE)
         await self.apb.write(spec.CQ_SIZE, self.cq_size)

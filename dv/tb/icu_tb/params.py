@@ -21,7 +21,7 @@ def params(cases):
             marks = []
             reason = case.known.get(build) if isinstance(case.known, dict) else case.known
             if reason:
-                marks.append(pytest.mark.xfail(reason=reason, strict=False))
+                marks.append(pytest.mark.xfail(reason=reason, strict=True))
             if case.slow:
                 marks.append(pytest.mark.slow)
             out.append(pytest.param(build, name, id=f"{build}-{name}", marks=marks))

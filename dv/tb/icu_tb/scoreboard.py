@@ -68,8 +68,9 @@ class Scoreboard:
         env.check(not late_reads, f"{where}: read past the {job.length} available bytes at "
                                   f"0x{late_reads[0].addr if late_reads else 0:08x}")
         if exp.samples is None:
-            # a sample write that failed on the bus was still made, so only other failures must leave it alone
-            if exp.status != spec.ST_WRITE_ERROR:
+            # a write error or an uncorrectable reconstruction word ends a decode job after some rows went out
+            partial = exp.status in (spec.ST_WRITE_ERROR, spec.ST_ECC_ERROR) or getattr(job, "partial_writes", False)
+            if not partial:
                 env.check(not writes, f"{where}: {len(writes)} write bursts at the destination of a failed decode")
             return
         width = exp.samples.shape[1]

@@ -17,7 +17,7 @@ CASES = {
     "top_registers": Case(builds=("small", "large")),
     "top_interrupts": Case(),
     "top_reset_first_cycle": Case(builds=("small", "large")),
-    "top_reset_mid_fetch": Case(),
+    "top_reset_mid_fetch": Case(builds=("small", "large")),
     "top_descriptor_errors": Case(builds=("small", "large")),
     "top_record_order": Case(builds=("small", "large")),
     "top_completion_ring_full": Case(),

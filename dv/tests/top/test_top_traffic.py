@@ -19,7 +19,7 @@ CASES = {
     "top_random_latency_backpressure": Case(builds=("small", "large")),
     "top_stream_write_error": Case(),
     "top_read_errors": Case(),
-    "top_reset_each_stage": Case(),
+    "top_reset_each_stage": Case(builds=("small", "large")),
 }
 
 NAMES = ("texture", "edges", "noise", "gradient", "periodic64", "checkerboard")

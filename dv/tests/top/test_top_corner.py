@@ -1,0 +1,514 @@
+import importlib.util
+from pathlib import Path
+
+import cocotb
+import numpy as np
+import pytest
+
+from icu_tb import checks, expect, hier, launch, spec, stages
+from icu_tb.driver import DQ_BASE, OUT_BASE
+from icu_tb.flows import bring_up, expect_int_status, record_write_cycle, segment
+from icu_tb.params import Case, params
+
+HERE = Path(__file__).resolve().parent
+BOTH = ("small", "large")
+
+CASES = {
+    "top_corner_all_zero": Case(builds=BOTH),
+    "top_corner_checkerboard": Case(builds=BOTH),
+    "top_corner_tiny_budget": Case(builds=BOTH),
+    "top_ecc_coefficient": Case(builds=BOTH),
+    "top_ecc_reconstruction": Case(builds=BOTH),
+    "top_stage_abort": Case(builds=BOTH),
+    "top_stage_read_errors": Case(builds=BOTH),
+    "top_stage_write_errors": Case(builds=BOTH),
+    "top_alternating_jobs": Case(builds=BOTH),
+    "top_rich_then_tight": Case(builds=BOTH),
+    "top_check_stream_error": Case(builds=BOTH),
+    "top_reset_first_access": Case(builds=BOTH),
+    "top_throughput_periodic": Case(builds=("large",), slow=True, watchdog=30_000_000),
+}
+
+
+def corner(name, width, bits, seed=1):
+    path = HERE.parents[1] / "tests" / "cases" / "corner.py"
+    loader = importlib.util.spec_from_file_location("icu_corner_cases", path)
+    module = importlib.util.module_from_spec(loader)
+    loader.loader.exec_module(module)
+    return np.asarray(module.gen(name, width, bits, seed), dtype=np.int64)
+
+
+def model():
+    from icu_model import codec, dwt, stream, tree
+    return codec, dwt, stream, tree
+
+
+def largest_bits(env):
+    return env.params["SAMPLE_BITS"]
+
+
+async def finish_jobs(env, driver, jobs, limit=20_000_000):
+    await driver.run(jobs, limit)
+    checks.all_jobs(env, jobs)
+    await driver.check_final_pointers()
+
+
+# corner segments
+@cocotb.test()
+async def top_corner_all_zero(dut):
+    env, driver = await bring_up(dut, dq_size=32, cq_size=32)
+    jobs = []
+    for bits in sorted({12, largest_bits(env)}):
+        for name in ("all_zero_samples", "all_zero_coefficients"):
+            for filt in ("53", "97"):
+                for levels, width, budget in ((4, 128, 0), (1, 16, 0), (3, 48, 60)):
+                    samples = segment(env, name, width, bits=bits)
+                    job = driver.expect(driver.encode_job(samples, bits=bits, filt=filt, levels=levels,
+                                                          budget=budget))
+                    jobs.append(job)
+                    jobs.append(driver.expect(driver.decode_job(job.expected.stream, complete=True)))
+    await finish_jobs(env, driver, jobs)
+    env.finish()
+
+
+@cocotb.test()
+async def top_corner_checkerboard(dut):
+    env, driver = await bring_up(dut, dq_size=32, cq_size=32)
+    bits = largest_bits(env)
+    jobs = []
+    for filt in ("53", "97"):
+        for levels in (1, 2, 3, 4):
+            for width, budget in ((128, 0), (16, 0), (80, 500)):
+                samples = corner("full_scale_checkerboard", width, bits, seed=levels + width)
+                job = driver.expect(driver.encode_job(samples, bits=bits, filt=filt, levels=levels, budget=budget))
+                jobs.append(job)
+                if width != 80:
+                    jobs.append(driver.expect(driver.decode_job(job.expected.stream, complete=True)))
+    await finish_jobs(env, driver, jobs)
+    env.finish()
+
+
+@cocotb.test()
+async def top_corner_tiny_budget(dut):
+    codec, _, _, _ = model()
+    env, driver = await bring_up(dut, dq_size=32, cq_size=32)
+    bits = largest_bits(env)
+    jobs = []
+    for name, generator in (("texture", segment), ("full_scale_noise", None), ("point_target", None)):
+        samples = segment(env, name, 128, bits=bits) if generator else corner(name, 128, bits)
+        full, _ = codec.encode_segment(samples, bits, "53", 4)
+        for budget in (20, 21, 22, 23, 24, 26, 28, 32, 40):
+            for decode_back in (True, False):
+                job = driver.expect(driver.encode_job(samples, bits=bits, levels=4, budget=budget,
+                                                      decode_back=decode_back))
+                info = job.expected.fields
+                in_first_pass = info["cut"] and info["last_plane"] >= full[10] - 1
+                if budget < len(full) and not in_first_pass:
+                    continue
+                jobs.append(job)
+                if decode_back:
+                    jobs.append(driver.expect(driver.decode_job(job.expected.stream, complete=True)))
+                    jobs.append(driver.expect(driver.decode_job(job.expected.stream, complete=False)))
+    env.check(len(jobs) > 20, f"only {len(jobs)} jobs cut inside the header and first pass")
+    await finish_jobs(env, driver, jobs)
+    env.finish()
+
+
+# SECDED faults
+def coefficient_quad(samples, bits, filt, levels, v, i, q):
+    _, dwt, _, tree = model()
+    nodes = tree.to_tree(dwt.forward(samples, bits, filt, levels), levels)
+    return tuple(int(x) for x in nodes[v][i, 4 * q:4 * q + 4])
+
+
+def last_block(width, levels):
+    _, _, _, tree = model()
+    geo = tree.geometry(width, levels)
+    block = geo.nblocks - 1
+    return tree.substream_of(block), block // 4, geo.Q - 1
+
+
+def find_stored(env, under, quad, coef_bits, address):
+    """Stored words holding `quad`: first at the buffer address of the specification, then anywhere.
+
+    The idle buffer of a pair can hold the same quad from an earlier job, so every copy is returned.
+    """
+    paths = stages.find_memories(env.dut, under)
+    hits = [(path, address) for path in paths
+            if (word := stages.read_word(env.dut, path, address)) is not None
+            and hier.split_quad(word, coef_bits) == quad]
+    if not hits and paths:
+        hits = stages.locate_quad(env.dut, paths, quad, coef_bits, len(hier.resolve(env.dut, paths[0])))
+    env.check(bool(hits), f"no stored word under {under} holds quad {quad} ({len(paths)} arrays)")
+    return hits
+
+
+async def ecc_step(env, driver, job, stage, under, quad_at, flips, what):
+    """Run `job` alone, and at `stage` invert `flips` bits of the stored word that holds the chosen quad."""
+    coef_bits = env.params["SAMPLE_BITS"] + 6
+    await driver.submit(job)
+    await stages.wait_stage(env, driver, job, stage)
+    quad, address = quad_at
+    hits = find_stored(env, under, quad, coef_bits, address)
+    for path, address in hits:
+        width = stages.word_width(env.dut, path)
+        bits = [bit if bit >= 0 else width + bit for bit in flips]
+        before = stages.read_word(env.dut, path, address)
+        stages.flip_bits(env.dut, path, address, bits)
+        env.log.info("%s: flipped bits %s of %s[%d] (%d-bit word, was 0x%x)", what, bits, path, address, width,
+                     before)
+    await driver.wait_all(4_000_000)
+    checks.all_jobs(env, [job])
+
+
+@cocotb.test()
+async def top_ecc_coefficient(dut):
+    _, _, _, tree = model()
+    env, driver = await bring_up(dut)
+    bits = largest_bits(env)
+    lanes = env.params["LANES"]
+    coef_bits = bits + 6
+    width, levels = 128, 4
+    samples = segment(env, "texture", width, bits=bits)
+    quad = coefficient_quad(samples, bits, "53", levels, 0, 0, 0)
+    address = tree.geometry(width, levels).address(0, 0, 0, lanes)[1]
+
+    # double-bit error in two data bits: ECC_ERROR, nothing committed, the next job proceeds
+    job = driver.expect(driver.encode_job(samples, bits=bits, levels=levels), spec.ST_ECC_ERROR)
+    await ecc_step(env, driver, job, "S2", stages.COEF_ROOT, (quad, address), (1, coef_bits + 2), "coefficient 2-bit")
+    env.check(await checks.counter(env, spec.CNT_ECC_UNCORR) >= 1, "CNT_ECC_UNCORR did not count the double error")
+    env.check(await checks.counter(env, spec.CNT_FAILED) == 1, "CNT_FAILED after ECC_ERROR")
+    seen = await expect_int_status(env, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL,
+                                   "after a double error in a coefficient buffer")
+    env.check(env.irq_level() == 1, "irq low with ECC_UNCORR pending and enabled")
+    await env.apb.write(spec.INT_STATUS, seen)
+    follow = driver.expect(driver.encode_job(segment(env, "edges", 64, bits=bits), budget=500))
+    await finish_jobs(env, driver, [follow])
+
+    # single-bit error in a data bit: corrected, counted, and the stream still matches the model
+    job = driver.expect(driver.encode_job(samples, bits=bits, levels=levels))
+    job.expected.fields.pop("corrected")
+    await ecc_step(env, driver, job, "S2", stages.COEF_ROOT, (quad, address), (3,), "coefficient 1-bit")
+    corrected = await checks.counter(env, spec.CNT_ECC_CORR)
+    env.check(job.record is not None and job.record.corrected >= 1, "record counts no corrected error")
+    env.check(job.record is not None and corrected == job.record.corrected,
+              f"CNT_ECC_CORR {corrected}, record {job.record.corrected if job.record else None}")
+    env.check(await env.apb.read(spec.CNT_ECC_UNCORR) == 0, "a single error counted as uncorrectable")
+    await expect_int_status(env, spec.INT_ECC_CORR | spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, spec.INT_ECC_CORR,
+                            "after a single error in a coefficient buffer")
+    await driver.check_final_pointers()
+    env.finish()
+
+
+@cocotb.test()
+async def top_ecc_reconstruction(dut):
+    _, _, _, tree = model()
+    env, driver = await bring_up(dut)
+    bits = largest_bits(env)
+    lanes = env.params["LANES"]
+    coef_bits = bits + 6
+    width, levels = 256, 4
+    samples = segment(env, "texture", width, bits=bits)
+    v, i, q = last_block(width, levels)
+    quad = coefficient_quad(samples, bits, "53", levels, v, i, q)
+    address = tree.geometry(width, levels).address(v, i, q, lanes)[1]
+    under = stages.RECON_ROOT
+
+    # decode-back: two check bits, so the figures are those of the clean reconstruction
+    job = driver.expect(driver.encode_job(samples, bits=bits, levels=levels), spec.ST_CHECK_ECC_ERROR)
+    await ecc_step(env, driver, job, "S4", under, (quad, address), (-1, -2), "reconstruction 2-bit")
+    env.check(await checks.counter(env, spec.CNT_ECC_UNCORR) >= 1, "CNT_ECC_UNCORR did not count the double error")
+    env.check(await checks.counter(env, spec.CNT_FAILED) == 1, "CNT_FAILED after CHECK_ECC_ERROR")
+    seen = await expect_int_status(env, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL,
+                                   spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, "after a double error in decode-back")
+    env.check(env.irq_level() == 1, "irq low with ECC_UNCORR pending and enabled")
+    await env.apb.write(spec.INT_STATUS, seen)
+
+    # decode job: ECC_ERROR, and the destination may be partly written
+    stream = job.expected.stream
+    job = driver.expect(driver.decode_job(stream, complete=True), spec.ST_ECC_ERROR)
+    await ecc_step(env, driver, job, "S4", under, (quad, address), (2, coef_bits + 5), "decode 2-bit")
+    env.check(await checks.counter(env, spec.CNT_ECC_UNCORR) >= 1, "CNT_ECC_UNCORR after a decode job's error")
+    env.check(await checks.counter(env, spec.CNT_FAILED) == 1, "CNT_FAILED after ECC_ERROR")
+    await expect_int_status(env, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL,
+                            "after a double error in a decode job")
+    await env.apb.write(spec.INT_STATUS, spec.INT_ALL)
+
+    # single data bit in decode-back: corrected, figures exact
+    job = driver.expect(driver.encode_job(samples, bits=bits, levels=levels))
+    job.expected.fields.pop("corrected")
+    await ecc_step(env, driver, job, "S4", under, (quad, address), (coef_bits + 1,), "reconstruction 1-bit")
+    corrected = await checks.counter(env, spec.CNT_ECC_CORR)
+    env.check(job.record is not None and job.record.corrected >= 1, "record counts no corrected error")
+    env.check(job.record is not None and corrected == job.record.corrected,
+              f"CNT_ECC_CORR {corrected}, record {job.record.corrected if job.record else None}")
+    await expect_int_status(env, spec.INT_ECC_CORR | spec.INT_ECC_UNCORR, spec.INT_ECC_CORR,
+                            "after a single error in decode-back")
+
+    # the next jobs use both buffers normally
+    follow = [driver.expect(driver.encode_job(segment(env, name, 64, bits=bits), budget=600))
+              for name in ("edges", "noise")]
+    await finish_jobs(env, driver, follow)
+    env.finish()
+
+
+# abort and bus errors at each stage
+def stage_jobs(env, driver, bits):
+    samples = segment(env, "texture", 256, bits=bits)
+    return samples, [("encode", stage) for stage in stages.STAGES] + [("decode", "S3"), ("decode", "S4")]
+
+
+def make_job(env, driver, kind, samples, bits):
+    job = driver.encode_job(samples, bits=bits, levels=4)
+    driver.expect(job)
+    if kind == "decode":
+        job = driver.expect(driver.decode_job(job.expected.stream, complete=True))
+    return job
+
+
+async def follow_up(env, driver, bits):
+    job = driver.expect(driver.encode_job(segment(env, "edges", 64, bits=bits), budget=500))
+    await finish_jobs(env, driver, [job], 2_000_000)
+
+
+@cocotb.test()
+async def top_stage_abort(dut):
+    env, driver = await bring_up(dut)
+    bits = largest_bits(env)
+    samples, plan = stage_jobs(env, driver, bits)
+    for kind, stage in plan:
+        what = f"abort in {stage} of a {kind} job"
+        job = make_job(env, driver, kind, samples, bits)
+        wptr = await env.apb.read(spec.OUT_WPTR)
+        head = await env.apb.read(spec.CQ_HEAD)
+        await driver.submit(job)
+        await stages.wait_stage(env, driver, job, stage)
+        await env.apb.write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ABORT)
+        job.expected = expect.failed(job, spec.ST_ABORTED)
+
+        # rows written before the abort stay written, because bursts that have gone out cannot be recalled
+        job.partial_writes = kind == "decode" and stage == "S4"
+
+        async def halted():
+            return await env.apb.read(spec.STATUS) & spec.STATUS_HALTED
+        await env.wait_for(halted, 400_000, poll=8, what=f"HALTED after {what}")
+        status = await env.apb.read(spec.STATUS)
+        env.check(status >> 8 & 0xF == spec.HALT_ABORTED, f"{what}: HALT_CODE {status >> 8 & 0xF}")
+        await driver.wait_all(10_000)
+        checks.all_jobs(env, [job])
+        env.check(await env.apb.read(spec.CQ_HEAD) == (head + 1) % driver.cq_size, f"{what}: CQ_HEAD")
+        env.check(await env.apb.read(spec.OUT_WPTR) == wptr, f"{what}: OUT_WPTR moved for an aborted stream")
+        await expect_int_status(env, spec.INT_HALT, spec.INT_HALT, what)
+        await env.apb.write(spec.INT_STATUS, spec.INT_ALL)
+
+        # resume: the next stream starts where the aborted one would have
+        await env.apb.write(spec.CTRL, spec.CTRL_ENABLE)
+        await follow_up(env, driver, bits)
+    env.finish()
+
+
+@cocotb.test()
+async def top_stage_read_errors(dut):
+    env, driver = await bring_up(dut)
+    bits = largest_bits(env)
+    samples, plan = stage_jobs(env, driver, bits)
+    outcome = {("encode", "S1"): spec.ST_READ_ERROR, ("encode", "S3"): spec.ST_CHECK_READ_ERROR,
+               ("encode", "S4"): spec.ST_CHECK_READ_ERROR, ("decode", "S3"): spec.ST_READ_ERROR}
+    for kind, stage in plan:
+        if (kind, stage) not in outcome:
+            continue
+        job = make_job(env, driver, kind, samples, bits)
+        if kind == "decode":
+            start = job.stream_addr + (job.length // 2 & ~15)
+            env.mem.add_read_error(start, start + 16, nth=1)
+        elif stage == "S3":
+            start, end = stages.ring_window(driver, job)
+            start += (end - start) // 2 & ~15
+            env.mem.add_read_error(start, start + 16, nth=1)
+        else:
+            start = job.src_addr + 16 * job.stride
+            env.mem.add_read_error(start, start + 16, nth=1 if stage == "S1" else 2)
+        driver.expect(job, outcome[kind, stage])
+        await finish_jobs(env, driver, [job], 4_000_000)
+        env.mem.clear_rules()
+        errors = await checks.counter(env, spec.CNT_RD_ERR)
+        env.check(errors == 1, f"read error in {stage} of a {kind} job: CNT_RD_ERR {errors}")
+        seen = await expect_int_status(env, spec.INT_SEG_FAIL, spec.INT_SEG_FAIL, f"read error in {stage}")
+        await env.apb.write(spec.INT_STATUS, seen)
+        await follow_up(env, driver, bits)
+    env.finish()
+
+
+@cocotb.test()
+async def top_stage_write_errors(dut):
+    env, driver = await bring_up(dut)
+    bits = largest_bits(env)
+    samples, plan = stage_jobs(env, driver, bits)
+    for kind, stage in (("encode", "S2"), ("decode", "S4")):
+        job = make_job(env, driver, kind, samples, bits)
+        if kind == "decode":
+            start = job.dest_addr + 16 * job.dest_stride
+        else:
+            start, end = stages.ring_window(driver, job)
+            start += (end - start) // 2 & ~15
+        env.mem.add_write_error(start, start + 16, nth=1)
+        fill = driver.fill
+        driver.expect(job, spec.ST_WRITE_ERROR)
+        await finish_jobs(env, driver, [job], 4_000_000)
+        env.mem.clear_rules()
+        errors = await checks.counter(env, spec.CNT_WR_ERR)
+        env.check(errors == 1, f"write error in {stage} of a {kind} job: CNT_WR_ERR {errors}")
+        await env.apb.write(spec.INT_STATUS, spec.INT_ALL)
+        await follow_up(env, driver, bits)
+        if kind == "encode":
+            env.check(driver.done[-1].record.offset == fill, "the stream after a failed one does not reuse its space")
+    env.finish()
+
+
+# job mixes
+@cocotb.test()
+async def top_alternating_jobs(dut):
+    codec, _, _, _ = model()
+    env, driver = await bring_up(dut, read_latency=30, dq_size=32, cq_size=32)
+    bits = largest_bits(env)
+    env.mem.set_backpressure(0.2)
+    names = ("texture", "edges", "noise", "gradient", "periodic64", "checkerboard")
+    jobs = []
+    for k, name in enumerate(names):
+        width = (64, 128, 48)[k % 3]
+        encode = driver.encode_job(segment(env, name, width, bits=bits, seed=k), bits=bits, levels=1 + k % 4,
+                                   filt=("53", "97")[k % 2], budget=(0, 400, 900)[k % 3], decode_back=k != 3)
+        jobs.append(driver.expect(encode))
+        other = segment(env, names[-1 - k], 80, bits=bits, seed=10 + k)
+        stream, _ = codec.encode_segment(other, bits, ("97", "53")[k % 2], 4, (0, 700)[k % 2], 0, tag=k)
+        length = len(stream) if k % 3 else len(stream) // 2
+        jobs.append(driver.expect(driver.decode_job(stream, length=length, complete=length == len(stream))))
+    await finish_jobs(env, driver, jobs)
+    env.check([r.tag for r in driver.scoreboard.records] == [j.tag for j in jobs], "record order")
+    cycles = [record_write_cycle(env, driver, job) for job in jobs]
+    env.log.info("alternating jobs: records at cycles %s", cycles)
+    env.finish()
+
+
+@cocotb.test()
+async def top_rich_then_tight(dut):
+    env, driver = await bring_up(dut, dq_size=32, cq_size=32)
+    bits = largest_bits(env)
+    for filt in ("53", "97"):
+        rich = [corner("full_scale_noise", 128, bits, seed=k) for k in range(2)]
+        tight = [segment(env, "texture", 128, bits=bits, seed=k) for k in range(2)]
+
+        # two of each, so every buffer of both pairs first holds a rich segment
+        encodes = [driver.expect(driver.encode_job(s, bits=bits, filt=filt, levels=4)) for s in rich]
+        encodes += [driver.expect(driver.encode_job(s, bits=bits, filt=filt, levels=4, budget=b))
+                    for s, b in zip(tight, (40, 64))]
+        await finish_jobs(env, driver, encodes)
+        decodes = [driver.expect(driver.decode_job(job.expected.stream, complete=True)) for job in encodes]
+        await finish_jobs(env, driver, decodes)
+    env.finish()
+
+
+@cocotb.test()
+async def top_check_stream_error(dut):
+    codec, _, _, _ = model()
+    env, driver = await bring_up(dut)
+    bits = largest_bits(env)
+    samples = segment(env, "texture", 128, bits=bits)
+
+    # a memory fault in the output ring after the stream write: decode-back rejects what it reads back
+    for what, position in (("body byte", lambda n: n // 2), ("sync byte", lambda n: 1), ("width byte", lambda n: 5)):
+        job = driver.expect(driver.encode_job(samples, bits=bits, budget=1500))
+        stream = job.expected.stream
+        at = position(len(stream))
+        target = OUT_BASE + driver.fill + at
+        corrupted = bytearray(stream)
+        corrupted[at] ^= 0x24 if what != "width byte" else 0x08
+        status, _, _ = codec.decode_segment(bytes(corrupted), len(corrupted), complete=True, build=env.build)
+        env.check(expect.status_code(status) in (spec.ST_HEADER_ERROR, spec.ST_STREAM_ERROR),
+                  f"{what}: the model accepts the corrupted stream")
+
+        def corrupt(burst, target=target, mask=stream[at] ^ corrupted[at]):
+            for n in range(burst.beats):
+                if burst.addr + 16 * n <= target < burst.addr + 16 * n + 16:
+                    env.mem.write(target, bytes([env.mem.read(target, 1)[0] ^ mask]))
+        env.mem.write_watchers.append(corrupt)
+        driver.expect(job, spec.ST_CHECK_STREAM_ERROR)
+        job.expected.stream = bytes(corrupted)
+        job.corrupted = True
+        await finish_jobs(env, driver, [job], 4_000_000)
+        env.mem.write_watchers.remove(corrupt)
+        env.check(job.record is not None and job.record.decode_back == 1, f"{what}: decode-back bit")
+        env.check(await checks.counter(env, spec.CNT_FAILED) == 1, f"{what}: CNT_FAILED")
+        env.check(await checks.counter(env, spec.CNT_DONE) == 0, f"{what}: CNT_DONE")
+        await expect_int_status(env, spec.INT_SEG_FAIL, spec.INT_SEG_FAIL, what)
+        await env.apb.write(spec.INT_STATUS, spec.INT_ALL)
+    await follow_up(env, driver, bits)
+    env.finish()
+
+
+# reset in mid-traffic, then the ring set-up written in the first cycle out of reset
+@cocotb.test()
+async def top_reset_first_access(dut):
+    env, driver = await bring_up(dut, read_latency=20)
+    bits = largest_bits(env)
+    for stage in stages.STAGES:
+        job = driver.expect(driver.encode_job(segment(env, "texture", 256, bits=bits), bits=bits, budget=3000))
+        await driver.submit(job)
+        await stages.wait_stage(env, driver, job, stage)
+        await env.reset(3, release=False)
+        data, error, ready = await env.release_with_access(spec.DQ_BASE, write=True, value=DQ_BASE)
+        env.check(ready == 1 and error == 0, f"reset in {stage}: first-cycle write PSLVERR {error} PREADY {ready}")
+        env.check(await env.apb.read(spec.DQ_BASE) == DQ_BASE, f"reset in {stage}: first-cycle DQ_BASE write lost")
+        driver.pending.clear()
+
+        # every other ring register, so the first fetch can only use the first-cycle DQ_BASE
+        await driver.configure(enable=False, dq_base=False)
+        reads_before = len(env.mem.read_log)
+        follow = driver.expect(driver.encode_job(segment(env, "edges", 64, bits=bits), bits=bits, budget=400))
+        await driver.submit(follow)
+        await env.apb.write(spec.CTRL, spec.CTRL_ENABLE)
+        await driver.wait_all(2_000_000)
+        checks.all_jobs(env, [follow])
+        fetches = [b.addr for b in env.mem.read_log[reads_before:] if b.arid == 0]
+        env.check(fetches and fetches[0] == DQ_BASE, f"reset in {stage}: first fetch at {fetches[:1]}")
+        await driver.check_final_pointers()
+    env.finish()
+
+
+# throughput on content that repeats every 64 columns
+@cocotb.test()
+async def top_throughput_periodic(dut):
+    _, _, stream_model, _ = model()
+    env, driver = await bring_up(dut, read_latency=100, out_size=1 << 20)
+    bits = largest_bits(env)
+    lanes = env.params["LANES"]
+    width, count = env.params["MAX_COLUMNS"], 4
+    budget = 32 * width * 2 // 8
+    jobs = [driver.expect(driver.encode_job(segment(env, "periodic64", width, bits=bits, seed=k), bits=bits,
+                                            budget=budget)) for k in range(count)]
+    await finish_jobs(env, driver, jobs, 30_000_000)
+    cycles = [record_write_cycle(env, driver, job) for job in jobs]
+    if None in cycles:
+        env.error("a record write was not found in the write log")
+        env.finish()
+    steady = (cycles[-1] - cycles[0]) / (count - 1)
+    rate = 32 * width / steady
+    env.log.info("periodic64 throughput: %.3f samples per clock (%d cycles per segment)", rate, steady)
+
+    # share of decisions per lane, from the model's part lengths up to the cut
+    for job in jobs:
+        _, _, _, info = stream_model.parse_stream(job.expected.stream, complete=True, build=env.build, decode=False)
+        per_lane = [0] * lanes
+        for parts in info.passes:
+            for v, part in enumerate(parts):
+                per_lane[v % lanes] += len(part)
+        total = sum(per_lane) or 1
+        env.log.info("tag %#x: lane shares %s of %d bits", job.tag,
+                     " ".join(f"{100 * n / total:.1f}%" for n in per_lane), total)
+    env.check(rate >= 1.0, f"throughput {rate:.3f} samples per clock, target 1.0")
+    env.finish()
+
+
+@pytest.mark.parametrize("build,case", params(CASES))
+def test_top_corner(build, case):
+    launch.run_case(build, case, "test_top_corner", HERE, seed=4, watchdog=CASES[case].watchdog)

@@ -42,7 +42,7 @@ def stage_seen(env, driver, job, stage):
 
 
 async def wait_stage(env, driver, job, stage, limit=2_000_000):
-    await env.wait_for(lambda: stage_seen(env, driver, job, stage), limit, poll=1, what=f"{stage} of {job.tag:#x}")
+    await env.wait_for(lambda: stage_seen(env, driver, job, stage), limit, poll=2, what=f"{stage} of {job.tag:#x}")
 
 
 # RAM model arrays
@@ -56,24 +56,22 @@ def children(handle):
 def find_memories(root, under):
     """Paths (relative to `root`) of every RAM model array below the instance `under`."""
     found = []
+    prefix = root._path + "."
 
-    def walk(handle, path, depth):
-        if depth > 8:
-            return
+    def walk(handle, depth):
         for child in children(handle):
-            name = child._name
-            if name == MEMORY_NAME:
-                found.append(f"{path}.{name}")
-                continue
-            if hasattr(child, "_sub_handles") or type(child).__name__ in ("HierarchyObject", "HierarchyArrayObject"):
-                walk(child, f"{path}.{name}", depth + 1)
+            path = _normalise(child._path)
+            if path.rsplit(".", 1)[-1] == MEMORY_NAME:
+                found.append(path[len(prefix):] if path.startswith(prefix) else path)
+            elif depth < 12 and type(child).__name__ in ("HierarchyObject", "HierarchyArrayObject"):
+                walk(child, depth + 1)
 
-    walk(hier.resolve(root, under), under, 0)
-    return sorted(set(_normalise(path) for path in found))
+    walk(hier.resolve(root, under), 0)
+    return sorted(set(found))
 
 
 def _normalise(path):
-    # generate-block names come back as g_lane[0] or as g_lane__BRA__0__KET__, depending on the simulator
+    # generate-block names can come back as g_lane__BRA__0__KET__
     return re.sub(r"__BRA__(\d+)__KET__", r"[\1]", path)
 
 

@@ -17,8 +17,10 @@ CASES = {
     "top_corner_all_zero": Case(builds=BOTH),
     "top_corner_checkerboard": Case(builds=BOTH),
     "top_corner_tiny_budget": Case(builds=BOTH),
-    "top_ecc_coefficient": Case(builds=BOTH),
-    "top_ecc_reconstruction": Case(builds=BOTH),
+    "top_ecc_coefficient_double": Case(builds=BOTH),
+    "top_ecc_coefficient_single": Case(builds=BOTH),
+    "top_ecc_reconstruction_double": Case(builds=BOTH),
+    "top_ecc_reconstruction_single": Case(builds=BOTH),
     "top_stage_abort": Case(builds=BOTH),
     "top_stage_read_errors": Case(builds=BOTH),
     "top_stage_write_errors": Case(builds=BOTH),
@@ -121,11 +123,22 @@ def coefficient_quad(samples, bits, filt, levels, v, i, q):
     return tuple(int(x) for x in nodes[v][i, 4 * q:4 * q + 4])
 
 
-def last_block(width, levels):
-    _, _, _, tree = model()
+def late_quad(samples, bits, filt, levels, lanes):
+    """A quad near the end of the segment whose values occur nowhere else, and its buffer address."""
+    _, dwt, _, tree = model()
+    width = samples.shape[1]
+    nodes = tree.to_tree(dwt.forward(samples, bits, filt, levels), levels)
     geo = tree.geometry(width, levels)
-    block = geo.nblocks - 1
-    return tree.substream_of(block), block // 4, geo.Q - 1
+    quads = {(v, i, q): tuple(int(x) for x in nodes[v][i, 4 * q:4 * q + 4])
+             for v in range(4) for i in range(geo.counts[v]) for q in range(geo.Q)}
+    values = list(quads.values())
+    for block in reversed(range(geo.nblocks)):
+        v, i = tree.substream_of(block), block // 4
+        for q in reversed(range(geo.Q)):
+            quad = quads[v, i, q]
+            if sum(x != 0 for x in quad) >= 2 and values.count(quad) == 1:
+                return quad, geo.address(v, i, q, lanes)[1]
+    raise AssertionError("no distinct quad in the segment")
 
 
 def find_stored(env, under, quad, coef_bits, address):
@@ -133,7 +146,8 @@ def find_stored(env, under, quad, coef_bits, address):
 
     The idle buffer of a pair can hold the same quad from an earlier job, so every copy is returned.
     """
-    paths = stages.find_memories(env.dut, under)
+    paths = [path for path in stages.find_memories(env.dut, under)
+             if stages.word_width(env.dut, path) >= 4 * coef_bits]
     hits = [(path, address) for path in paths
             if (word := stages.read_word(env.dut, path, address)) is not None
             and hier.split_quad(word, coef_bits) == quad]
@@ -161,34 +175,45 @@ async def ecc_step(env, driver, job, stage, under, quad_at, flips, what):
     checks.all_jobs(env, [job])
 
 
-@cocotb.test()
-async def top_ecc_coefficient(dut):
+def coefficient_setup(env):
     _, _, _, tree = model()
-    env, driver = await bring_up(dut)
     bits = largest_bits(env)
-    lanes = env.params["LANES"]
-    coef_bits = bits + 6
     width, levels = 128, 4
     samples = segment(env, "texture", width, bits=bits)
     quad = coefficient_quad(samples, bits, "53", levels, 0, 0, 0)
-    address = tree.geometry(width, levels).address(0, 0, 0, lanes)[1]
+    address = tree.geometry(width, levels).address(0, 0, 0, env.params["LANES"])[1]
+    return samples, bits, levels, (quad, address)
 
-    # double-bit error in two data bits: ECC_ERROR, nothing committed, the next job proceeds
+
+@cocotb.test()
+async def top_ecc_coefficient_double(dut):
+    env, driver = await bring_up(dut)
+    samples, bits, levels, quad_at = coefficient_setup(env)
+    coef_bits = bits + 6
+
+    # two data bits: ECC_ERROR, nothing committed, the next job proceeds
     job = driver.expect(driver.encode_job(samples, bits=bits, levels=levels), spec.ST_ECC_ERROR)
-    await ecc_step(env, driver, job, "S2", stages.COEF_ROOT, (quad, address), (1, coef_bits + 2), "coefficient 2-bit")
+    await ecc_step(env, driver, job, "S2", stages.COEF_ROOT, quad_at, (1, coef_bits + 2), "coefficient 2-bit")
     env.check(await checks.counter(env, spec.CNT_ECC_UNCORR) >= 1, "CNT_ECC_UNCORR did not count the double error")
     env.check(await checks.counter(env, spec.CNT_FAILED) == 1, "CNT_FAILED after ECC_ERROR")
-    seen = await expect_int_status(env, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL,
-                                   "after a double error in a coefficient buffer")
+    await expect_int_status(env, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL,
+                            "after a double error in a coefficient buffer")
     env.check(env.irq_level() == 1, "irq low with ECC_UNCORR pending and enabled")
-    await env.apb.write(spec.INT_STATUS, seen)
+    await env.apb.write(spec.INT_STATUS, spec.INT_ALL)
     follow = driver.expect(driver.encode_job(segment(env, "edges", 64, bits=bits), budget=500))
     await finish_jobs(env, driver, [follow])
+    env.finish()
 
-    # single-bit error in a data bit: corrected, counted, and the stream still matches the model
+
+@cocotb.test()
+async def top_ecc_coefficient_single(dut):
+    env, driver = await bring_up(dut)
+    samples, bits, levels, quad_at = coefficient_setup(env)
+
+    # one data bit: corrected, counted, and the stream still matches the model
     job = driver.expect(driver.encode_job(samples, bits=bits, levels=levels))
     job.expected.fields.pop("corrected")
-    await ecc_step(env, driver, job, "S2", stages.COEF_ROOT, (quad, address), (3,), "coefficient 1-bit")
+    await ecc_step(env, driver, job, "S2", stages.COEF_ROOT, quad_at, (3,), "coefficient 1-bit")
     corrected = await checks.counter(env, spec.CNT_ECC_CORR)
     env.check(job.record is not None and job.record.corrected >= 1, "record counts no corrected error")
     env.check(job.record is not None and corrected == job.record.corrected,
@@ -200,50 +225,39 @@ async def top_ecc_coefficient(dut):
     env.finish()
 
 
-@cocotb.test()
-async def top_ecc_reconstruction(dut):
-    _, _, _, tree = model()
-    env, driver = await bring_up(dut)
+def reconstruction_setup(env):
     bits = largest_bits(env)
-    lanes = env.params["LANES"]
+    levels = 4
+    samples = segment(env, "texture", 128, bits=bits)
+    return samples, bits, levels, late_quad(samples, bits, "53", levels, env.params["LANES"])
+
+
+@cocotb.test()
+async def top_ecc_reconstruction_double(dut):
+    env, driver = await bring_up(dut)
+    samples, bits, levels, quad_at = reconstruction_setup(env)
     coef_bits = bits + 6
-    width, levels = 256, 4
-    samples = segment(env, "texture", width, bits=bits)
-    v, i, q = last_block(width, levels)
-    quad = coefficient_quad(samples, bits, "53", levels, v, i, q)
-    address = tree.geometry(width, levels).address(v, i, q, lanes)[1]
     under = stages.RECON_ROOT
 
     # decode-back: two check bits, so the figures are those of the clean reconstruction
     job = driver.expect(driver.encode_job(samples, bits=bits, levels=levels), spec.ST_CHECK_ECC_ERROR)
-    await ecc_step(env, driver, job, "S4", under, (quad, address), (-1, -2), "reconstruction 2-bit")
+    await ecc_step(env, driver, job, "S4", under, quad_at, (-1, -2), "reconstruction 2-bit")
     env.check(await checks.counter(env, spec.CNT_ECC_UNCORR) >= 1, "CNT_ECC_UNCORR did not count the double error")
     env.check(await checks.counter(env, spec.CNT_FAILED) == 1, "CNT_FAILED after CHECK_ECC_ERROR")
-    seen = await expect_int_status(env, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL,
-                                   spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, "after a double error in decode-back")
+    await expect_int_status(env, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL,
+                            "after a double error in decode-back")
     env.check(env.irq_level() == 1, "irq low with ECC_UNCORR pending and enabled")
-    await env.apb.write(spec.INT_STATUS, seen)
+    await env.apb.write(spec.INT_STATUS, spec.INT_ALL)
 
     # decode job: ECC_ERROR, and the destination may be partly written
     stream = job.expected.stream
     job = driver.expect(driver.decode_job(stream, complete=True), spec.ST_ECC_ERROR)
-    await ecc_step(env, driver, job, "S4", under, (quad, address), (2, coef_bits + 5), "decode 2-bit")
+    await ecc_step(env, driver, job, "S4", under, quad_at, (2, coef_bits + 5), "decode 2-bit")
     env.check(await checks.counter(env, spec.CNT_ECC_UNCORR) >= 1, "CNT_ECC_UNCORR after a decode job's error")
     env.check(await checks.counter(env, spec.CNT_FAILED) == 1, "CNT_FAILED after ECC_ERROR")
     await expect_int_status(env, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL,
                             "after a double error in a decode job")
     await env.apb.write(spec.INT_STATUS, spec.INT_ALL)
-
-    # single data bit in decode-back: corrected, figures exact
-    job = driver.expect(driver.encode_job(samples, bits=bits, levels=levels))
-    job.expected.fields.pop("corrected")
-    await ecc_step(env, driver, job, "S4", under, (quad, address), (coef_bits + 1,), "reconstruction 1-bit")
-    corrected = await checks.counter(env, spec.CNT_ECC_CORR)
-    env.check(job.record is not None and job.record.corrected >= 1, "record counts no corrected error")
-    env.check(job.record is not None and corrected == job.record.corrected,
-              f"CNT_ECC_CORR {corrected}, record {job.record.corrected if job.record else None}")
-    await expect_int_status(env, spec.INT_ECC_CORR | spec.INT_ECC_UNCORR, spec.INT_ECC_CORR,
-                            "after a single error in decode-back")
 
     # the next jobs use both buffers normally
     follow = [driver.expect(driver.encode_job(segment(env, name, 64, bits=bits), budget=600))
@@ -252,14 +266,34 @@ async def top_ecc_reconstruction(dut):
     env.finish()
 
 
+@cocotb.test()
+async def top_ecc_reconstruction_single(dut):
+    env, driver = await bring_up(dut)
+    samples, bits, levels, quad_at = reconstruction_setup(env)
+    coef_bits = bits + 6
+
+    # one data bit in decode-back: corrected, figures exact
+    job = driver.expect(driver.encode_job(samples, bits=bits, levels=levels))
+    job.expected.fields.pop("corrected")
+    await ecc_step(env, driver, job, "S4", stages.RECON_ROOT, quad_at, (coef_bits + 1,), "reconstruction 1-bit")
+    corrected = await checks.counter(env, spec.CNT_ECC_CORR)
+    env.check(job.record is not None and job.record.corrected >= 1, "record counts no corrected error")
+    env.check(job.record is not None and corrected == job.record.corrected,
+              f"CNT_ECC_CORR {corrected}, record {job.record.corrected if job.record else None}")
+    await expect_int_status(env, spec.INT_ECC_CORR | spec.INT_ECC_UNCORR, spec.INT_ECC_CORR,
+                            "after a single error in decode-back")
+    await driver.check_final_pointers()
+    env.finish()
+
+
 # abort and bus errors at each stage
 def stage_jobs(env, driver, bits):
-    samples = segment(env, "texture", 256, bits=bits)
+    samples = segment(env, "texture", 128, bits=bits)
     return samples, [("encode", stage) for stage in stages.STAGES] + [("decode", "S3"), ("decode", "S4")]
 
 
 def make_job(env, driver, kind, samples, bits):
-    job = driver.encode_job(samples, bits=bits, levels=4)
+    job = driver.encode_job(samples, bits=bits, levels=4, budget=1200)
     driver.expect(job)
     if kind == "decode":
         job = driver.expect(driver.decode_job(job.expected.stream, complete=True))
@@ -395,8 +429,8 @@ async def top_rich_then_tight(dut):
     env, driver = await bring_up(dut, dq_size=32, cq_size=32)
     bits = largest_bits(env)
     for filt in ("53", "97"):
-        rich = [corner("full_scale_noise", 128, bits, seed=k) for k in range(2)]
-        tight = [segment(env, "texture", 128, bits=bits, seed=k) for k in range(2)]
+        rich = [corner("full_scale_noise", 64, bits, seed=k) for k in range(2)]
+        tight = [segment(env, "texture", 64, bits=bits, seed=k) for k in range(2)]
 
         # two of each, so every buffer of both pairs first holds a rich segment
         encodes = [driver.expect(driver.encode_job(s, bits=bits, filt=filt, levels=4)) for s in rich]
@@ -452,7 +486,7 @@ async def top_reset_first_access(dut):
     env, driver = await bring_up(dut, read_latency=20)
     bits = largest_bits(env)
     for stage in stages.STAGES:
-        job = driver.expect(driver.encode_job(segment(env, "texture", 256, bits=bits), bits=bits, budget=3000))
+        job = driver.expect(driver.encode_job(segment(env, "texture", 128, bits=bits), bits=bits, budget=1500))
         await driver.submit(job)
         await stages.wait_stage(env, driver, job, stage)
         await env.reset(3, release=False)

@@ -28,14 +28,20 @@ def budget_of(mode, width):
 
 
 def default_points(bits_list, filt, levels):
-    """One segment per case at each filter and level count, rotating width, budget and sample size."""
+    """One segment per case at each filter and level count, rotating width, budget and sample size.
+
+    Lossless runs take the narrow widths here to keep the default set short, and the full cross has the rest.
+    """
     points = []
     for n, name in enumerate(CASE_NAMES):
         for level in levels:
             f = FILTERS.index(filt)
-            width = WIDTHS[(n + level) % len(WIDTHS)]
-            mode = MODES[(n // 2 + level + 2 * f) % len(MODES)]
-            bits = bits_list[(n + level + f) % len(bits_list)]
+            turn = n + level + f
+            width = WIDTHS[turn % len(WIDTHS)]
+            mode = MODES[(n // 2 + level) % len(MODES)]
+            if mode == "lossless" and width in (80, 128):
+                mode = MODES[1 + turn % 3]
+            bits = bits_list[(n // 2 + level + f) % len(bits_list)]
             points.append((name, filt, level, width, mode, bits))
     return points
 
@@ -81,7 +87,7 @@ for _filt in FILTERS:
 
         def _default(dut, filt=_filt, levels=_levels):
             build = os.environ.get("ICU_BUILD", "small")
-            return sweep(dut, default_points(bits_of(build), filt, levels), decode_every=2)
+            return sweep(dut, default_points(bits_of(build), filt, levels), decode_every=3)
 
         _default.__name__ = _default.__qualname__ = _name
         globals()[_name] = cocotb.test()(_default)

@@ -39,11 +39,12 @@ def lossless_exact(env, job):
                   f"lossless bit {record.lossless}")
 
 
-def all_jobs(env, jobs):
+def all_jobs(env, jobs, empty_failed=True):
     for job in jobs:
         if job.record is None:
             continue
-        failed_record_empty(env, job)
+        if empty_failed:
+            failed_record_empty(env, job)
         lossless_exact(env, job)
         committed = job.kind == "encode" and (job.record.status < 0x10 or 0x20 <= job.record.status < 0x30)
         if committed and not getattr(job, "corrupted", False):

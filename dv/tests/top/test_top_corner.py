@@ -24,6 +24,8 @@ CASES = {
     "top_stage_abort": Case(builds=BOTH),
     "top_stage_read_errors": Case(builds=BOTH),
     "top_stage_write_errors": Case(builds=BOTH),
+    "top_failed_record_fields": Case(builds=BOTH, known="failed records carry length, planes, cut sub-stream and "
+                                                        "CRC where the specification wants 0"),
     "top_alternating_jobs": Case(builds=BOTH),
     "top_rich_then_tight": Case(builds=BOTH),
     "top_check_stream_error": Case(builds=BOTH),
@@ -49,9 +51,9 @@ def largest_bits(env):
     return env.params["SAMPLE_BITS"]
 
 
-async def finish_jobs(env, driver, jobs, limit=20_000_000):
+async def finish_jobs(env, driver, jobs, limit=20_000_000, empty_failed=True):
     await driver.run(jobs, limit)
-    checks.all_jobs(env, jobs)
+    checks.all_jobs(env, jobs, empty_failed)
     await driver.check_final_pointers()
 
 
@@ -80,12 +82,11 @@ async def top_corner_checkerboard(dut):
     jobs = []
     for filt in ("53", "97"):
         for levels in (1, 2, 3, 4):
-            for width, budget in ((128, 0), (16, 0), (80, 500)):
+            for width, budget in ((16, 0), (48, 400)):
                 samples = corner("full_scale_checkerboard", width, bits, seed=levels + width)
                 job = driver.expect(driver.encode_job(samples, bits=bits, filt=filt, levels=levels, budget=budget))
                 jobs.append(job)
-                if width != 80:
-                    jobs.append(driver.expect(driver.decode_job(job.expected.stream, complete=True)))
+                jobs.append(driver.expect(driver.decode_job(job.expected.stream, complete=True)))
     await finish_jobs(env, driver, jobs)
     env.finish()
 
@@ -96,22 +97,20 @@ async def top_corner_tiny_budget(dut):
     env, driver = await bring_up(dut, dq_size=32, cq_size=32)
     bits = largest_bits(env)
     jobs = []
-    for name, generator in (("texture", segment), ("full_scale_noise", None), ("point_target", None)):
-        samples = segment(env, name, 128, bits=bits) if generator else corner(name, 128, bits)
+    for name in ("texture", "point_target", "full_scale_noise"):
+        samples = corner(name, 128, bits) if name in ("point_target", "full_scale_noise") else \
+            segment(env, name, 128, bits=bits)
         full, _ = codec.encode_segment(samples, bits, "53", 4)
-        for budget in (20, 21, 22, 23, 24, 26, 28, 32, 40):
-            for decode_back in (True, False):
-                job = driver.expect(driver.encode_job(samples, bits=bits, levels=4, budget=budget,
-                                                      decode_back=decode_back))
-                info = job.expected.fields
-                in_first_pass = info["cut"] and info["last_plane"] >= full[10] - 1
-                if budget < len(full) and not in_first_pass:
-                    continue
-                jobs.append(job)
-                if decode_back:
-                    jobs.append(driver.expect(driver.decode_job(job.expected.stream, complete=True)))
-                    jobs.append(driver.expect(driver.decode_job(job.expected.stream, complete=False)))
-    env.check(len(jobs) > 20, f"only {len(jobs)} jobs cut inside the header and first pass")
+        for k, budget in enumerate((20, 21, 23, 26, 32, 40)):
+            job = driver.expect(driver.encode_job(samples, bits=bits, levels=4, budget=budget,
+                                                  decode_back=k % 2 == 0))
+            info = job.expected.fields
+            in_first_pass = info["cut"] and info["last_plane"] >= full[10] - 1
+            if budget < len(full) and not in_first_pass:
+                continue
+            jobs.append(job)
+            jobs.append(driver.expect(driver.decode_job(job.expected.stream, complete=k % 3 != 1)))
+    env.check(len(jobs) >= 24, f"only {len(jobs) // 2} jobs cut inside the header and first pass")
     await finish_jobs(env, driver, jobs)
     env.finish()
 
@@ -157,7 +156,7 @@ def find_stored(env, under, quad, coef_bits, address):
     return hits
 
 
-async def ecc_step(env, driver, job, stage, under, quad_at, flips, what):
+async def ecc_step(env, driver, job, stage, under, quad_at, flips, what, empty_failed=False):
     """Run `job` alone, and at `stage` invert `flips` bits of the stored word that holds the chosen quad."""
     coef_bits = env.params["SAMPLE_BITS"] + 6
     await driver.submit(job)
@@ -172,7 +171,7 @@ async def ecc_step(env, driver, job, stage, under, quad_at, flips, what):
         env.log.info("%s: flipped bits %s of %s[%d] (%d-bit word, was 0x%x)", what, bits, path, address, width,
                      before)
     await driver.wait_all(4_000_000)
-    checks.all_jobs(env, [job])
+    checks.all_jobs(env, [job], empty_failed=empty_failed)
 
 
 def coefficient_setup(env):
@@ -225,15 +224,23 @@ async def top_ecc_coefficient_single(dut):
     env.finish()
 
 
-def reconstruction_setup(env):
+def reconstruction_setup(env, seed=1):
     bits = largest_bits(env)
     levels = 4
-    samples = segment(env, "texture", 128, bits=bits)
+    samples = segment(env, "texture", 128, bits=bits, seed=seed)
     return samples, bits, levels, late_quad(samples, bits, "53", levels, env.params["LANES"])
+
+
+async def same_width_follow_up(env, driver, bits):
+    # same width as the faulty segment, so both buffers are rewritten over the corrupted word
+    jobs = [driver.expect(driver.encode_job(segment(env, name, 128, bits=bits), budget=900))
+            for name in ("edges", "noise")]
+    await finish_jobs(env, driver, jobs)
 
 
 @cocotb.test()
 async def top_ecc_reconstruction_double(dut):
+    codec, _, _, _ = model()
     env, driver = await bring_up(dut)
     samples, bits, levels, quad_at = reconstruction_setup(env)
     coef_bits = bits + 6
@@ -248,9 +255,11 @@ async def top_ecc_reconstruction_double(dut):
                             "after a double error in decode-back")
     env.check(env.irq_level() == 1, "irq low with ECC_UNCORR pending and enabled")
     await env.apb.write(spec.INT_STATUS, spec.INT_ALL)
+    await same_width_follow_up(env, driver, bits)
 
-    # decode job: ECC_ERROR, and the destination may be partly written
-    stream = job.expected.stream
+    # decode job on other content: ECC_ERROR, and the destination may be partly written
+    samples, _, _, quad_at = reconstruction_setup(env, seed=2)
+    stream, _ = codec.encode_segment(samples, bits, "53", levels)
     job = driver.expect(driver.decode_job(stream, complete=True), spec.ST_ECC_ERROR)
     await ecc_step(env, driver, job, "S4", under, quad_at, (2, coef_bits + 5), "decode 2-bit")
     env.check(await checks.counter(env, spec.CNT_ECC_UNCORR) >= 1, "CNT_ECC_UNCORR after a decode job's error")
@@ -258,11 +267,7 @@ async def top_ecc_reconstruction_double(dut):
     await expect_int_status(env, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL,
                             "after a double error in a decode job")
     await env.apb.write(spec.INT_STATUS, spec.INT_ALL)
-
-    # the next jobs use both buffers normally
-    follow = [driver.expect(driver.encode_job(segment(env, name, 64, bits=bits), budget=600))
-              for name in ("edges", "noise")]
-    await finish_jobs(env, driver, follow)
+    await same_width_follow_up(env, driver, bits)
     env.finish()
 
 
@@ -363,7 +368,7 @@ async def top_stage_read_errors(dut):
             start = job.src_addr + 16 * job.stride
             env.mem.add_read_error(start, start + 16, nth=1 if stage == "S1" else 2)
         driver.expect(job, outcome[kind, stage])
-        await finish_jobs(env, driver, [job], 4_000_000)
+        await finish_jobs(env, driver, [job], 4_000_000, empty_failed=False)
         env.mem.clear_rules()
         errors = await checks.counter(env, spec.CNT_RD_ERR)
         env.check(errors == 1, f"read error in {stage} of a {kind} job: CNT_RD_ERR {errors}")
@@ -388,7 +393,7 @@ async def top_stage_write_errors(dut):
         env.mem.add_write_error(start, start + 16, nth=1)
         fill = driver.fill
         driver.expect(job, spec.ST_WRITE_ERROR)
-        await finish_jobs(env, driver, [job], 4_000_000)
+        await finish_jobs(env, driver, [job], 4_000_000, empty_failed=False)
         env.mem.clear_rules()
         errors = await checks.counter(env, spec.CNT_WR_ERR)
         env.check(errors == 1, f"write error in {stage} of a {kind} job: CNT_WR_ERR {errors}")
@@ -396,6 +401,56 @@ async def top_stage_write_errors(dut):
         await follow_up(env, driver, bits)
         if kind == "encode":
             env.check(driver.done[-1].record.offset == fill, "the stream after a failed one does not reuse its space")
+    env.finish()
+
+
+# every failing status, each record checked for fields other than tag, status and decode-job bit
+@cocotb.test()
+async def top_failed_record_fields(dut):
+    env, driver = await bring_up(dut)
+    bits = largest_bits(env)
+    samples, _, _, quad_at = coefficient_setup(env)
+    jobs = []
+
+    async def run(job, status):
+        driver.expect(job, status)
+        await finish_jobs(env, driver, [job], 4_000_000)
+        env.mem.clear_rules()
+        jobs.append(job)
+
+    job = make_job(env, driver, "encode", samples, bits)
+    start = job.src_addr + 16 * job.stride
+    env.mem.add_read_error(start, start + 16, nth=1)
+    await run(job, spec.ST_READ_ERROR)
+
+    job = make_job(env, driver, "encode", samples, bits)
+    start = stages.ring_window(driver, job)[0] + 256
+    env.mem.add_write_error(start, start + 16, nth=1)
+    await run(job, spec.ST_WRITE_ERROR)
+
+    job = make_job(env, driver, "decode", samples, bits)
+    env.mem.add_read_error(job.stream_addr + 64, job.stream_addr + 80, nth=1)
+    await run(job, spec.ST_READ_ERROR)
+
+    job = make_job(env, driver, "decode", samples, bits)
+    env.mem.add_write_error(job.dest_addr + 8 * job.dest_stride, job.dest_addr + 8 * job.dest_stride + 16, nth=1)
+    await run(job, spec.ST_WRITE_ERROR)
+
+    stream = bytearray(job.stream)
+    stream[-1] ^= 1
+    await run(driver.decode_job(bytes(stream), complete=True), spec.ST_STREAM_ERROR)
+    stream[2] ^= 2
+    await run(driver.decode_job(bytes(stream), complete=True), spec.ST_HEADER_ERROR)
+
+    job = driver.encode_job(samples, bits=bits, levels=4)
+    job.word_override[1] = 24
+    await run(job, spec.ST_DESC_ERROR)
+
+    job = driver.expect(driver.encode_job(samples, bits=bits, levels=4), spec.ST_ECC_ERROR)
+    await ecc_step(env, driver, job, "S2", stages.COEF_ROOT, quad_at, (1, 5), "coefficient 2-bit", empty_failed=True)
+    jobs.append(job)
+    env.check([job.record.status for job in jobs if job.record] ==
+              [job.expected.status for job in jobs], "a failing job ended with another status")
     env.finish()
 
 

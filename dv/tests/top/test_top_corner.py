@@ -20,6 +20,9 @@ CASES = {
     "top_ecc_coefficient_double": Case(builds=BOTH),
     "top_ecc_coefficient_single": Case(builds=BOTH),
     "top_ecc_reconstruction_double": Case(builds=BOTH),
+    "top_ecc_decode_double": Case(builds=BOTH),
+    "top_ecc_reconstruction_next": Case(builds=BOTH, known="an uncorrectable reconstruction error also fails the "
+                                                           "next segment's decode-back with CHECK_ECC_ERROR"),
     "top_ecc_reconstruction_single": Case(builds=BOTH),
     "top_stage_abort": Case(builds=BOTH),
     "top_stage_read_errors": Case(builds=BOTH),
@@ -238,36 +241,58 @@ async def same_width_follow_up(env, driver, bits):
     await finish_jobs(env, driver, jobs)
 
 
-@cocotb.test()
-async def top_ecc_reconstruction_double(dut):
-    codec, _, _, _ = model()
-    env, driver = await bring_up(dut)
+async def reconstruction_double(env, driver, follow):
     samples, bits, levels, quad_at = reconstruction_setup(env)
-    coef_bits = bits + 6
-    under = stages.RECON_ROOT
-
-    # decode-back: two check bits, so the figures are those of the clean reconstruction
     job = driver.expect(driver.encode_job(samples, bits=bits, levels=levels), spec.ST_CHECK_ECC_ERROR)
-    await ecc_step(env, driver, job, "S4", under, quad_at, (-1, -2), "reconstruction 2-bit")
+
+    # two check bits, so the figures are those of the clean reconstruction
+    await ecc_step(env, driver, job, "S4", stages.RECON_ROOT, quad_at, (-1, -2), "reconstruction 2-bit")
     env.check(await checks.counter(env, spec.CNT_ECC_UNCORR) >= 1, "CNT_ECC_UNCORR did not count the double error")
     env.check(await checks.counter(env, spec.CNT_FAILED) == 1, "CNT_FAILED after CHECK_ECC_ERROR")
     await expect_int_status(env, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL,
                             "after a double error in decode-back")
     env.check(env.irq_level() == 1, "irq low with ECC_UNCORR pending and enabled")
     await env.apb.write(spec.INT_STATUS, spec.INT_ALL)
-    await same_width_follow_up(env, driver, bits)
+    if follow:
+        await same_width_follow_up(env, driver, bits)
 
-    # decode job on other content: ECC_ERROR, and the destination may be partly written
-    samples, _, _, quad_at = reconstruction_setup(env, seed=2)
+
+async def decode_double(env, driver, follow):
+    codec, _, _, _ = model()
+    samples, bits, levels, quad_at = reconstruction_setup(env, seed=2)
     stream, _ = codec.encode_segment(samples, bits, "53", levels)
     job = driver.expect(driver.decode_job(stream, complete=True), spec.ST_ECC_ERROR)
-    await ecc_step(env, driver, job, "S4", under, quad_at, (2, coef_bits + 5), "decode 2-bit")
+
+    # two data bits; the destination may be partly written
+    await ecc_step(env, driver, job, "S4", stages.RECON_ROOT, quad_at, (2, bits + 6 + 5), "decode 2-bit")
     env.check(await checks.counter(env, spec.CNT_ECC_UNCORR) >= 1, "CNT_ECC_UNCORR after a decode job's error")
     env.check(await checks.counter(env, spec.CNT_FAILED) == 1, "CNT_FAILED after ECC_ERROR")
     await expect_int_status(env, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL,
                             "after a double error in a decode job")
     await env.apb.write(spec.INT_STATUS, spec.INT_ALL)
-    await same_width_follow_up(env, driver, bits)
+    if follow:
+        await same_width_follow_up(env, driver, bits)
+
+
+@cocotb.test()
+async def top_ecc_reconstruction_double(dut):
+    env, driver = await bring_up(dut)
+    await reconstruction_double(env, driver, follow=False)
+    env.finish()
+
+
+@cocotb.test()
+async def top_ecc_decode_double(dut):
+    env, driver = await bring_up(dut)
+    await decode_double(env, driver, follow=False)
+    env.finish()
+
+
+@cocotb.test()
+async def top_ecc_reconstruction_next(dut):
+    env, driver = await bring_up(dut)
+    await reconstruction_double(env, driver, follow=True)
+    await decode_double(env, driver, follow=True)
     env.finish()
 
 

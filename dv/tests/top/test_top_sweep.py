@@ -100,7 +100,7 @@ for _case in CASE_NAMES:
                             watchdog=200_000_000)
 
         def _full(dut, case=_case, bits=_bits):
-            return sweep(dut, full_points(case, bits))
+            return sweep(dut, full_points(case, bits), decode_every=2)
 
         _full.__name__ = _full.__qualname__ = _name
         globals()[_name] = cocotb.test()(_full)

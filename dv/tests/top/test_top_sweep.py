@@ -159,7 +159,7 @@ async def cross_decode(dut):
                   f"{entry['point']}: model gives status 0x{job.expected.status:02x} on {env.build}")
         jobs.append(job)
 
-        # the same samples as the other build's decode-back saw, through this build's inverse path
+        # the handed-over stream against the model's encode of the same segment
         if fits:
             samples = segment(env, name, width, bits=bits, seed=entry["seed"])
             reference, _ = codec.encode_segment(samples, bits, filt, levels, budget_of(mode, width), 0,
@@ -168,7 +168,9 @@ async def cross_decode(dut):
             prefix = len(stream) * 2 // 3
             jobs.append(driver.expect(driver.decode_job(stream, length=prefix, width=width, bits=bits)))
     await driver.run(jobs, 100_000_000)
-    checks.all_jobs(env, jobs)
+
+    # the fields of a HEADER_ERROR record are checked by top_failed_record_fields
+    checks.all_jobs(env, jobs, empty_failed=False)
     env.finish()
 
 

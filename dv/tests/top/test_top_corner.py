@@ -318,7 +318,7 @@ async def top_ecc_reconstruction_single(dut):
 
 
 # abort and bus errors at each stage
-def stage_jobs(env, driver, bits):
+def stage_jobs(env, bits):
     samples = segment(env, "texture", 128, bits=bits)
     return samples, [("encode", stage) for stage in stages.STAGES] + [("decode", "S3"), ("decode", "S4")]
 
@@ -340,7 +340,7 @@ async def follow_up(env, driver, bits):
 async def top_stage_abort(dut):
     env, driver = await bring_up(dut)
     bits = largest_bits(env)
-    samples, plan = stage_jobs(env, driver, bits)
+    samples, plan = stage_jobs(env, bits)
     for kind, stage in plan:
         what = f"abort in {stage} of a {kind} job"
         job = make_job(env, driver, kind, samples, bits)
@@ -376,7 +376,7 @@ async def top_stage_abort(dut):
 async def top_stage_read_errors(dut):
     env, driver = await bring_up(dut)
     bits = largest_bits(env)
-    samples, plan = stage_jobs(env, driver, bits)
+    samples, plan = stage_jobs(env, bits)
     outcome = {("encode", "S1"): spec.ST_READ_ERROR, ("encode", "S3"): spec.ST_CHECK_READ_ERROR,
                ("encode", "S4"): spec.ST_CHECK_READ_ERROR, ("decode", "S3"): spec.ST_READ_ERROR}
     for kind, stage in plan:
@@ -408,7 +408,7 @@ async def top_stage_read_errors(dut):
 async def top_stage_write_errors(dut):
     env, driver = await bring_up(dut)
     bits = largest_bits(env)
-    samples, plan = stage_jobs(env, driver, bits)
+    samples, _ = stage_jobs(env, bits)
     for kind, stage in (("encode", "S2"), ("decode", "S4")):
         job = make_job(env, driver, kind, samples, bits)
         if kind == "decode":

@@ -102,6 +102,37 @@ module icu_job_queue_chk #(
   consumed_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) shadow_write - shadow_read <= ORDER_DEPTH + 1);
 
+  // ring wraps
+  covergroup ring_cg @(posedge clk);
+    descriptor_wrap: coverpoint dq_head == dq_size - 16'd1
+        iff (rst_n && consume) {bins no_wrap = {1'b0}; bins wrap = {1'b1};}
+    completion_wrap: coverpoint cq_head == cq_size - 16'd1
+        iff (rst_n && record_ok) {bins no_wrap = {1'b0}; bins wrap = {1'b1};}
+  endgroup
+
+  ring_cg ring_cov = new();
+
+  // status of every record written
+  covergroup record_cg @(posedge clk);
+    status: coverpoint rec_data[`ICU_REC_STATUS] iff (rst_n && record_ok) {
+      bins ok = {`ICU_ST_OK};
+      bins truncated = {`ICU_ST_TRUNCATED};
+      bins desc_error = {`ICU_ST_DESC_ERROR};
+      bins read_error = {`ICU_ST_READ_ERROR};
+      bins write_error = {`ICU_ST_WRITE_ERROR};
+      bins header_error = {`ICU_ST_HEADER_ERROR};
+      bins stream_error = {`ICU_ST_STREAM_ERROR};
+      bins ecc_error = {`ICU_ST_ECC_ERROR};
+      bins aborted = {`ICU_ST_ABORTED};
+      bins lossless_fault = {`ICU_ST_LOSSLESS_FAULT};
+      bins check_read_error = {`ICU_ST_CHECK_READ_ERROR};
+      bins check_ecc_error = {`ICU_ST_CHECK_ECC_ERROR};
+      bins check_stream_error = {`ICU_ST_CHECK_STREAM_ERROR};
+    }
+  endgroup
+
+  record_cg record_cov = new();
+
 endmodule
 
 bind icu_job_queue icu_job_queue_chk #(.ORDER_DEPTH(ORDER_DEPTH)) u_chk (.*);

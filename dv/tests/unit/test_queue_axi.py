@@ -54,6 +54,7 @@ class AxiBench(Bench):
         self.flushes = 0
         self.cycle = 0
         self.next_offset = 0
+        self.out_of_reset = False
         for name in ("job_ready", "ret_valid", "sched_busy"):
             getattr(dut, name).value = 0
         self.set_ret(None)
@@ -67,7 +68,7 @@ class AxiBench(Bench):
     async def commit_monitor(self):
         while True:
             await RisingEdge(self.dut.clk)
-            if self.dut.out_commit.value:
+            if self.out_of_reset and self.dut.out_commit.value:
                 self.commits.append(int(self.dut.out_commit_ptr.value))
 
 
@@ -134,9 +135,7 @@ async def abort_over_axi(dut):
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_queue_axi(monkeypatch, build):
-    # the runner refuses the relative results file name of run() while PYTEST_CURRENT_TEST is set
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+def test_queue_axi(build):
     names = ["icu_fifo.v", "icu_fifo_ram.v", "icu_ram_1r1w.v", "icu_ram_sp.v", "icu_regs.v", "icu_desc_check.v",
              "icu_job_queue.v"]
     sources = [RTL / name for name in names]

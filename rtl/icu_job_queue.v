@@ -354,6 +354,7 @@ module icu_job_queue #(
   wire take_aborted = record_ready_to_start && drain_mode;
   wire take_bad = record_ready_to_start && !drain_mode && order_bad;
   wire take_result = record_ready_to_start && !drain_mode && !order_bad && ret_valid;
+  wire result_failed = (ret_status[7:4] == 4'h1);
   wire record_start = take_aborted || take_bad || take_result;
   wire record_ok = (record_state_reg == REC_WAIT) && rec_done && !rec_err;
   wire record_fail = (record_state_reg == REC_WAIT) && rec_done && rec_err;
@@ -431,6 +432,10 @@ module icu_job_queue #(
       record_reg <= short_record(order_tag, `ICU_ST_DESC_ERROR, order_decode);
       record_irq_reg <= order_irq;
       record_commit_reg <= 1'b0;
+    end else if (take_result && result_failed) begin
+      record_reg <= short_record(order_tag, ret_status, order_decode);
+      record_irq_reg <= order_irq;
+      record_commit_reg <= 1'b0;
     end else if (take_result) begin
       record_reg <= {
         ret_corrected,
@@ -455,7 +460,7 @@ module icu_job_queue #(
         order_tag
       };
       record_irq_reg <= order_irq;
-      record_commit_reg <= !order_decode && !ret_status[4];
+      record_commit_reg <= !order_decode;
     end else if ((record_state_reg == REC_HOLD) && drain_start) begin
       record_reg <= short_record(
           record_reg[`ICU_REC_TAG], `ICU_ST_ABORTED, record_reg[`ICU_REC_DECODE_JOB]

@@ -32,7 +32,8 @@ COUNTERS = [CNT_ECC_CORR, CNT_ECC_UNCORR, CNT_RD_ERR, CNT_WR_ERR, CNT_LOSSLESS, 
 INT_DONE, INT_HALT, INT_SEG_FAIL, INT_LOSSLESS, INT_ECC_UNCORR, INT_ECC_CORR = (1 << i for i in range(6))
 
 OK, TRUNCATED, DESC_ERROR, READ_ERROR, WRITE_ERROR = 0x00, 0x01, 0x10, 0x11, 0x12
-ABORTED, LOSSLESS_FAULT, CHECK_READ_ERROR = 0x16, 0x20, 0x21
+HEADER_ERROR, STREAM_ERROR, ECC_ERROR, ABORTED = 0x13, 0x14, 0x15, 0x16
+LOSSLESS_FAULT, CHECK_READ_ERROR, CHECK_ECC_ERROR, CHECK_STREAM_ERROR = 0x20, 0x21, 0x22, 0x23
 
 HALT_FETCH, HALT_RECORD, HALT_ABORTED = 1, 2, 3
 
@@ -134,6 +135,7 @@ class Bench:
         self.mem = Memory()
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk)
         self.fetch_errors = set()
+        self.forced_statuses = deque()
         self.record_errors = set()
         self.fetch_latency = (2, 30)
         self.record_latency = (2, 20)
@@ -274,6 +276,8 @@ class Bench:
         rng = self.rng
         status = rng.choice([OK, OK, OK, TRUNCATED if decode else LOSSLESS_FAULT, READ_ERROR, WRITE_ERROR,
                              CHECK_READ_ERROR if not decode else OK])
+        if self.forced_statuses:
+            status = self.forced_statuses.popleft()
         length = rng.randint(20, 3000)
         result = {
             "tag": tag, "status": status, "cut": rng.getrandbits(1), "lossless": rng.getrandbits(1),
@@ -345,6 +349,8 @@ def expected_record(words, result):
     if result is None:
         return [tag | (DESC_ERROR << 16) | (decode << 24), 0, 0, 0, 0, 0, 0, 0]
     r = result
+    if 0x10 <= r["status"] <= 0x1F:
+        return [tag | (r["status"] << 16) | (decode << 24), 0, 0, 0, 0, 0, 0, 0]
     return [
         tag | (r["status"] << 16) | (decode << 24) | (r["cut"] << 25) | (r["lossless"] << 26)
         | (r["decode_back_ran"] << 27),
@@ -552,6 +558,30 @@ async def descriptor_checks_and_record_order(dut):
     await bench.wait_cycles(2)
     assert int(dut.irq.value) == 0
     assert bench.fetches == [DQ_ADDR + 32 * i for i in range(len(descriptors))]
+
+
+@cocotb.test()
+async def failed_result_fields(dut):
+    """A failed segment's record keeps only tag, status and decode-job bit, whatever fields the scheduler returns."""
+    bench = await start_bench(dut, 11)
+    statuses = [READ_ERROR, WRITE_ERROR, ECC_ERROR, OK, CHECK_ECC_ERROR, CHECK_STREAM_ERROR, CHECK_READ_ERROR,
+                LOSSLESS_FAULT, READ_ERROR, WRITE_ERROR, HEADER_ERROR, STREAM_ERROR, ECC_ERROR, TRUNCATED]
+    descriptors = [encode_descriptor(700 + i) if i < 8 else decode_descriptor(700 + i) for i in range(len(statuses))]
+    bench.forced_statuses.extend(statuses)
+    await run_ring(bench, descriptors)
+    await bench.poll(CQ_HEAD, len(descriptors))
+    await bench.poll(STATUS, 0, mask=1)
+
+    for index, words in enumerate(descriptors):
+        result = bench.results[words[0] >> 16]
+        assert result["status"] == statuses[index]
+        record = bench.record(index)
+        assert record == expected_record(words, result), f"record {index} (status {statuses[index]:#x}): {record}"
+        if 0x10 <= statuses[index] <= 0x1F:
+            assert record[0] >> 25 == 0 and record[1:] == [0] * 7
+    assert await bench.read(CNT_FAILED) == sum(0x10 <= status for status in statuses)
+    assert await bench.read(OUT_WPTR) == bench.next_offset
+    assert bench.commits and bench.commits[-1] == bench.next_offset
 
 
 @cocotb.test()

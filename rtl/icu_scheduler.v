@@ -374,7 +374,7 @@ module icu_scheduler #(
   end
 
   // stage 4 status
-  wire s4_y_error = y_read_error_reg || inv_ecc_error || y_read_uncorr;
+  wire s4_y_error = y_read_error_reg || y_read_uncorr;
   wire       s4_lossless = !filter_reg[s4_slot_reg] &&
       (dst_stride_reg[s4_slot_reg][`ICU_PLANE_BITS-1:0] == {`ICU_PLANE_BITS{1'b0}}) && !cut_reg[s4_slot_reg];
   reg [7:0] s4_status;
@@ -707,7 +707,9 @@ module icu_scheduler #(
         if (s4_encode ? quality_done : smp_done) second_seen_reg <= 1'b1;
         if (chk_err) check_read_error_reg <= 1'b1;
         if (smp_done && smp_err) smp_error_reg <= 1'b1;
-        if (y_read_uncorr || inv_ecc_error) y_read_error_reg <= 1'b1;
+        // the inverse transform holds its error flag until its next start, so the flag is taken
+        // only with its done and cannot leak into the following segment
+        if (y_read_uncorr || (inv_done && inv_ecc_error)) y_read_error_reg <= 1'b1;
         s4_corr_reg <= add_saturate(s4_corr_reg, {15'd0, y_read_corr});
       end
     end

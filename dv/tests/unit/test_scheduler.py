@@ -144,6 +144,7 @@ class SchedulerBench:
         self.current = {}
         self.s4_done = set()
         self.failed_stream = None
+        self.inv_ecc_held = False
         self.out_of_reset = False
         inputs = ["job_valid", "ret_ready", "flush", "abort_rollback", "x_corr", "x_uncorr", "y_decode_corr",
                   "y_decode_uncorr", "y_read_corr", "y_read_uncorr", "src_cmd_ready", "src_err", "fwd_done",
@@ -220,6 +221,11 @@ class SchedulerBench:
             for values in self.pulses.pop(self.cycle, []):
                 for name, value in values.items():
                     getattr(dut, name).value = value
+                if values.get("inv_ecc_error"):
+                    self.inv_ecc_held = True
+            # like the inverse transform, the error flag is held until the next stage 4 start
+            if self.inv_ecc_held:
+                dut.inv_ecc_error.value = 1
             dut.ret_ready.value = self.rng.random() < 0.5
             dut.src_cmd_ready.value = self.rng.random() < 0.5
             dut.chk_cmd_ready.value = self.rng.random() < 0.5
@@ -235,6 +241,7 @@ class SchedulerBench:
 
             # outputs hold their random power-up values until the first reset
             if dut.flush.value or not self.out_of_reset:
+                self.inv_ecc_held = self.inv_ecc_held and not dut.flush.value
                 continue
             if dut.job_valid.value and dut.job_ready.value:
                 pending.pop(0)
@@ -340,6 +347,7 @@ class SchedulerBench:
             assert candidates, f"s4 start for an unknown segment (width {width})"
             job = candidates[0]
             self.s4_done.add(job.index)
+            self.inv_ecc_held = False
             if job.decode:
                 assert int(dut.s4_levels.value) == job.hdr_levels and int(dut.s4_bits16.value) == job.hdr_bits16
             self.current[4] = job
@@ -454,6 +462,26 @@ async def faults_mix(dut):
     """Every fault class gives its status, stops the later stages, and a failed stream is rolled back in order."""
     bench = await run_jobs(dut, 42, 80, 0.5)
     check_records(bench)
+
+
+@cocotb.test()
+async def inverse_error_held(dut):
+    """The inverse transform's error flag, held after its done, fails only its own segment."""
+    bench = SchedulerBench(dut, 45)
+    bench.start()
+    await bench.reset()
+    plan = [("enc_db", {"inv_ecc": True}), ("enc_db", {}), ("enc_db", {}), ("dec", {"inv_ecc": True}),
+            ("enc_db", {}), ("dec", {"inv_ecc": True}), ("dec", {}), ("enc_db", {"inv_ecc": True}), ("dec", {})]
+    bench.jobs = [Job(index, bench.rng, kind, faults) for index, (kind, faults) in enumerate(plan)]
+    for job in bench.jobs:
+        job.dec_status = OK
+    bench.by_tag = {j.tag: j for j in bench.jobs}
+    bench.queue = list(bench.jobs)
+    while len(bench.retired) < len(bench.jobs):
+        await RisingEdge(dut.clk)
+    check_records(bench)
+    statuses = [fields["status"] for _, fields in bench.retired]
+    assert statuses[1] == OK and statuses[6] == OK and statuses[8] == OK, [hex(s) for s in statuses]
 
 
 @cocotb.test()

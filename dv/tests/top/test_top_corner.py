@@ -27,8 +27,8 @@ CASES = {
     "top_stage_abort": Case(builds=BOTH),
     "top_stage_read_errors": Case(builds=BOTH),
     "top_stage_write_errors": Case(builds=BOTH),
-    "top_failed_record_fields": Case(builds=BOTH, known="failed records carry length, planes, cut sub-stream and "
-                                                        "CRC where the specification wants 0"),
+    "top_failed_record_fields": Case(builds=BOTH, known={"small": "failed records carry length, planes, cut "
+                                                                  "sub-stream and CRC where the specification wants 0"}),
     "top_alternating_jobs": Case(builds=BOTH),
     "top_rich_then_tight": Case(builds=BOTH),
     "top_check_stream_error": Case(builds=BOTH),

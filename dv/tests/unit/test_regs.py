@@ -14,7 +14,7 @@ from pathlib import Path
 import cocotb
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
@@ -32,7 +32,8 @@ COUNTERS = [CNT_ECC_CORR, CNT_ECC_UNCORR, CNT_RD_ERR, CNT_WR_ERR, CNT_LOSSLESS, 
 INT_DONE, INT_HALT, INT_SEG_FAIL, INT_LOSSLESS, INT_ECC_UNCORR, INT_ECC_CORR = (1 << i for i in range(6))
 
 OK, TRUNCATED, DESC_ERROR, READ_ERROR, WRITE_ERROR = 0x00, 0x01, 0x10, 0x11, 0x12
-ABORTED, LOSSLESS_FAULT, CHECK_READ_ERROR = 0x16, 0x20, 0x21
+HEADER_ERROR, STREAM_ERROR, ECC_ERROR, ABORTED = 0x13, 0x14, 0x15, 0x16
+LOSSLESS_FAULT, CHECK_READ_ERROR, CHECK_ECC_ERROR, CHECK_STREAM_ERROR = 0x20, 0x21, 0x22, 0x23
 
 HALT_FETCH, HALT_RECORD, HALT_ABORTED = 1, 2, 3
 
@@ -134,6 +135,7 @@ class Bench:
         self.mem = Memory()
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk)
         self.fetch_errors = set()
+        self.forced_statuses = deque()
         self.record_errors = set()
         self.fetch_latency = (2, 30)
         self.record_latency = (2, 20)
@@ -146,6 +148,7 @@ class Bench:
         self.flushes = 0
         self.cycle = 0
         self.next_offset = 0
+        self.out_of_reset = False
         for name in ("desc_cmd_ready", "desc_data_valid", "desc_data_last", "desc_err", "rec_ready", "rec_done",
                      "rec_err", "job_ready", "ret_valid", "sched_busy", "event_ecc_corr", "event_ecc_uncorr",
                      "event_read_error", "event_write_error"):
@@ -161,6 +164,7 @@ class Bench:
         assert int(dut.s_apb_pready.value) == 0, "PREADY must be low in reset"
         dut.rst_n.value = 1
         await RisingEdge(dut.clk)
+        self.out_of_reset = True
 
     def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
@@ -220,6 +224,8 @@ class Bench:
             if wait:
                 wait -= 1
             await ReadOnly()
+            if not self.out_of_reset:
+                continue
             if dut.desc_cmd_valid.value and dut.desc_cmd_ready.value:
                 addr = int(dut.desc_cmd_addr.value)
                 assert int(dut.desc_cmd_rows.value) == 1 and int(dut.desc_cmd_bytes.value) == 32
@@ -249,6 +255,8 @@ class Bench:
                 dut.rec_done.value = 1
                 dut.rec_err.value = int(error)
             await ReadOnly()
+            if not self.out_of_reset:
+                continue
             if dut.rec_valid.value and dut.rec_ready.value:
                 due = self.cycle + self.rng.randint(*self.record_latency)
                 inflight.append((due, int(dut.rec_addr.value), int(dut.rec_data.value)))
@@ -268,6 +276,8 @@ class Bench:
         rng = self.rng
         status = rng.choice([OK, OK, OK, TRUNCATED if decode else LOSSLESS_FAULT, READ_ERROR, WRITE_ERROR,
                              CHECK_READ_ERROR if not decode else OK])
+        if self.forced_statuses:
+            status = self.forced_statuses.popleft()
         length = rng.randint(20, 3000)
         result = {
             "tag": tag, "status": status, "cut": rng.getrandbits(1), "lossless": rng.getrandbits(1),
@@ -293,6 +303,8 @@ class Bench:
             self.set_ret(presenting)
             dut.sched_busy.value = int(bool(jobs) or presenting is not None)
             await ReadOnly()
+            if not self.out_of_reset:
+                continue
             if dut.sched_flush.value:
                 self.flushes += 1
                 jobs.clear()
@@ -337,6 +349,8 @@ def expected_record(words, result):
     if result is None:
         return [tag | (DESC_ERROR << 16) | (decode << 24), 0, 0, 0, 0, 0, 0, 0]
     r = result
+    if 0x10 <= r["status"] <= 0x1F:
+        return [tag | (r["status"] << 16) | (decode << 24), 0, 0, 0, 0, 0, 0, 0]
     return [
         tag | (r["status"] << 16) | (decode << 24) | (r["cut"] << 25) | (r["lossless"] << 26)
         | (r["decode_back_ran"] << 27),
@@ -547,6 +561,30 @@ async def descriptor_checks_and_record_order(dut):
 
 
 @cocotb.test()
+async def failed_result_fields(dut):
+    """A failed segment's record keeps only tag, status and decode-job bit, whatever fields the scheduler returns."""
+    bench = await start_bench(dut, 11)
+    statuses = [READ_ERROR, WRITE_ERROR, ECC_ERROR, OK, CHECK_ECC_ERROR, CHECK_STREAM_ERROR, CHECK_READ_ERROR,
+                LOSSLESS_FAULT, READ_ERROR, WRITE_ERROR, HEADER_ERROR, STREAM_ERROR, ECC_ERROR, TRUNCATED]
+    descriptors = [encode_descriptor(700 + i) if i < 8 else decode_descriptor(700 + i) for i in range(len(statuses))]
+    bench.forced_statuses.extend(statuses)
+    await run_ring(bench, descriptors)
+    await bench.poll(CQ_HEAD, len(descriptors))
+    await bench.poll(STATUS, 0, mask=1)
+
+    for index, words in enumerate(descriptors):
+        result = bench.results[words[0] >> 16]
+        assert result["status"] == statuses[index]
+        record = bench.record(index)
+        assert record == expected_record(words, result), f"record {index} (status {statuses[index]:#x}): {record}"
+        if 0x10 <= statuses[index] <= 0x1F:
+            assert record[0] >> 25 == 0 and record[1:] == [0] * 7
+    assert await bench.read(CNT_FAILED) == sum(0x10 <= status for status in statuses)
+    assert await bench.read(OUT_WPTR) == bench.next_offset
+    assert bench.commits and bench.commits[-1] == bench.next_offset
+
+
+@cocotb.test()
 async def ring_fit(dut):
     """The worst-case stream of an unbudgeted descriptor must fit the output ring less 16 bytes."""
     bench = await start_bench(dut, 4)
@@ -736,10 +774,56 @@ async def abort_during_fetch(dut):
         assert bench.record(index) == expected_record(words, bench.results[words[0] >> 16])
 
 
+@cocotb.test()
+async def enable_write_in_halt_cycle(dut):
+    """ENABLE written from 0 to 1 in the cycle the queue halts stays 0, the halt stands and nothing is fetched."""
+    bench = await start_bench(dut, 10)
+    bench.fetch_latency = (40, 40)
+    descriptors = [encode_descriptor(600 + i) for i in range(3)]
+    bench.fetch_errors.add(DQ_ADDR)
+    await run_ring(bench, descriptors)
+    while not bench.fetches:
+        await bench.wait_cycles(1)
+    await bench.write(CTRL, 0)
+
+    # the failing last beat is seen one cycle before halt_set, so the setup phase goes out in that cycle
+    while True:
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.u_job_queue.halt_event.value):
+            break
+    await Timer(100, unit="ps")
+    dut.s_apb_paddr.value = CTRL
+    dut.s_apb_pwdata.value = 1
+    dut.s_apb_pwrite.value = 1
+    dut.s_apb_pstrb.value = 0xF
+    dut.s_apb_psel.value = 1
+    dut.s_apb_penable.value = 0
+    await FallingEdge(dut.clk)
+    dut.s_apb_penable.value = 1
+    await ReadOnly()
+    assert int(dut.u_regs.halt_set.value) and int(dut.u_regs.enable_set.value), "write missed the halt cycle"
+    await FallingEdge(dut.clk)
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = 0
+
+    fetches = len(bench.fetches)
+    assert await bench.read(CTRL) == 0, "the halt clears ENABLE over a write in the same cycle"
+    assert (await bench.read(STATUS)) & 0xF02 == 0x102
+    await bench.wait_cycles(300)
+    assert len(bench.fetches) == fetches, "a descriptor was fetched after the halt"
+    assert await bench.read(DQ_HEAD) == 0
+
+    bench.fetch_errors.clear()
+    await bench.write(CTRL, 1)
+    await bench.poll(CQ_HEAD, 3)
+    for index, words in enumerate(descriptors):
+        assert bench.record(index) == expected_record(words, bench.results[words[0] >> 16])
+
+
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_regs(monkeypatch, build):
-    # the runner refuses the relative results file name of run() while PYTEST_CURRENT_TEST is set
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+def test_regs(build):
     sources = [RTL / name for name in ("icu_fifo.v", "icu_regs.v", "icu_desc_check.v", "icu_job_queue.v")]
     sources.append(Path(__file__).resolve().parent / "icu_ctrl_tb.v")
     run(

@@ -144,6 +144,8 @@ class SchedulerBench:
         self.current = {}
         self.s4_done = set()
         self.failed_stream = None
+        self.inv_ecc_held = False
+        self.out_of_reset = False
         inputs = ["job_valid", "ret_ready", "flush", "abort_rollback", "x_corr", "x_uncorr", "y_decode_corr",
                   "y_decode_uncorr", "y_read_corr", "y_read_uncorr", "src_cmd_ready", "src_err", "fwd_done",
                   "tw_done", "tw_n_top", "asm_done", "asm_bytes", "asm_crc", "asm_last_plane", "asm_cut",
@@ -173,6 +175,7 @@ class SchedulerBench:
         for _ in range(4):
             await RisingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
+        self.out_of_reset = True
 
     def pulse(self, delay, values):
         """Drive `values` for one cycle, `delay` cycles from now."""
@@ -218,6 +221,11 @@ class SchedulerBench:
             for values in self.pulses.pop(self.cycle, []):
                 for name, value in values.items():
                     getattr(dut, name).value = value
+                if values.get("inv_ecc_error"):
+                    self.inv_ecc_held = True
+            # like the inverse transform, the error flag is held until the next stage 4 start
+            if self.inv_ecc_held:
+                dut.inv_ecc_error.value = 1
             dut.ret_ready.value = self.rng.random() < 0.5
             dut.src_cmd_ready.value = self.rng.random() < 0.5
             dut.chk_cmd_ready.value = self.rng.random() < 0.5
@@ -230,7 +238,10 @@ class SchedulerBench:
             else:
                 dut.job_valid.value = 0
             await ReadOnly()
-            if dut.flush.value:
+
+            # outputs hold their random power-up values until the first reset
+            if dut.flush.value or not self.out_of_reset:
+                self.inv_ecc_held = self.inv_ecc_held and not dut.flush.value
                 continue
             if dut.job_valid.value and dut.job_ready.value:
                 pending.pop(0)
@@ -336,6 +347,7 @@ class SchedulerBench:
             assert candidates, f"s4 start for an unknown segment (width {width})"
             job = candidates[0]
             self.s4_done.add(job.index)
+            self.inv_ecc_held = False
             if job.decode:
                 assert int(dut.s4_levels.value) == job.hdr_levels and int(dut.s4_bits16.value) == job.hdr_bits16
             self.current[4] = job
@@ -453,6 +465,26 @@ async def faults_mix(dut):
 
 
 @cocotb.test()
+async def inverse_error_held(dut):
+    """The inverse transform's error flag, held after its done, fails only its own segment."""
+    bench = SchedulerBench(dut, 45)
+    bench.start()
+    await bench.reset()
+    plan = [("enc_db", {"inv_ecc": True}), ("enc_db", {}), ("enc_db", {}), ("dec", {"inv_ecc": True}),
+            ("enc_db", {}), ("dec", {"inv_ecc": True}), ("dec", {}), ("enc_db", {"inv_ecc": True}), ("dec", {})]
+    bench.jobs = [Job(index, bench.rng, kind, faults) for index, (kind, faults) in enumerate(plan)]
+    for job in bench.jobs:
+        job.dec_status = OK
+    bench.by_tag = {j.tag: j for j in bench.jobs}
+    bench.queue = list(bench.jobs)
+    while len(bench.retired) < len(bench.jobs):
+        await RisingEdge(dut.clk)
+    check_records(bench)
+    statuses = [fields["status"] for _, fields in bench.retired]
+    assert statuses[1] == OK and statuses[6] == OK and statuses[8] == OK, [hex(s) for s in statuses]
+
+
+@cocotb.test()
 async def flush_mid_run(dut):
     """A flush drops every segment at once, pulses the rollback, and the scheduler then runs new jobs normally."""
     bench = SchedulerBench(dut, 43)
@@ -509,9 +541,7 @@ async def flush_mid_run(dut):
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_scheduler(monkeypatch, build):
-    # the runner refuses the relative results file name of run() while PYTEST_CURRENT_TEST is set
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+def test_scheduler(build):
     params = BUILD_PARAMS[build]
     run(
         name=f"scheduler_{build}",

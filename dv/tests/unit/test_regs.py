@@ -18,6 +18,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+from icu_model import job  # noqa: E402
 from icu_sim import BUILD_PARAMS, RTL, run  # noqa: E402
 
 # register offsets
@@ -86,16 +88,8 @@ def ring_need(words):
     """Ring bytes the worst-case stream of an encode descriptor can take."""
     word0, word1, budget = words[0], words[1], words[4]
     levels = (word0 >> 3) & 7
-    width = word1 & 0xFFF
-    mag_bits = (16 if (word0 >> 6) & 1 else 12) + 5
-    nblocks = 32 * width // 4**levels
-    per_block = 2 * 4**levels + 4 ** (levels - 1) + (4 ** (levels - 2) if levels >= 2 else 0)
-    stride = -(-nblocks // 4)
-    field_bits = (stride * per_block).bit_length()
-    total_parts = nblocks * per_block
-    if budget:
-        return -(-budget // 16) * 16
-    return -(-(HEADER_BYTES + CRC_BYTES + -(-mag_bits * (4 * field_bits + total_parts) // 8)) // 16) * 16
+    bits = 16 if (word0 >> 6) & 1 else 12
+    return job.worst_case_stream(word1 & 0xFFF, bits, levels, budget)
 
 
 def encode_descriptor(tag, width=128, levels=4, bits16=0, filt=0, decode_back=1, irq=1, src=0x80000, stride=None,

@@ -7,9 +7,9 @@ import numpy as np
 HERE = Path(__file__).resolve().parent
 sys.path[:0] = [str(HERE), str(HERE.parent / "tests")]
 
-from cases.cases import gen  # noqa: E402
+from cases.cases import NAMES, gen  # noqa: E402
 from icu_model import dwt, dwt_double, spiht_classic, tree  # noqa: E402
-from icu_model.coder import encode_passes  # noqa: E402
+from icu_model.coder import KIND_NAMES, Encoder, encode_passes  # noqa: E402
 from icu_model.spec import CUT_IN_FIELDS  # noqa: E402
 from icu_model.stream import Header, build_stream, parse_stream  # noqa: E402
 
@@ -101,6 +101,86 @@ def summarize(rows, classic=True):
     return lines, verdict
 
 
+KINDS = KIND_NAMES + ("fields", "padding", "unused")
+SHORT = ("sig", "sign", "refine", "group", "D set", "L set", "fields", "padding", "unused")
+
+
+def _tree_kinds(kinds, lengths=None):
+    counts = np.zeros(len(KINDS), dtype=np.int64)
+    for v, k in enumerate(kinds):
+        k = k if lengths is None else k[:lengths[v]]
+        counts[:len(KIND_NAMES)] += np.bincount(k, minlength=len(KIND_NAMES))
+    return counts
+
+
+def bit_counts(bits, sizes=SIZES, rates=RATES, cases=NAMES, levels=4, seed=0):
+    """Bits of each kind, per plane over whole passes and within each budget, summed over the cases."""
+    result = {}
+    for width in sizes:
+        budgets = [budget_of(r, width) for r in rates]
+        planes = {"tree": {}, "classic": {}}
+        within = {"tree": {b: np.zeros(len(KINDS), dtype=np.int64) for b in budgets},
+                  "classic": {b: np.zeros(len(KINDS), dtype=np.int64) for b in budgets}}
+        for name in cases:
+            coef = dwt_double.forward(gen(name, width, bits, seed), bits, levels)
+            top = tree.n_top(coef)
+            hdr = Header(filter=1, levels=levels, bits=bits, width=width, n_top=top, final=0)
+            enc = Encoder(tree.to_tree(coef, levels), levels, trace=True)
+            passes = encode_passes(None, levels, top, 0, encoder=enc)
+            _, info = build_stream(hdr, passes, 0)
+            for index, kinds in enumerate(enc.kinds):
+                counts = _tree_kinds(kinds)
+                counts[6] = info.pass_field_bits[index]
+                row = planes["tree"].setdefault(top - 1 - index, np.zeros(len(KINDS), dtype=np.int64))
+                row += counts
+            for budget in budgets:
+                _, info = build_stream(hdr, passes, budget)
+                counts = np.zeros(len(KINDS), dtype=np.int64)
+                for index in range(info.passes_whole):
+                    counts += _tree_kinds(enc.kinds[index])
+                if info.cut_lengths is not None:
+                    counts += _tree_kinds(enc.kinds[info.passes_whole], info.cut_lengths)
+                counts[6] = info.field_bits
+                counts[7] = 8 * (info.length - 20) - counts[:7].sum()
+                counts[8] = 8 * (budget - info.length)
+                within["tree"][budget] += counts
+            tally = {}
+            spiht_classic.code(coef, bits, levels, [0] + budgets, tally=tally)
+            for plane, row in tally[0].items():
+                planes["classic"].setdefault(plane, np.zeros(len(KINDS), dtype=np.int64))[:6] += row
+            for budget in budgets:
+                counts = np.zeros(len(KINDS), dtype=np.int64)
+                for row in tally[budget].values():
+                    counts[:6] += row
+                used = counts[:6].sum()
+                if used + 2 > (budget - 20) * 8:
+                    counts[7] = (budget - 20) * 8 - used
+                else:
+                    counts[8] = (budget - 20) * 8 - used
+                within["classic"][budget] += counts
+        result[width] = {"planes": planes, "within": within, "budgets": dict(zip(rates, budgets))}
+    return result
+
+
+def bit_count_lines(result, bits, cases=NAMES):
+    lines = [f"bits by kind, {bits}-bit samples, 4 levels, double 9/7, summed over {', '.join(cases)}"]
+    cell = "".join(f"{k:>9}" for k in SHORT)
+    for width, data in result.items():
+        for coder in ("tree", "classic"):
+            lines.append(f"32x{width} {'tree order' if coder == 'tree' else 'classic SPIHT'}, whole passes")
+            lines.append(f"{'plane':>7}{cell}{'total':>10}")
+            for plane in sorted(data["planes"][coder], reverse=True):
+                row = data["planes"][coder][plane]
+                lines.append(f"{plane:>7}" + "".join(f"{c:>9}" for c in row) + f"{row.sum():>10}")
+        lines.append(f"32x{width} within the budget (unused: room left by streams that end before it)")
+        lines.append(f"{'bps':>4} {'coder':>8}{cell}{'total':>10}")
+        for rate, budget in data["budgets"].items():
+            for coder in ("tree", "classic"):
+                row = data["within"][coder][budget]
+                lines.append(f"{rate:>4} {coder:>8}" + "".join(f"{c:>9}" for c in row) + f"{row.sum():>10}")
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser(description="PSNR targets of the 9/7 path and of the tree-order coder")
     parser.add_argument("--bits", type=int, default=12)
@@ -108,7 +188,11 @@ def main():
     parser.add_argument("--seed", type=int, default=0)
     parser.add_argument("--no-classic", action="store_true")
     parser.add_argument("--cases", action="store_true", help="print every case")
+    parser.add_argument("--no-counts", action="store_true", help="leave out the bit counts by kind")
     args = parser.parse_args()
+    if not args.no_counts:
+        print("\n".join(bit_count_lines(bit_counts(args.bits, sizes=args.sizes), args.bits)))
+        print()
     rows = measure(sizes=args.sizes, bits=args.bits, seed=args.seed, classic=not args.no_classic)
     if args.cases:
         for r in rows:

@@ -3,6 +3,9 @@ import numpy as np
 from .spec import SET_DONE, SET_IDLE, SET_TYPE_A, SET_TYPE_B
 from .tree import entry_groups, maxplanes
 
+KIND_SIG, KIND_SIGN, KIND_REF, KIND_GROUP, KIND_DSET, KIND_LSET = range(6)
+KIND_NAMES = ("significance", "sign", "refinement", "group set", "D set", "L set")
+
 
 class _Tables:
     """Set state per entry and sig per node of one sub-stream, flat over (i, q)."""
@@ -38,7 +41,9 @@ def visit_order(n_v, levels):
 
 
 class Encoder:
-    def __init__(self, nodes, levels):
+    def __init__(self, nodes, levels, trace=False):
+        self.trace = trace
+        self.kinds = []
         self.levels = levels
         self.N = 4 ** levels
         self.Q = 4 ** (levels - 1)
@@ -56,9 +61,17 @@ class Encoder:
         return [{"set": t.set_array(), "sig": t.sig_array()} for t in self.tables]
 
     def run_pass(self, n):
-        return [self._pass(v, n) for v in range(4)]
+        parts = [self._pass(v, n) for v in range(4)]
+        if self.trace:
+            self.kinds.append([np.array(k, dtype=np.int8) for k in self._kinds])
+        return parts
 
     def _pass(self, v, n):
+        if v == 0:
+            self._kinds = []
+        kinds = []
+        self._kinds.append(kinds)
+        kind = kinds.append if self.trace else (lambda k: None)
         t = self.tables[v]
         st = t.set
         sig = t.sig
@@ -78,6 +91,7 @@ class Encoder:
             for j in range(4):
                 if sig[4 * e + j]:
                     emit((mag[i * N + 4 * q + j] >> n) & 1)
+                    kind(KIND_REF)
 
         # sorting step
         for i, q in order:
@@ -89,24 +103,30 @@ class Encoder:
                     node = i * N + 4 * q + j
                     s = mag[node] >= threshold
                     emit(int(s))
+                    kind(KIND_SIG)
                     if s:
                         emit(neg[node])
+                        kind(KIND_SIGN)
                         sig[4 * e + j] = 1
             if state == SET_TYPE_A:
                 flag = dmax[e] > n
                 emit(int(flag))
+                kind(KIND_DSET)
                 if flag:
                     for j in (range(1, 4) if q == 0 else range(4)):
                         node = i * N + 4 * q + j
                         s = mag[node] >= threshold
                         emit(int(s))
+                        kind(KIND_SIG)
                         if s:
                             emit(neg[node])
+                            kind(KIND_SIGN)
                             sig[4 * e + j] = 1
                     state = SET_TYPE_B if _has_grandchildren(q, levels) else SET_DONE
             if state == SET_TYPE_B:
                 flag = gmax[e] > n
                 emit(int(flag))
+                kind(KIND_LSET)
                 if flag:
                     state = SET_DONE
                     for c in _children(q):

@@ -1,5 +1,6 @@
 import numpy as np
 
+from .coder import KIND_DSET, KIND_LSET, KIND_REF, KIND_SIG, KIND_SIGN
 from .spec import CRC_BYTES, HDR_BYTES
 
 
@@ -41,10 +42,12 @@ def _set_maxima(mag, children, roots):
     return dmax, gmax
 
 
-def code(coef, bits, levels, budgets, trace=None):
+def code(coef, bits, levels, budgets, trace=None, tally=None):
     """Classic SPIHT (LIP, LIS, LSP) on the Mallat array; returns the decoded arrays per byte budget.
 
-    Each budget counts the same 16-byte header and 4-byte CRC as the segment stream, with no per-pass fields."""
+    Each budget counts the same 16-byte header and 4-byte CRC as the segment stream, with no per-pass fields.
+    A budget of 0 codes every plane. When tally is a dict, tally[budget][plane] counts the bits of each kind
+    (indexed as coder.KIND_NAMES) that fit the budget."""
     rows, width = coef.shape
     assert (width >> levels) % 2 == 0, "the LL band is grouped 2 by 2"
     mag = {(i, j): abs(int(coef[i, j])) for i in range(rows) for j in range(width)}
@@ -54,18 +57,32 @@ def code(coef, bits, levels, budgets, trace=None):
     children = _children_table(rows, width, levels)
     dmax, gmax = _set_maxima(mag, children, roots)
     top = max(mag.values()).bit_length()
-    return {budget: _run(coef.shape, mag, neg, roots, children, dmax, gmax, top, (budget - HDR_BYTES - CRC_BYTES) * 8,
-                         trace) for budget in budgets}
+    out = {}
+    for budget in budgets:
+        counts = None
+        if tally is not None:
+            counts = tally[budget] = {}
+        room = (budget - HDR_BYTES - CRC_BYTES) * 8 if budget else float("inf")
+        out[budget] = _run(coef.shape, mag, neg, roots, children, dmax, gmax, top, room, trace, counts)
+    return out
 
 
-def _run(shape, mag, neg, roots, children, dmax, gmax, top, room, trace=None):
+def _run(shape, mag, neg, roots, children, dmax, gmax, top, room, trace=None, counts=None):
     rec = np.zeros(shape, dtype=np.int64)
     used = [0]
+    plane = [0]
 
-    def emit(count=1):
+    def emit(count=1, kind=None):
         if used[0] + count > room:
             raise _Budget
         used[0] += count
+        if counts is not None:
+            row = counts.setdefault(plane[0], [0] * 6)
+            if kind is None:
+                row[KIND_SIG] += 1
+                row[KIND_SIGN] += count - 1
+            else:
+                row[kind] += count
 
     def significance(p, n, lsp_new):
         s = mag[p] >> n != 0
@@ -81,6 +98,7 @@ def _run(shape, mag, neg, roots, children, dmax, gmax, top, room, trace=None):
     lsp = []
     try:
         for n in range(top - 1, -1, -1):
+            plane[0] = n
             lsp_new = []
             still = []
             for p in lip:
@@ -93,7 +111,7 @@ def _run(shape, mag, neg, roots, children, dmax, gmax, top, room, trace=None):
                 k += 1
                 if kind == "A":
                     flag = dmax[p] >> n != 0
-                    emit()
+                    emit(1, KIND_DSET)
                     if not flag:
                         continue
                     for c in children[p]:
@@ -104,13 +122,13 @@ def _run(shape, mag, neg, roots, children, dmax, gmax, top, room, trace=None):
                     lis[k - 1] = None
                 else:
                     flag = gmax[p] >> n != 0
-                    emit()
+                    emit(1, KIND_LSET)
                     if flag:
                         lis += [(c, "A") for c in children[p]]
                         lis[k - 1] = None
             lis = [e for e in lis if e is not None]
             for p in lsp:
-                emit()
+                emit(1, KIND_REF)
                 bit = (mag[p] >> n) & 1
                 m = abs(int(rec[p]))
                 if n > 0:

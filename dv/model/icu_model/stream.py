@@ -120,7 +120,11 @@ class StreamInfo:
     body_bits: int = 0
     passes_whole: int = 0
     cut_fields: tuple = None
+    cut_lengths: list = None
+    field_bits: int = 0
+    fill_bits: int = 0
     pass_starts: list = field(default_factory=list)
+    pass_field_bits: list = field(default_factory=list)
 
 
 def build_stream(hdr, passes, budget=None):
@@ -141,6 +145,8 @@ def build_stream(hdr, passes, budget=None):
         if room is None or len(body) + need <= room:
             for length in lengths:
                 body += _field(length, w)
+            info.field_bits += 4 * w
+            info.pass_field_bits.append(4 * w)
             for part in parts:
                 body += part
             info.last_plane = n
@@ -157,12 +163,16 @@ def build_stream(hdr, passes, budget=None):
                 rest -= cut_lengths[-1]
             for length in cut_lengths:
                 body += _field(length, w)
+            info.field_bits += 4 * w
+            info.pass_field_bits.append(4 * w)
+            info.cut_lengths = cut_lengths
             for part, length in zip(parts, cut_lengths):
                 body += part[:length]
             info.cut_sub = next(v for v in range(4) if cut_lengths[v] < lengths[v])
             info.last_plane = n
         else:
             body += [0] * left
+            info.fill_bits = left
             info.cut_sub = CUT_IN_FIELDS
         break
     info.body_bits = len(body)

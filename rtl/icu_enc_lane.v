@@ -5,7 +5,11 @@ module icu_enc_lane #(
     parameter LANE = 0,
     parameter MAX_COLUMNS = 2048,
     parameter SAMPLE_BITS = 16,
-    parameter BUFFER_WORDS = 1 << $clog2(MAX_COLUMNS * 19 / 64 * (4 / LANES) + 64),
+    // one worst-case part per sub-stream: L = 4 gives the largest part at every width, with
+    // MAX_COLUMNS / 32 blocks of 2 * 256 + 63 + 15 bits and six bits per group of four blocks
+    parameter BUFFER_WORDS = 1 << $clog2(
+        (4 / LANES) * ((MAX_COLUMNS / 32 * 590 + (MAX_COLUMNS / 32 + 3) / 4 * 6 + 63) / 64) + 2
+    ),
     parameter MAG_BITS = SAMPLE_BITS + 5,
     parameter COEF_BITS = MAG_BITS + 1,
     parameter QUAD_BITS = 4 * COEF_BITS,
@@ -47,23 +51,42 @@ module icu_enc_lane #(
   localparam SLOT_BITS = (SUBS > 1) ? $clog2(SUBS) : 1;
   localparam ENTRY_BITS = $clog2(2 * MAX_COLUMNS);
   localparam ENTRY_COUNT_BITS = ENTRY_BITS + 1;
-  localparam STATE_ADDR_BITS = (SUBS > 1) ? (ENTRY_BITS + SLOT_BITS) : ENTRY_BITS;
+  localparam POSITION_BITS = ENTRY_BITS - 2;
+  localparam TABLE_BITS = POSITION_BITS + ((SUBS > 1) ? SLOT_BITS : 0);
+  localparam CHUNK_BITS = (POSITION_BITS < 6) ? POSITION_BITS : 6;
+  localparam CHUNK = 1 << CHUNK_BITS;
+  localparam PLANE_BITS = `ICU_PLANE_BITS;
   localparam CR_LATENCY = 3;
+  localparam DELAY = CR_LATENCY + 1;
+  localparam SETUP_CYCLES = 3'd4;
+  localparam RECORDS = 8;
+  localparam RECORD_BITS = 3;
   localparam QUEUE_DEPTH = 8;
   localparam QUEUE_COUNT_BITS = $clog2(QUEUE_DEPTH + 1);
-  localparam STATE_WORD_BITS = 6;
-  localparam SLOTS = 10;
-  localparam PLANE_BITS = `ICU_PLANE_BITS;
-  localparam QUEUE_BITS = 1 + ENTRY_BITS + 1 + 1 + STATE_WORD_BITS + QUAD_BITS + 2 * PLANE_BITS;
-  localparam SETUP_CYCLES = 3'd4;
+  localparam SLOTS = 18;
+  localparam ELEMENT_BITS = 4 * SLOTS;
+  localparam GROUP_WORD_BITS = 52;
+  localparam STATE_WORD_BITS = 24;
   localparam PART_QUEUE_DEPTH = 8 * SUBS;
+
+  // group word fields
+  localparam GW_STATE = 16;
+  localparam GW_GD = 22;
+  localparam GW_GG = 37;
 
   // control states
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_SETUP = 3'd1;
-  localparam [2:0] ST_SCAN = 3'd2;
-  localparam [2:0] ST_DRAIN = 3'd3;
-  localparam [2:0] ST_PART_END = 3'd4;
+  localparam [2:0] ST_PRESCAN = 3'd2;
+  localparam [2:0] ST_PRESCAN_WAIT = 3'd3;
+  localparam [2:0] ST_RUN = 3'd4;
+  localparam [2:0] ST_DRAIN = 3'd5;
+  localparam [2:0] ST_PART_END = 3'd6;
+
+  // phases of a step
+  localparam [2:0] PH_ROOT = 3'd0;
+  localparam [2:0] PH_GROUP = 3'd1;
+  localparam [2:0] PH_LEVEL1 = 3'd2;
 
   // set states
   localparam [1:0] SET_IDLE = `ICU_SET_IDLE;
@@ -73,9 +96,9 @@ module icu_enc_lane #(
 
   // geometry
   wire [2:0] quad_shift;
-  // a lane uses only the limits of its own sub-streams, and the stride only when it has several
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [ENTRY_COUNT_BITS-1:0] stride_entries;
+  // a lane uses only the limits of its own sub-streams
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [4*ENTRY_COUNT_BITS-1:0] entry_limit;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [4:0] unused_field_width;
@@ -94,6 +117,30 @@ module icu_enc_lane #(
       .field_width(unused_field_width)
   );
 
+  // segment geometry, captured at the end of setup
+  reg [2:0] levels_reg;
+  reg [2:0] quad_shift_reg;
+  reg [2:0] word_shift_reg;
+  reg [ENTRY_COUNT_BITS-1:0] blocks_reg[0:SUBS-1];
+  reg [ENTRY_COUNT_BITS-1:0] groups_reg[0:SUBS-1];
+  reg [COEF_ADDR_BITS-1:0] coef_base_reg[0:SUBS-1];
+  reg [3*CHUNK-1:0] level_masks_reg;
+
+  wire [2:0] levels_now = (quad_shift >> 1) + 3'd1;
+  wire [2:0] word_shift_now = (quad_shift >= 3'd2) ? (quad_shift - 3'd2) : 3'd0;
+
+  reg [3*CHUNK-1:0] level_masks_now;
+  integer p;
+  always @(*) begin
+    for (p = 0; p < CHUNK; p = p + 1) begin
+      level_masks_now[p] = ((p & ((1 << word_shift_now) - 1)) == 0);
+      level_masks_now[CHUNK+p] = ((p & ((1 << word_shift_now) - 1)) >= 1) &&
+          ((p & ((1 << word_shift_now) - 1)) < 4);
+      level_masks_now[2*CHUNK+p] = ((p & ((1 << word_shift_now) - 1)) >= 4) &&
+          ((p & ((1 << word_shift_now) - 1)) < 16);
+    end
+  end
+
   // control registers
   reg [2:0] state_reg;
   reg [2:0] setup_count_reg;
@@ -101,98 +148,204 @@ module icu_enc_lane #(
   reg [PLANE_BITS-1:0] final_reg;
   reg [SLOT_BITS-1:0] slot_reg;
   reg sort_reg;
-  reg [1:0] group_reg;
-  reg [1:0] last_group_reg;
-  reg [ENTRY_BITS:0] position_reg;
-  reg [COEF_ADDR_BITS-1:0] slot_base_reg;
+  reg [2:0] phase_reg;
+  reg [POSITION_BITS:0] position_reg;
   reg done_reg;
-  reg scan_init_reg;
+  reg clear_maps_reg;
 
+  wire [ENTRY_COUNT_BITS-1:0] slot_blocks = blocks_reg[slot_reg];
+  wire [COEF_ADDR_BITS-1:0] slot_coef_base = coef_base_reg[slot_reg];
+  wire [2:0] last_phase = (levels_reg >= 3'd2) ? levels_reg : (sort_reg ? PH_GROUP : PH_ROOT);
+  wire [2:0] next_phase = (!sort_reg && phase_reg == PH_ROOT) ? PH_LEVEL1 : (phase_reg + 3'd1);
+  wire last_slot = (slot_reg == SUBS[SLOT_BITS-1:0] - 1'b1);
+  wire [SLOT_BITS-1:0] slot_next = slot_reg + 1'b1;
+
+  wire clear_pipeline = !rst_n || flush || stop || start;
   wire pipeline_empty;
   wire part_end;
   wire part_room;
 
-  // scan of the active sub-stream
-  wire scan_found;
-  wire [ENTRY_BITS-1:0] scan_entry;
-  wire issue_sort_bit;
-  wire issue_written;
-  wire [SUBS-1:0] slot_found;
-  wire [SUBS*ENTRY_BITS-1:0] slot_entry;
-  wire [SUBS-1:0] slot_sort_bit;
-  wire [SUBS-1:0] slot_written;
-  reg [ENTRY_BITS-1:0] issue_entry_reg;
+  // prescan counters
+  reg [SLOT_BITS-1:0] scan_slot_reg;
+  reg [ENTRY_BITS-1:0] scan_block_reg;
+  reg [1:0] scan_quad_reg;
+  wire [ENTRY_COUNT_BITS-1:0] scan_blocks = blocks_reg[scan_slot_reg];
+  wire scan_slot_empty = (scan_blocks == {ENTRY_COUNT_BITS{1'b0}});
+  wire scan_last_quad = (levels_reg == 3'd1) || (scan_quad_reg == 2'd3);
+  wire scan_last_block = ({1'b0, scan_block_reg} + 1'b1 == scan_blocks);
+  wire scan_last_of_group = scan_last_quad && (scan_last_block || (scan_block_reg[1:0] == 2'd3));
+  wire scan_issue = (state_reg == ST_PRESCAN) && !scan_slot_empty;
+  wire scan_slot_done = scan_slot_empty || (scan_last_quad && scan_last_block);
+  wire scan_last_slot = (scan_slot_reg == SUBS[SLOT_BITS-1:0] - 1'b1);
 
-  reg update_valid_reg;
-  reg [ENTRY_BITS-1:0] update_entry_reg;
-  reg [STATE_WORD_BITS-1:0] update_word_reg;
-  reg update_work_reg;
-  reg update_any_sig_reg;
-  reg update_split_reg;
-  reg [5:0] update_child_bit_reg;
-  reg [3:0] update_child_mask_reg;
+  // search
+  wire group_phase = (phase_reg == PH_ROOT) || (phase_reg == PH_GROUP);
+  wire [1:0] group_kind = (phase_reg == PH_GROUP) ? 2'd2 : {1'b0, sort_reg};
+  wire [1:0] state_kind = {1'b0, sort_reg};
+  wire [1:0] state_mask = phase_reg[1:0] - 2'd2;
+  wire group_found;
+  wire [POSITION_BITS-1:0] group_found_position;
+  wire state_found;
+  wire [POSITION_BITS-1:0] state_found_position;
+  wire [2:0] group_lookup_bits;
+  wire [2:0] state_lookup_bits;
+  wire candidate_found = group_phase ? group_found : state_found;
+  wire [POSITION_BITS-1:0] candidate = group_phase ? group_found_position : state_found_position;
 
-  genvar s;
-  generate
-    for (s = 0; s < SUBS; s = s + 1) begin : g_slot
-      localparam integer SUB = LANE + LANES * s;
-      icu_enc_scan #(
-          .ENTRY_BITS(ENTRY_BITS)
-      ) u_scan (
-          .clk(clk),
-          .rst_n(rst_n),
-          .init(scan_init_reg),
-          .cfg_quad_shift(quad_shift),
-          .cfg_entry_limit(entry_limit[SUB*ENTRY_COUNT_BITS+:ENTRY_COUNT_BITS]),
-          .find_sort(sort_reg),
-          .find_group(group_reg),
-          .find_position(position_reg),
-          .found(slot_found[s]),
-          .found_entry(slot_entry[s*ENTRY_BITS+:ENTRY_BITS]),
-          .lookup_entry(issue_entry_reg),
-          .lookup_sort(slot_sort_bit[s]),
-          .lookup_written(slot_written[s]),
-          .update_valid(update_valid_reg && (slot_reg == s)),
-          .update_entry(update_entry_reg),
-          .update_work(update_work_reg),
-          .update_any_sig(update_any_sig_reg),
-          .update_split(update_split_reg),
-          .update_child_bit(update_child_bit_reg),
-          .update_child_mask(update_child_mask_reg)
-      );
+  // stage S1: search result, drives the table read addresses
+  reg s1_valid_reg;
+  reg s1_sort_reg;
+  reg [2:0] s1_phase_reg;
+  reg [POSITION_BITS-1:0] s1_position_reg;
+  reg [POSITION_BITS-1:0] s1_child_reg;
+  reg [TABLE_BITS-1:0] s1_group_address_reg;
+  reg [TABLE_BITS-1:0] s1_state_address_reg;
+  reg s1_grandchildren_reg;
+
+  // stage S2: table words
+  reg s2_valid_reg;
+  reg s2_sort_reg;
+  reg [2:0] s2_phase_reg;
+  reg [POSITION_BITS-1:0] s2_position_reg;
+  reg [POSITION_BITS-1:0] s2_child_reg;
+  reg s2_grandchildren_reg;
+  reg s2_word_valid_reg;
+  wire [GROUP_WORD_BITS-1:0] group_read_word;
+  wire [STATE_WORD_BITS-1:0] state_read_word;
+
+  // records from S2 to write-back
+  reg rec_sort_reg[0:RECORDS-1];
+  reg [2:0] rec_phase_reg[0:RECORDS-1];
+  reg [POSITION_BITS-1:0] rec_position_reg[0:RECORDS-1];
+  reg [POSITION_BITS-1:0] rec_child_reg[0:RECORDS-1];
+  reg rec_grandchildren_reg[0:RECORDS-1];
+  reg [GROUP_WORD_BITS-1:0] rec_data_reg[0:RECORDS-1];
+  reg [3:0] rec_elements_reg[0:RECORDS-1];
+  reg [3:0] rec_exists_reg[0:RECORDS-1];
+  reg [COEF_ADDR_BITS-1:0] rec_base_reg[0:RECORDS-1];
+  reg [11:0] rec_bands_reg[0:RECORDS-1];
+  reg [23:0] rec_tests_reg[0:RECORDS-1];
+  reg [RECORD_BITS-1:0] rec_write_ptr_reg;
+  reg [RECORD_BITS-1:0] rec_issue_ptr_reg;
+  reg [RECORD_BITS-1:0] rec_retire_ptr_reg;
+  reg [RECORD_BITS:0] rec_count_reg;
+
+  // write-back stage
+  reg wb_valid_reg;
+  reg wb_sort_reg;
+  reg [2:0] wb_phase_reg;
+  reg [POSITION_BITS-1:0] wb_position_reg;
+  reg [POSITION_BITS-1:0] wb_child_reg;
+  reg [SLOT_BITS-1:0] wb_slot_reg;
+  reg wb_group_write_reg;
+  reg wb_state_write_reg;
+  reg [GROUP_WORD_BITS-1:0] wb_data_reg;
+  reg [2:0] wb_bits_reg;
+  reg set_valid_reg;
+  reg [POSITION_BITS-1:0] set_position_reg;
+  reg [3:0] set_mask_reg;
+  reg [2:0] set_shift_reg;
+
+  // in-flight words that bound the search, oldest first: write-back, records, S2, S1
+  localparam FLIGHT = RECORDS + 3;
+  reg [FLIGHT-1:0] flight_valid;
+  reg [FLIGHT-1:0] flight_sort;
+  reg [3*FLIGHT-1:0] flight_phase;
+  reg [POSITION_BITS*FLIGHT-1:0] flight_position;
+  reg [POSITION_BITS*FLIGHT-1:0] flight_child;
+  reg [RECORD_BITS-1:0] flight_index;
+  integer f;
+  always @(*) begin
+    flight_valid[0] = wb_valid_reg;
+    flight_sort[0] = wb_sort_reg;
+    flight_phase[2:0] = wb_phase_reg;
+    flight_position[0+:POSITION_BITS] = wb_position_reg;
+    flight_child[0+:POSITION_BITS] = wb_child_reg;
+    for (f = 0; f < RECORDS; f = f + 1) begin
+      flight_index = rec_retire_ptr_reg + f[RECORD_BITS-1:0];
+      flight_valid[1+f] = ({1'b0, f[RECORD_BITS-1:0]} < rec_count_reg);
+      flight_sort[1+f] = rec_sort_reg[flight_index];
+      flight_phase[3*(1+f)+:3] = rec_phase_reg[flight_index];
+      flight_position[(1+f)*POSITION_BITS+:POSITION_BITS] = rec_position_reg[flight_index];
+      flight_child[(1+f)*POSITION_BITS+:POSITION_BITS] = rec_child_reg[flight_index];
     end
-  endgenerate
+    flight_valid[RECORDS+1] = s2_valid_reg;
+    flight_sort[RECORDS+1] = s2_sort_reg;
+    flight_phase[3*(RECORDS+1)+:3] = s2_phase_reg;
+    flight_position[(RECORDS+1)*POSITION_BITS+:POSITION_BITS] = s2_position_reg;
+    flight_child[(RECORDS+1)*POSITION_BITS+:POSITION_BITS] = s2_child_reg;
+    flight_valid[RECORDS+2] = s1_valid_reg;
+    flight_sort[RECORDS+2] = s1_sort_reg;
+    flight_phase[3*(RECORDS+2)+:3] = s1_phase_reg;
+    flight_position[(RECORDS+2)*POSITION_BITS+:POSITION_BITS] = s1_position_reg;
+    flight_child[(RECORDS+2)*POSITION_BITS+:POSITION_BITS] = s1_child_reg;
+  end
 
-  assign scan_found = slot_found[slot_reg];
-  assign scan_entry = slot_entry[slot_reg*ENTRY_BITS+:ENTRY_BITS];
-  assign issue_sort_bit = slot_sort_bit[slot_reg];
-  assign issue_written = slot_written[slot_reg];
-
-  // issue
-  reg [QUEUE_COUNT_BITS-1:0] credit_count_reg;
-  wire queue_pop;
-  wire issue = (state_reg == ST_SCAN) && scan_found && (credit_count_reg < QUEUE_DEPTH[QUEUE_COUNT_BITS-1:0]);
-  wire scan_exhausted = (state_reg == ST_SCAN) && !scan_found;
-
-  // next slot base
-  wire [SLOT_BITS-1:0] slot_next = slot_reg + 1'b1;
-  // the sub-streams of one lane share its bank at multiples of the stride
-  wire [COEF_ADDR_BITS-1:0] slot_next_base;
-  generate
-    if (SUBS > 1) begin : g_slot_base
-      wire [COEF_ADDR_BITS-1:0] stride_wide = {
-        {(COEF_ADDR_BITS - ENTRY_COUNT_BITS) {1'b0}}, stride_entries
-      };
-      assign slot_next_base = (slot_next[0] ? stride_wide : {COEF_ADDR_BITS{1'b0}}) +
-          ((SUBS > 2 && slot_next[SLOT_BITS-1]) ? (stride_wide << 1) : {COEF_ADDR_BITS{1'b0}});
-    end else begin : g_slot_base_single
-      assign slot_next_base = {COEF_ADDR_BITS{1'b0}};
+  // oldest sorting word of the root phase, of the group phase, and of the level phase before this one
+  reg root_pending;
+  reg [POSITION_BITS-1:0] root_position;
+  reg [POSITION_BITS-1:0] root_child;
+  reg group_pending;
+  reg [POSITION_BITS-1:0] group_child;
+  reg level_pending;
+  reg [POSITION_BITS-1:0] level_child;
+  always @(*) begin
+    root_pending = 1'b0;
+    root_position = {POSITION_BITS{1'b0}};
+    root_child = {POSITION_BITS{1'b0}};
+    group_pending = 1'b0;
+    group_child = {POSITION_BITS{1'b0}};
+    level_pending = 1'b0;
+    level_child = {POSITION_BITS{1'b0}};
+    for (f = FLIGHT - 1; f >= 0; f = f - 1) begin
+      if (flight_valid[f] && flight_sort[f]) begin
+        if (flight_phase[3*f+:3] == PH_ROOT) begin
+          root_pending = 1'b1;
+          root_position = flight_position[f*POSITION_BITS+:POSITION_BITS];
+          root_child = flight_child[f*POSITION_BITS+:POSITION_BITS];
+        end
+        if (flight_phase[3*f+:3] == PH_GROUP) begin
+          group_pending = 1'b1;
+          group_child = flight_child[f*POSITION_BITS+:POSITION_BITS];
+        end
+        if (flight_phase[3*f+:3] == phase_reg - 3'd1) begin
+          level_pending = 1'b1;
+          level_child = flight_child[f*POSITION_BITS+:POSITION_BITS];
+        end
+      end
     end
-  endgenerate
-  wire last_slot = (slot_reg == SUBS[SLOT_BITS-1:0] - 1'b1);
-  wire last_group = (group_reg == last_group_reg);
-  wire [1:0] last_group_of_levels = (cfg_levels < 3'd3) ? 2'd0 : (cfg_levels[1:0] - 2'd2);
+  end
 
+  // A word of a level phase can still be activated by a split in flight from the phase before it,
+  // so the search waits at the first word such a split could reach. The group phase rereads root
+  // words, so it waits for their write-back.
+  reg search_blocked;
+  reg search_waits;
+  always @(*) begin
+    search_blocked = 1'b0;
+    search_waits = 1'b0;
+    if (sort_reg) begin
+      if (phase_reg == PH_GROUP) begin
+        search_blocked = root_pending && (candidate >= root_position);
+      end else if (phase_reg == PH_LEVEL1) begin
+        search_blocked = (root_pending && (candidate >= root_child)) ||
+            (group_pending && (candidate >= group_child));
+        search_waits = group_pending;
+      end else if (phase_reg != PH_ROOT) begin
+        search_blocked = level_pending && (candidate >= level_child);
+        search_waits = level_pending;
+      end
+    end
+  end
+
+  wire [RECORD_BITS+1:0] occupancy = {1'b0, rec_count_reg} + {{RECORD_BITS{1'b0}}, s1_valid_reg} +
+      {{RECORD_BITS{1'b0}}, s2_valid_reg};
+  wire search_room = (occupancy < RECORDS);
+  wire search_active = (state_reg == ST_RUN) && search_room;
+  wire search_take = search_active && candidate_found && !search_blocked;
+  wire search_exhausted = search_active && !candidate_found && !search_waits;
+
+  // control
   always @(posedge clk) begin
     if (!rst_n || flush || stop) begin
       state_reg <= ST_IDLE;
@@ -201,15 +354,16 @@ module icu_enc_lane #(
       final_reg <= {PLANE_BITS{1'b0}};
       slot_reg <= {SLOT_BITS{1'b0}};
       sort_reg <= 1'b0;
-      group_reg <= 2'd0;
-      last_group_reg <= 2'd0;
-      position_reg <= {(ENTRY_BITS + 1) {1'b0}};
-      slot_base_reg <= {COEF_ADDR_BITS{1'b0}};
+      phase_reg <= PH_ROOT;
+      position_reg <= {(POSITION_BITS + 1) {1'b0}};
       done_reg <= 1'b0;
-      scan_init_reg <= 1'b0;
+      clear_maps_reg <= 1'b0;
+      scan_slot_reg <= {SLOT_BITS{1'b0}};
+      scan_block_reg <= {ENTRY_BITS{1'b0}};
+      scan_quad_reg <= 2'd0;
     end else begin
       done_reg <= 1'b0;
-      scan_init_reg <= 1'b0;
+      clear_maps_reg <= 1'b0;
       case (state_reg)
         ST_IDLE: begin
           if (start) begin
@@ -217,68 +371,75 @@ module icu_enc_lane #(
             setup_count_reg <= 3'd0;
             plane_reg <= cfg_n_top - 1'b1;
             final_reg <= cfg_final;
-            last_group_reg <= last_group_of_levels;
             slot_reg <= {SLOT_BITS{1'b0}};
-            slot_base_reg <= {COEF_ADDR_BITS{1'b0}};
             sort_reg <= 1'b0;
-            group_reg <= 2'd0;
-            position_reg <= {(ENTRY_BITS + 1) {1'b0}};
+            phase_reg <= PH_ROOT;
+            position_reg <= {(POSITION_BITS + 1) {1'b0}};
+            clear_maps_reg <= 1'b1;
           end
         end
         ST_SETUP: begin
           setup_count_reg <= setup_count_reg + 1'b1;
-          if (setup_count_reg == SETUP_CYCLES - 3'd1) scan_init_reg <= 1'b1;
           if (setup_count_reg == SETUP_CYCLES) begin
+            scan_slot_reg  <= {SLOT_BITS{1'b0}};
+            scan_block_reg <= {ENTRY_BITS{1'b0}};
+            scan_quad_reg  <= 2'd0;
             if (cfg_n_top <= cfg_final) begin
               state_reg <= ST_IDLE;
               done_reg  <= 1'b1;
             end else begin
-              state_reg <= ST_SCAN;
+              state_reg <= ST_PRESCAN;
             end
           end
         end
-        ST_SCAN: begin
-          if (issue) begin
-            position_reg <= {1'b0, scan_entry} + 1'b1;
-          end else if (scan_exhausted) begin
-            position_reg <= {(ENTRY_BITS + 1) {1'b0}};
-            if (sort_reg) begin
-              state_reg <= ST_DRAIN;
-            end else if (!last_group) begin
-              group_reg <= group_reg + 1'b1;
-            end else begin
+        ST_PRESCAN: begin
+          if (scan_slot_done) begin
+            scan_block_reg <= {ENTRY_BITS{1'b0}};
+            scan_quad_reg  <= 2'd0;
+            if (scan_last_slot) state_reg <= ST_PRESCAN_WAIT;
+            else scan_slot_reg <= scan_slot_reg + 1'b1;
+          end else if (scan_last_quad) begin
+            scan_quad_reg  <= 2'd0;
+            scan_block_reg <= scan_block_reg + 1'b1;
+          end else begin
+            scan_quad_reg <= scan_quad_reg + 1'b1;
+          end
+        end
+        ST_PRESCAN_WAIT: begin
+          if (pipeline_empty) state_reg <= ST_RUN;
+        end
+        ST_RUN: begin
+          if (search_take) begin
+            position_reg <= {1'b0, candidate} + 1'b1;
+          end else if (search_exhausted) begin
+            position_reg <= {(POSITION_BITS + 1) {1'b0}};
+            if (phase_reg != last_phase) begin
+              phase_reg <= next_phase;
+            end else if (!sort_reg) begin
               sort_reg  <= 1'b1;
-              group_reg <= 2'd0;
+              phase_reg <= PH_ROOT;
+            end else begin
+              state_reg <= ST_DRAIN;
             end
           end
         end
-        // a split sets entries of the next group, so the pipeline empties before that group is searched
         ST_DRAIN: begin
-          if (pipeline_empty) begin
-            if (!last_group) begin
-              group_reg <= group_reg + 1'b1;
-              state_reg <= ST_SCAN;
-            end else begin
-              state_reg <= ST_PART_END;
-            end
-          end
+          if (pipeline_empty) state_reg <= ST_PART_END;
         end
         ST_PART_END: begin
           if (part_room) begin
             sort_reg  <= 1'b0;
-            group_reg <= 2'd0;
+            phase_reg <= PH_ROOT;
             if (!last_slot) begin
-              slot_reg <= slot_next;
-              slot_base_reg <= slot_next_base;
-              state_reg <= ST_SCAN;
+              slot_reg  <= slot_next;
+              state_reg <= ST_RUN;
             end else if (plane_reg == final_reg) begin
               state_reg <= ST_IDLE;
               done_reg  <= 1'b1;
             end else begin
-              slot_reg <= {SLOT_BITS{1'b0}};
-              slot_base_reg <= {COEF_ADDR_BITS{1'b0}};
+              slot_reg  <= {SLOT_BITS{1'b0}};
               plane_reg <= plane_reg - 1'b1;
-              state_reg <= ST_SCAN;
+              state_reg <= ST_RUN;
             end
           end
         end
@@ -291,113 +452,367 @@ module icu_enc_lane #(
   assign busy = (state_reg != ST_IDLE);
   assign done = done_reg;
 
-  // coefficient and state reads
-  reg issue_valid_reg;
-  reg issue_sort_reg;
-  reg [CR_LATENCY-1:0] delay_valid_reg;
-  reg [CR_LATENCY-1:0] delay_sort_reg;
-  reg [CR_LATENCY*ENTRY_BITS-1:0] delay_entry_reg;
-  reg [CR_LATENCY-1:0] delay_spec_reg;
-  reg [CR_LATENCY-1:0] delay_written_reg;
-  reg [STATE_WORD_BITS-1:0] delay_word_reg[1:CR_LATENCY-1];
-  wire [STATE_WORD_BITS-1:0] state_read_word;
-  wire clear_pipeline = !rst_n || flush || stop || start;
+  function [COEF_ADDR_BITS-1:0] slot_base;
+    input [1:0] slot;
+    input [ENTRY_COUNT_BITS-1:0] stride;
+    reg [ENTRY_COUNT_BITS+1:0] product;
+    begin
+      product = {2'b00, stride} * slot;
+      slot_base = product[COEF_ADDR_BITS-1:0];
+    end
+  endfunction
 
+  // geometry of the segment, once per segment
+  integer s;
   always @(posedge clk) begin
-    if (clear_pipeline) begin
-      issue_valid_reg <= 1'b0;
-      delay_valid_reg <= {CR_LATENCY{1'b0}};
-    end else begin
-      issue_valid_reg <= issue;
-      delay_valid_reg <= {delay_valid_reg[CR_LATENCY-2:0], issue_valid_reg};
+    if (state_reg == ST_SETUP && setup_count_reg == SETUP_CYCLES - 3'd1) begin
+      levels_reg <= levels_now;
+      quad_shift_reg <= quad_shift;
+      word_shift_reg <= word_shift_now;
+      level_masks_reg <= level_masks_now;
+      for (s = 0; s < SUBS; s = s + 1) begin
+        blocks_reg[s] <= entry_limit[(LANE+LANES*s)*ENTRY_COUNT_BITS+:ENTRY_COUNT_BITS] >> quad_shift;
+        groups_reg[s] <= ((entry_limit[(LANE+LANES*s)*ENTRY_COUNT_BITS+:ENTRY_COUNT_BITS] >> quad_shift) +
+            3'd3) >> 2;
+        coef_base_reg[s] <= slot_base(s[1:0], stride_entries);
+      end
     end
   end
 
-  integer k;
+  // search maps: group words (root refinement, root sorting, group sorting) and state words
+  // (refinement, sorting, written)
+  wire [SLOT_BITS-1:0] table_slot = (state_reg == ST_PRESCAN || state_reg == ST_PRESCAN_WAIT) ?
+      wb_slot_reg : slot_reg;
+
+  icu_enc_search #(
+      .SLOTS(SUBS),
+      .SLOT_BITS(SLOT_BITS),
+      .POSITION_BITS(POSITION_BITS),
+      .MASKS(1)
+  ) u_group_search (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear_maps_reg),
+      .cfg_masks({CHUNK{1'b1}}),
+      .find_kind(group_kind),
+      .find_mask(2'd0),
+      .find_slot(slot_reg),
+      .find_position(position_reg),
+      .found(group_found),
+      .found_position(group_found_position),
+      .lookup_slot(slot_reg),
+      .lookup_position(s1_position_reg),
+      .lookup_bits(group_lookup_bits),
+      .write_valid(wb_group_write_reg),
+      .write_slot(wb_slot_reg),
+      .write_position(wb_position_reg),
+      .write_bits(wb_bits_reg),
+      .set_valid(1'b0),
+      .set_slot(slot_reg),
+      .set_position({POSITION_BITS{1'b0}}),
+      .set_mask(4'd0),
+      .set_shift(3'd0)
+  );
+
+  icu_enc_search #(
+      .SLOTS(SUBS),
+      .SLOT_BITS(SLOT_BITS),
+      .POSITION_BITS(POSITION_BITS),
+      .MASKS(3)
+  ) u_state_search (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear_maps_reg),
+      .cfg_masks(level_masks_reg),
+      .find_kind(state_kind),
+      .find_mask(state_mask),
+      .find_slot(slot_reg),
+      .find_position(position_reg),
+      .found(state_found),
+      .found_position(state_found_position),
+      .lookup_slot(slot_reg),
+      .lookup_position(s1_position_reg),
+      .lookup_bits(state_lookup_bits),
+      .write_valid(wb_state_write_reg),
+      .write_slot(wb_slot_reg),
+      .write_position(wb_position_reg),
+      .write_bits(wb_bits_reg),
+      .set_valid(set_valid_reg),
+      .set_slot(slot_reg),
+      .set_position(set_position_reg),
+      .set_mask(set_mask_reg),
+      .set_shift(set_shift_reg)
+  );
+
+  // stage S1
+  wire [POSITION_BITS-1:0] word_mask = ~({POSITION_BITS{1'b1}} << word_shift_reg);
+  wire [POSITION_BITS-1:0] candidate_u = candidate & word_mask;
+  wire [POSITION_BITS-1:0] candidate_block_base = candidate & ~word_mask;
+  wire [POSITION_BITS+1:0] candidate_group_child = {2'b00, candidate} << (word_shift_reg + 3'd2);
+  wire [POSITION_BITS-1:0] candidate_group = (candidate >> word_shift_reg) >> 2;
+  wire candidate_grandchildren = (levels_reg >= 3'd3) && ((candidate_u >> (word_shift_reg - 3'd2)) == 0);
+
+  function [TABLE_BITS-1:0] table_address;
+    input [SLOT_BITS-1:0] slot;
+    input [POSITION_BITS-1:0] position;
+    reg [SLOT_BITS+POSITION_BITS-1:0] joined;
+    begin
+      joined = {slot, position};
+      table_address = joined[TABLE_BITS-1:0];
+    end
+  endfunction
+
   always @(posedge clk) begin
-    issue_sort_reg <= sort_reg;
-    issue_entry_reg <= scan_entry;
-    delay_sort_reg <= {delay_sort_reg[CR_LATENCY-2:0], issue_sort_reg};
-    delay_entry_reg <= {delay_entry_reg[(CR_LATENCY-1)*ENTRY_BITS-1:0], issue_entry_reg};
-    // an entry whose sorting bit is still clear was offered ahead of its parent's split
-    delay_spec_reg <= {delay_spec_reg[CR_LATENCY-2:0], issue_sort_reg && !issue_sort_bit};
-    delay_written_reg <= {delay_written_reg[CR_LATENCY-2:0], issue_written};
-    delay_word_reg[1] <= state_read_word;
-    for (k = 2; k < CR_LATENCY; k = k + 1) delay_word_reg[k] <= delay_word_reg[k-1];
+    if (clear_pipeline) s1_valid_reg <= 1'b0;
+    else s1_valid_reg <= search_take;
   end
 
-  assign cr_en   = issue_valid_reg;
-  assign cr_addr = slot_base_reg + {{(COEF_ADDR_BITS - ENTRY_BITS) {1'b0}}, issue_entry_reg};
+  always @(posedge clk) begin
+    s1_sort_reg <= sort_reg;
+    s1_phase_reg <= phase_reg;
+    s1_position_reg <= candidate;
+    s1_child_reg <= group_phase ? candidate_group_child[POSITION_BITS-1:0] :
+        (candidate_block_base | (candidate_u << 2));
+    s1_grandchildren_reg <= candidate_grandchildren;
+    s1_group_address_reg <= table_address(slot_reg, group_phase ? candidate : candidate_group);
+    s1_state_address_reg <= table_address(slot_reg, candidate);
+  end
 
-  wire [STATE_ADDR_BITS-1:0] state_read_address;
-  wire [STATE_ADDR_BITS-1:0] state_write_address;
-  generate
-    if (SUBS > 1) begin : g_state_address_slot
-      assign state_read_address  = {slot_reg, issue_entry_reg};
-      assign state_write_address = {slot_reg, update_entry_reg};
-    end else begin : g_state_address
-      assign state_read_address  = issue_entry_reg;
-      assign state_write_address = update_entry_reg;
-    end
-  endgenerate
+  // stage S2
+  always @(posedge clk) begin
+    if (clear_pipeline) s2_valid_reg <= 1'b0;
+    else s2_valid_reg <= s1_valid_reg;
+  end
 
-  // a read never meets the write-back of the same entry: each entry is visited once per step, and
-  // the pipeline drains between the sorting step and the next refinement step
+  always @(posedge clk) begin
+    s2_sort_reg <= s1_sort_reg;
+    s2_phase_reg <= s1_phase_reg;
+    s2_position_reg <= s1_position_reg;
+    s2_child_reg <= s1_child_reg;
+    s2_grandchildren_reg <= s1_grandchildren_reg;
+    s2_word_valid_reg <= state_lookup_bits[2];
+  end
+
+  wire group_read = s1_valid_reg && (s1_phase_reg <= PH_LEVEL1);
+  wire state_read = s1_valid_reg && (s1_phase_reg >= PH_LEVEL1);
+
+  // group word: root significance of four blocks, then band states, gd and gg
+  wire [GROUP_WORD_BITS-1:0] group_write_word = wb_data_reg;
+  wire [TABLE_BITS-1:0] group_write_address = table_address(wb_slot_reg, wb_position_reg);
+
   icu_ram_1r1w #(
-      .DEPTH(1 << STATE_ADDR_BITS),
+      .DEPTH(1 << TABLE_BITS),
+      .WIDTH(GROUP_WORD_BITS)
+  ) u_group_ram (
+      .clk(clk),
+      .re(group_read),
+      .raddr(s1_group_address_reg),
+      .rdata(group_read_word),
+      .we(wb_group_write_reg),
+      .waddr(group_write_address),
+      .wdata(group_write_word)
+  );
+
+  icu_ram_1r1w #(
+      .DEPTH(1 << TABLE_BITS),
       .WIDTH(STATE_WORD_BITS)
   ) u_state_ram (
       .clk(clk),
-      .re(issue_valid_reg),
-      .raddr(state_read_address),
+      .re(state_read),
+      .raddr(s1_state_address_reg),
       .rdata(state_read_word),
-      .we(update_valid_reg),
-      .waddr(state_write_address),
-      .wdata(update_word_reg)
+      .we(wb_state_write_reg),
+      .waddr(group_write_address),
+      .wdata(wb_data_reg[STATE_WORD_BITS-1:0])
   );
 
-  // entry queue, sized by the credits so the fixed-latency reads always land
-  wire arrive = delay_valid_reg[CR_LATENCY-1];
-  // read by the bound checker: the credits keep the queue from overflowing
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire queue_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire queue_out_valid;
-  wire [QUEUE_BITS-1:0] queue_out_data;
-  wire [QUEUE_COUNT_BITS-1:0] unused_queue_count;
-  wire [QUEUE_BITS-1:0] queue_in_data = {
-    delay_sort_reg[CR_LATENCY-1],
-    delay_entry_reg[(CR_LATENCY-1)*ENTRY_BITS+:ENTRY_BITS],
-    delay_spec_reg[CR_LATENCY-1],
-    delay_written_reg[CR_LATENCY-1],
-    delay_word_reg[CR_LATENCY-1],
-    cr_quad,
-    cr_dmax,
-    cr_gmax
-  };
+  // word decode
+  wire [ENTRY_BITS-1:0] s2_first_block = {s2_position_reg, 2'b00};
+  reg [3:0] s2_exists;
+  reg [3:0] s2_elements;
+  reg [GROUP_WORD_BITS-1:0] s2_data;
+  reg [11:0] s2_bands;
+  reg [3:0] root_reached;
+  reg [1:0] band_state;
+  reg band_a_valid;
+  reg band_a_test;
+  reg [1:0] band_after_a;
+  reg band_b_valid;
+  reg band_b_test;
+  reg [1:0] entry_state;
+  reg [3:0] entry_sig;
+  reg [3:0] entry_reached;
+  reg [2:0] band_done;
+  reg any_group_read;
+  integer b;
+  integer j;
+  always @(*) begin
+    s2_data = group_read_word;
+    s2_bands = 12'd0;
+    s2_elements = 4'd0;
+    any_group_read = 1'b0;
+    for (b = 0; b < 4; b = b + 1) begin
+      s2_exists[b] = ({1'b0, s2_first_block} + b[ENTRY_COUNT_BITS-1:0] < slot_blocks);
+    end
+    for (b = 1; b < 4; b = b + 1) begin
+      root_reached[b] = (group_read_word[GW_STATE+2*(b-1)+:2] != SET_TYPE_A);
+      band_done[b-1]  = (group_read_word[GW_STATE+2*(b-1)+:2] == SET_DONE);
+    end
+    root_reached[0] = 1'b1;
 
-  icu_fifo #(
-      .WIDTH(QUEUE_BITS),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(flush || stop || start),
-      .in_valid(arrive),
-      .in_ready(queue_in_ready),
-      .in_data(queue_in_data),
-      .out_valid(queue_out_valid),
-      .out_ready(queue_pop),
-      .out_data(queue_out_data),
-      .count(unused_queue_count)
-  );
+    if (s2_phase_reg == PH_ROOT) begin
+      for (b = 0; b < 4; b = b + 1) begin
+        if (s2_sort_reg) s2_elements[b] = s2_exists[b] && ((root_reached & ~group_read_word[4*b+:4]) != 4'd0);
+        else s2_elements[b] = s2_exists[b] && (group_read_word[4*b+:4] != 4'd0);
+      end
+    end else if (s2_phase_reg == PH_GROUP) begin
+      // band moves are known from gd and gg alone, before any coefficient arrives
+      for (b = 1; b < 4; b = b + 1) begin
+        band_state = group_read_word[GW_STATE+2*(b-1)+:2];
+        band_a_valid = (band_state == SET_TYPE_A);
+        band_a_test = (group_read_word[GW_GD+5*(b-1)+:5] > plane_reg);
+        band_after_a = !band_a_valid ? band_state : (!band_a_test ? SET_TYPE_A :
+            ((levels_reg >= 3'd2) ? SET_TYPE_B : SET_DONE));
+        band_b_valid = (band_after_a == SET_TYPE_B);
+        band_b_test = (group_read_word[GW_GG+5*(b-1)+:5] > plane_reg);
+        s2_data[GW_STATE+2*(b-1)+:2] = (band_b_valid && band_b_test) ? SET_DONE : band_after_a;
+        s2_bands[4*(b-1)+:4] = {band_b_test, band_b_valid, band_a_test, band_a_valid};
+        if (band_a_valid && band_a_test) any_group_read = 1'b1;
+      end
+      s2_elements = any_group_read ? s2_exists : 4'd0;
+    end else begin
+      s2_data = {GROUP_WORD_BITS{1'b0}};
+      for (j = 0; j < 4; j = j + 1) begin
+        if (s2_word_valid_reg) begin
+          entry_state = state_read_word[6*j+4+:2];
+          entry_sig   = state_read_word[6*j+:4];
+        end else begin
+          entry_state = (s2_phase_reg == PH_LEVEL1) ? SET_IDLE : SET_TYPE_A;
+          entry_sig   = 4'd0;
+        end
+        // a band split leaves entries 1 to 3 of word 0 unwritten; they read as TYPE_A once their band is done
+        if (s2_phase_reg == PH_LEVEL1) begin
+          if (j == 0) begin
+            entry_state = SET_IDLE;
+            entry_sig   = 4'd0;
+          end else if (entry_state == SET_IDLE && band_done[j-1]) begin
+            entry_state = SET_TYPE_A;
+          end
+        end
+        entry_reached = {4{(entry_state == SET_TYPE_B) || (entry_state == SET_DONE)}};
+        s2_data[6*j+:6] = {entry_state, entry_sig};
+        if (s2_sort_reg)
+          s2_elements[j] = (entry_state == SET_TYPE_A) || (entry_state == SET_TYPE_B) ||
+              ((entry_reached & ~entry_sig) != 4'd0);
+        else s2_elements[j] = (entry_sig != 4'd0);
+      end
+    end
+  end
+
+  wire [COEF_ADDR_BITS+1:0] s2_group_offset = {{(COEF_ADDR_BITS + 2 - POSITION_BITS) {1'b0}}, s2_position_reg} <<
+      (quad_shift_reg + 3'd2);
+  wire [COEF_ADDR_BITS+1:0] s2_level_offset = {{(COEF_ADDR_BITS + 2 - POSITION_BITS) {1'b0}}, s2_position_reg} << 2;
+  wire [COEF_ADDR_BITS-1:0] s2_base = slot_coef_base + ((s2_phase_reg <= PH_GROUP) ?
+      s2_group_offset[COEF_ADDR_BITS-1:0] : s2_level_offset[COEF_ADDR_BITS-1:0]);
+
+  // issue: one coefficient read per clock from the record at the issue pointer
+  reg [QUEUE_COUNT_BITS-1:0] credit_count_reg;
+  reg [3:0] issued_reg;
+  wire queue_pop;
+  reg [RECORD_BITS:0] unissued_count_reg;
+  wire issue_ready = (unissued_count_reg != {(RECORD_BITS + 1) {1'b0}});
+  wire [3:0] issue_pending = rec_elements_reg[rec_issue_ptr_reg] & ~issued_reg;
+  wire [2:0] issue_phase = rec_phase_reg[rec_issue_ptr_reg];
+  wire issue_dummy = (issue_pending == 4'd0);
+  wire [1:0] issue_element = issue_pending[0] ? 2'd0 : (issue_pending[1] ? 2'd1 : (issue_pending[2] ? 2'd2 : 2'd3));
+  wire [3:0] issue_rest = issue_pending & ~(4'd1 << issue_element);
+  wire issue_last = (issue_rest == 4'd0);
+  wire issue_makes_element = (issue_phase == PH_GROUP) ? issue_last : !issue_dummy;
+  wire credit_ok = (credit_count_reg < QUEUE_DEPTH[QUEUE_COUNT_BITS-1:0]);
+  wire issue = (state_reg == ST_RUN || state_reg == ST_DRAIN) && issue_ready &&
+      (!issue_makes_element || credit_ok);
+  wire [COEF_ADDR_BITS-1:0] issue_stride = (issue_phase <= PH_GROUP) ?
+      ({{(COEF_ADDR_BITS - 1) {1'b0}}, 1'b1} << quad_shift_reg) : {{(COEF_ADDR_BITS - 1) {1'b0}}, 1'b1};
+  wire [COEF_ADDR_BITS-1:0] issue_address = rec_base_reg[rec_issue_ptr_reg] +
+      (issue_element[1] ? (issue_stride << 1) : {COEF_ADDR_BITS{1'b0}}) +
+      (issue_element[0] ? issue_stride : {COEF_ADDR_BITS{1'b0}});
+
+  // coefficient port and its fixed-latency return
+  reg cr_en_reg;
+  reg [COEF_ADDR_BITS-1:0] cr_addr_reg;
+  reg [DELAY-1:0] delay_valid_reg;
+  reg [DELAY-1:0] delay_scan_reg;
+  reg [DELAY-1:0] delay_last_reg;
+  reg [DELAY-1:0] delay_read_reg;
+  reg [2*DELAY-1:0] delay_element_reg;
+  reg [DELAY-1:0] delay_first_reg;
+  reg [SLOT_BITS*DELAY-1:0] delay_slot_reg;
+  reg [POSITION_BITS*DELAY-1:0] delay_group_reg;
+
+  wire scan_first_of_group = (scan_quad_reg == 2'd0) && (scan_block_reg[1:0] == 2'd0);
+  wire [COEF_ADDR_BITS-1:0] scan_address = coef_base_reg[scan_slot_reg] +
+      ({{(COEF_ADDR_BITS - ENTRY_BITS) {1'b0}}, scan_block_reg} << quad_shift_reg) +
+      {{(COEF_ADDR_BITS - 2) {1'b0}}, scan_quad_reg};
+  wire [POSITION_BITS-1:0] scan_group = scan_block_reg[ENTRY_BITS-1:2];
+
+  always @(posedge clk) begin
+    if (clear_pipeline) begin
+      cr_en_reg <= 1'b0;
+      delay_valid_reg <= {DELAY{1'b0}};
+    end else begin
+      cr_en_reg <= scan_issue || (issue && !issue_dummy);
+      delay_valid_reg <= {delay_valid_reg[DELAY-2:0], scan_issue || issue};
+    end
+  end
+
+  always @(posedge clk) begin
+    cr_addr_reg <= scan_issue ? scan_address : issue_address;
+    delay_scan_reg <= {delay_scan_reg[DELAY-2:0], scan_issue};
+    delay_last_reg <= {delay_last_reg[DELAY-2:0], scan_issue ? scan_last_of_group : issue_last};
+    delay_read_reg <= {delay_read_reg[DELAY-2:0], scan_issue || !issue_dummy};
+    delay_element_reg <= {delay_element_reg[2*DELAY-3:0], scan_issue ? scan_quad_reg : issue_element};
+    delay_first_reg <= {delay_first_reg[DELAY-2:0], scan_first_of_group};
+    delay_slot_reg <= {delay_slot_reg[SLOT_BITS*(DELAY-1)-1:0], scan_slot_reg};
+    delay_group_reg <= {delay_group_reg[POSITION_BITS*(DELAY-1)-1:0], scan_group};
+  end
+
+  assign cr_en   = cr_en_reg;
+  assign cr_addr = cr_addr_reg;
+
+  always @(posedge clk) begin
+    if (clear_pipeline) begin
+      rec_issue_ptr_reg <= {RECORD_BITS{1'b0}};
+      issued_reg <= 4'd0;
+      unissued_count_reg <= {(RECORD_BITS + 1) {1'b0}};
+    end else begin
+      if (issue && issue_last) begin
+        rec_issue_ptr_reg <= rec_issue_ptr_reg + 1'b1;
+        issued_reg <= 4'd0;
+      end else if (issue) begin
+        issued_reg <= issued_reg | (4'd1 << issue_element);
+      end
+      if (s2_valid_reg && !(issue && issue_last)) unissued_count_reg <= unissued_count_reg + 1'b1;
+      else if (!s2_valid_reg && issue && issue_last) unissued_count_reg <= unissued_count_reg - 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (clear_pipeline) credit_count_reg <= {QUEUE_COUNT_BITS{1'b0}};
     else
-      credit_count_reg <= credit_count_reg + {{(QUEUE_COUNT_BITS - 1) {1'b0}}, issue} -
-        {{(QUEUE_COUNT_BITS - 1) {1'b0}}, queue_pop};
+      credit_count_reg <= credit_count_reg + {{(QUEUE_COUNT_BITS - 1) {1'b0}}, issue && issue_makes_element} -
+          {{(QUEUE_COUNT_BITS - 1) {1'b0}}, queue_pop};
   end
+
+  // arrival
+  wire arrive = delay_valid_reg[DELAY-1];
+  wire arrive_scan = arrive && delay_scan_reg[DELAY-1];
+  wire arrive_run = arrive && !delay_scan_reg[DELAY-1];
+  wire arrive_last = delay_last_reg[DELAY-1];
+  wire arrive_read = delay_read_reg[DELAY-1];
+  wire [1:0] arrive_element = delay_element_reg[2*DELAY-1-:2];
+  wire arrive_first = delay_first_reg[DELAY-1];
+  wire [SLOT_BITS-1:0] arrive_slot = delay_slot_reg[SLOT_BITS*DELAY-1-:SLOT_BITS];
+  wire [POSITION_BITS-1:0] arrive_group = delay_group_reg[POSITION_BITS*DELAY-1-:POSITION_BITS];
 
   // ecc reports
   reg ecc_corrected_reg;
@@ -407,40 +822,317 @@ module icu_enc_lane #(
       ecc_corrected_reg <= 1'b0;
       ecc_uncorrectable_reg <= 1'b0;
     end else begin
-      ecc_corrected_reg <= arrive && cr_corr;
-      ecc_uncorrectable_reg <= arrive && cr_uncorr;
+      ecc_corrected_reg <= arrive && arrive_read && cr_corr;
+      ecc_uncorrectable_reg <= arrive && arrive_read && cr_uncorr;
     end
   end
   assign ecc_corrected = ecc_corrected_reg;
   assign ecc_uncorrectable = ecc_uncorrectable_reg;
 
-  // queue head fields
-  wire load_sort;
-  wire [ENTRY_BITS-1:0] load_entry;
-  wire load_spec;
-  wire load_written;
-  wire [STATE_WORD_BITS-1:0] load_word;
-  wire [QUAD_BITS-1:0] load_quad;
-  wire [PLANE_BITS-1:0] load_dmax;
-  wire [PLANE_BITS-1:0] load_gmax;
-  assign {load_sort, load_entry, load_spec, load_written, load_word, load_quad, load_dmax, load_gmax} = queue_out_data;
+  // coefficient tests of the arriving quad
+  reg [3:0] coef_sig;
+  reg [3:0] coef_refine;
+  reg [3:0] coef_sign;
+  reg [4:0] coef_bitlen[0:3];
+  integer n;
+  always @(*) begin
+    for (j = 0; j < 4; j = j + 1) begin
+      coef_sig[j] = ((cr_quad[j*COEF_BITS+:MAG_BITS] >> plane_reg) != {MAG_BITS{1'b0}});
+      coef_refine[j] = cr_quad[j*COEF_BITS+{27'd0, plane_reg}];
+      coef_sign[j] = cr_quad[j*COEF_BITS+COEF_BITS-1];
+      coef_bitlen[j] = 5'd0;
+      for (n = 0; n < MAG_BITS; n = n + 1) begin
+        if (cr_quad[j*COEF_BITS+n]) coef_bitlen[j] = n[4:0] + 5'd1;
+      end
+    end
+  end
 
-  // decision stage registers
+  // prescan: gd and gg of each band, gathered over the blocks of a group
+  reg [14:0] scan_gd_reg;
+  reg [14:0] scan_gg_reg;
+  reg [14:0] scan_gd_next;
+  reg [14:0] scan_gg_next;
+  always @(*) begin
+    scan_gd_next = arrive_first ? 15'd0 : scan_gd_reg;
+    scan_gg_next = arrive_first ? 15'd0 : scan_gg_reg;
+    for (b = 1; b < 4; b = b + 1) begin
+      if (arrive_element == 2'd0) begin
+        if (coef_bitlen[b] > scan_gd_next[5*(b-1)+:5]) scan_gd_next[5*(b-1)+:5] = coef_bitlen[b];
+      end else if (arrive_element == b[1:0]) begin
+        if (cr_dmax > scan_gd_next[5*(b-1)+:5]) scan_gd_next[5*(b-1)+:5] = cr_dmax;
+        if (cr_dmax > scan_gg_next[5*(b-1)+:5]) scan_gg_next[5*(b-1)+:5] = cr_dmax;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (arrive_scan) begin
+      scan_gd_reg <= scan_gd_next;
+      scan_gg_reg <= scan_gg_next;
+    end
+  end
+
+  // visit of the arriving element against the oldest record
+  wire [RECORD_BITS-1:0] head = rec_retire_ptr_reg;
+  wire head_sort = rec_sort_reg[head];
+  wire [2:0] head_phase = rec_phase_reg[head];
+  wire [GROUP_WORD_BITS-1:0] head_data = rec_data_reg[head];
+  wire [3:0] head_exists = rec_exists_reg[head];
+  wire [11:0] head_bands = rec_bands_reg[head];
+  wire [23:0] head_tests = rec_tests_reg[head];
+  wire head_grandchildren = rec_grandchildren_reg[head];
+
+  reg [GROUP_WORD_BITS-1:0] visit_data;
+  reg [23:0] visit_tests;
+  reg visit_element;
+  reg [SLOTS-1:0] visit_slots;
+  reg [SLOTS-1:0] visit_bits;
+  reg [SLOTS-1:0] visit_pairs;
+  reg [SLOTS-1:0] visit_signs;
+  reg visit_split;
+  reg [3:0] visit_band_split;
+  reg [3:0] old_sig;
+  reg [3:0] tested;
+  reg [1:0] old_state;
+  reg is_type_a;
+  reg set_test;
+  reg [3:0] children;
+  reg [1:0] after_a;
+  reg level_test_valid;
+  reg level_test;
+  reg [1:0] state_new;
+  reg [3:0] reached_before;
+  reg [3:0] group_reached;
+  always @(*) begin
+    visit_data = head_data;
+    visit_tests = head_tests;
+    visit_element = 1'b0;
+    visit_slots = {SLOTS{1'b0}};
+    visit_bits = {SLOTS{1'b0}};
+    visit_pairs = {SLOTS{1'b0}};
+    visit_signs = {SLOTS{1'b0}};
+    visit_split = 1'b0;
+    visit_band_split = 4'd0;
+    old_sig = 4'd0;
+    tested = 4'd0;
+    old_state = SET_IDLE;
+    is_type_a = 1'b0;
+    set_test = 1'b0;
+    children = 4'd0;
+    after_a = SET_IDLE;
+    level_test_valid = 1'b0;
+    level_test = 1'b0;
+    state_new = SET_IDLE;
+    reached_before = 4'd0;
+    for (b = 1; b < 4; b = b + 1) group_reached[b] = (head_data[GW_STATE+2*(b-1)+:2] != SET_TYPE_A);
+    group_reached[0] = 1'b1;
+
+    if (head_phase == PH_ROOT) begin
+      old_sig = head_data[4*arrive_element+:4];
+      visit_element = arrive_read;
+      if (!head_sort) begin
+        visit_slots[3:0] = old_sig;
+        visit_bits[3:0]  = coef_refine;
+      end else begin
+        tested = group_reached & ~old_sig;
+        visit_slots[3:0] = tested;
+        visit_bits[3:0] = coef_sig;
+        visit_pairs[3:0] = tested & coef_sig;
+        visit_signs[3:0] = coef_sign;
+        visit_data[4*arrive_element+:4] = old_sig | (tested & coef_sig);
+      end
+    end else if (head_phase == PH_GROUP) begin
+      if (arrive_read) visit_tests[6*arrive_element+:6] = {coef_sign[3:1], coef_sig[3:1]};
+      visit_element = arrive_last;
+      for (b = 1; b < 4; b = b + 1) begin
+        visit_slots[6*(b-1)] = head_bands[4*(b-1)];
+        visit_bits[6*(b-1)] = head_bands[4*(b-1)+1];
+        for (j = 0; j < 4; j = j + 1) begin
+          visit_slots[6*(b-1)+1+j] = head_bands[4*(b-1)] && head_bands[4*(b-1)+1] && head_exists[j];
+          visit_bits[6*(b-1)+1+j] = visit_tests[6*j+b-1];
+          visit_pairs[6*(b-1)+1+j] = visit_slots[6*(b-1)+1+j] && visit_tests[6*j+b-1];
+          visit_signs[6*(b-1)+1+j] = visit_tests[6*j+3+b-1];
+          if (visit_pairs[6*(b-1)+1+j]) visit_data[4*j+b] = 1'b1;
+        end
+        visit_slots[6*(b-1)+5] = head_bands[4*(b-1)+2];
+        visit_bits[6*(b-1)+5] = head_bands[4*(b-1)+3];
+        visit_band_split[b] = head_bands[4*(b-1)+2] && head_bands[4*(b-1)+3];
+      end
+    end else begin
+      old_state = head_data[6*arrive_element+4+:2];
+      old_sig = head_data[6*arrive_element+:4];
+      visit_element = arrive_read;
+      if (!head_sort) begin
+        visit_slots[3:0] = old_sig;
+        visit_bits[3:0]  = coef_refine;
+      end else begin
+        reached_before = {4{(old_state == SET_TYPE_B) || (old_state == SET_DONE)}};
+        tested = reached_before & ~old_sig;
+        is_type_a = (old_state == SET_TYPE_A);
+        set_test = (cr_dmax > plane_reg);
+        children = (is_type_a && set_test) ? 4'b1111 : 4'b0000;
+        after_a = !is_type_a ? old_state : (!set_test ? SET_TYPE_A :
+            (head_grandchildren ? SET_TYPE_B : SET_DONE));
+        level_test_valid = (after_a == SET_TYPE_B);
+        level_test = (cr_gmax > plane_reg);
+        visit_split = level_test_valid && level_test;
+        state_new = visit_split ? SET_DONE : after_a;
+        visit_slots[9:0] = {level_test_valid, children, is_type_a, tested};
+        visit_bits[9:0] = {level_test, coef_sig, set_test, coef_sig};
+        visit_pairs[9:0] = {1'b0, children & coef_sig, 1'b0, tested & coef_sig};
+        visit_signs[9:0] = {1'b0, coef_sign, 1'b0, coef_sign};
+        visit_data[6*arrive_element+:6] = {state_new, old_sig | ((tested | children) & coef_sig)};
+      end
+    end
+  end
+
+  // search bits of the word as it will be written
+  reg [2:0] visit_word_bits;
+  reg [3:0] word_reached;
+  reg [1:0] word_state;
+  always @(*) begin
+    visit_word_bits = 3'd0;
+    word_reached = 4'd0;
+    word_state = SET_IDLE;
+    if (head_phase <= PH_GROUP) begin
+      for (b = 1; b < 4; b = b + 1) begin
+        word_reached[b] = (visit_data[GW_STATE+2*(b-1)+:2] != SET_TYPE_A);
+        if (visit_data[GW_STATE+2*(b-1)+:2] != SET_DONE) visit_word_bits[2] = 1'b1;
+      end
+      word_reached[0] = 1'b1;
+      for (b = 0; b < 4; b = b + 1) begin
+        if (head_exists[b] && visit_data[4*b+:4] != 4'd0) visit_word_bits[0] = 1'b1;
+        if (head_exists[b] && ((word_reached & ~visit_data[4*b+:4]) != 4'd0)) visit_word_bits[1] = 1'b1;
+      end
+    end else begin
+      visit_word_bits[2] = 1'b1;
+      for (j = 0; j < 4; j = j + 1) begin
+        word_state = visit_data[6*j+4+:2];
+        word_reached = {4{(word_state == SET_TYPE_B) || (word_state == SET_DONE)}};
+        if (visit_data[6*j+:4] != 4'd0) visit_word_bits[0] = 1'b1;
+        if (word_state == SET_TYPE_A || word_state == SET_TYPE_B || ((word_reached & ~visit_data[6*j+:4]) != 4'd0))
+          visit_word_bits[1] = 1'b1;
+      end
+    end
+  end
+
+  // records: push at S2, patch at arrival, retire with the last element
+  wire record_push = s2_valid_reg;
+  wire record_retire = arrive_run && arrive_last;
+  integer r;
+  always @(posedge clk) begin
+    if (clear_pipeline) begin
+      rec_write_ptr_reg <= {RECORD_BITS{1'b0}};
+      rec_retire_ptr_reg <= {RECORD_BITS{1'b0}};
+      rec_count_reg <= {(RECORD_BITS + 1) {1'b0}};
+    end else begin
+      if (record_push) rec_write_ptr_reg <= rec_write_ptr_reg + 1'b1;
+      if (record_retire) rec_retire_ptr_reg <= rec_retire_ptr_reg + 1'b1;
+      if (record_push && !record_retire) rec_count_reg <= rec_count_reg + 1'b1;
+      else if (record_retire && !record_push) rec_count_reg <= rec_count_reg - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (arrive_run) begin
+      rec_data_reg[head]  <= visit_data;
+      rec_tests_reg[head] <= visit_tests;
+    end
+    if (record_push) begin
+      rec_sort_reg[rec_write_ptr_reg] <= s2_sort_reg;
+      rec_phase_reg[rec_write_ptr_reg] <= s2_phase_reg;
+      rec_position_reg[rec_write_ptr_reg] <= s2_position_reg;
+      rec_child_reg[rec_write_ptr_reg] <= s2_child_reg;
+      rec_grandchildren_reg[rec_write_ptr_reg] <= s2_grandchildren_reg;
+      rec_data_reg[rec_write_ptr_reg] <= s2_data;
+      rec_elements_reg[rec_write_ptr_reg] <= s2_elements;
+      rec_exists_reg[rec_write_ptr_reg] <= s2_exists;
+      rec_base_reg[rec_write_ptr_reg] <= s2_base;
+      rec_bands_reg[rec_write_ptr_reg] <= s2_bands;
+      rec_tests_reg[rec_write_ptr_reg] <= 24'd0;
+    end
+  end
+
+  // write-back and search-map updates
+  wire [GROUP_WORD_BITS-1:0] scan_word = {
+    scan_gg_next, scan_gd_next, {3{SET_TYPE_A}}, 16'd0
+  };
+  wire [POSITION_BITS+3:0] split_child = {4'd0, rec_child_reg[head]} + {{POSITION_BITS{1'b0}}, 2'b00, arrive_element};
+  wire [POSITION_BITS+3:0] band_child = {4'd0, rec_position_reg[head]} << (word_shift_reg + 3'd2);
+
+  always @(posedge clk) begin
+    if (clear_pipeline) begin
+      wb_valid_reg <= 1'b0;
+      wb_group_write_reg <= 1'b0;
+      wb_state_write_reg <= 1'b0;
+      set_valid_reg <= 1'b0;
+    end else begin
+      wb_valid_reg <= record_retire;
+      wb_group_write_reg <= (arrive_scan && arrive_last) || (record_retire && head_sort && head_phase <= PH_GROUP);
+      wb_state_write_reg <= record_retire && head_sort && head_phase >= PH_LEVEL1;
+      set_valid_reg <= arrive_run && head_sort && (visit_split || (visit_element && visit_band_split != 4'd0 &&
+          levels_reg >= 3'd2 && head_phase == PH_GROUP));
+    end
+  end
+
+  always @(posedge clk) begin
+    wb_sort_reg <= head_sort;
+    wb_phase_reg <= head_phase;
+    wb_child_reg <= rec_child_reg[head];
+    if (arrive_scan) begin
+      wb_slot_reg <= arrive_slot;
+      wb_position_reg <= arrive_group;
+      wb_data_reg <= scan_word;
+      wb_bits_reg <= 3'b110;
+    end else begin
+      wb_slot_reg <= slot_reg;
+      wb_position_reg <= rec_position_reg[head];
+      wb_data_reg <= visit_data;
+      wb_bits_reg <= visit_word_bits;
+    end
+    if (head_phase == PH_GROUP) begin
+      set_position_reg <= band_child[POSITION_BITS-1:0];
+      set_mask_reg <= head_exists;
+      set_shift_reg <= word_shift_reg;
+    end else begin
+      set_position_reg <= split_child[POSITION_BITS-1:0];
+      set_mask_reg <= 4'b0001;
+      set_shift_reg <= 3'd0;
+    end
+  end
+
+  // decision queue, sized by the credits so the fixed-latency reads always land
+  // read by the bound checker: the credits keep the queue from overflowing
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire queue_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire queue_out_valid;
+  wire [ELEMENT_BITS-1:0] queue_out_data;
+  wire [QUEUE_COUNT_BITS-1:0] unused_queue_count;
+  wire queue_push = arrive_run && visit_element;
+
+  icu_fifo #(
+      .WIDTH(ELEMENT_BITS),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush || stop || start),
+      .in_valid(queue_push),
+      .in_ready(queue_in_ready),
+      .in_data({visit_signs, visit_pairs, visit_bits, visit_slots}),
+      .out_valid(queue_out_valid),
+      .out_ready(queue_pop),
+      .out_data(queue_out_data),
+      .count(unused_queue_count)
+  );
+
+  // decision stage
   reg dec_valid_reg;
   reg [SLOTS-1:0] dec_slots_reg;
   reg [SLOTS-1:0] dec_bit_reg;
-  reg [SLOTS-1:0] dec_sign_valid_reg;
+  reg [SLOTS-1:0] dec_pair_reg;
   reg [SLOTS-1:0] dec_sign_reg;
-  reg dec_write_reg;
-  reg dec_zero_reg;
-  reg [ENTRY_BITS-1:0] dec_entry_reg;
-  reg [STATE_WORD_BITS-1:0] dec_word_reg;
-  reg dec_work_reg;
-  reg dec_any_sig_reg;
-  reg dec_split_reg;
-  reg [5:0] dec_child_bit_reg;
-  reg [3:0] dec_child_mask_reg;
-  reg split_zero_reg;
 
   wire stall;
   wire [SLOTS-1:0] emit_slot = dec_slots_reg & (~dec_slots_reg + 1'b1);
@@ -449,109 +1141,27 @@ module icu_enc_lane #(
   wire retire = dec_valid_reg && !stall && (remaining_slots == {SLOTS{1'b0}});
   assign queue_pop = queue_out_valid && (!dec_valid_reg || retire);
 
-  // entry decode
-  wire [ENTRY_BITS-1:0] quad_mask = ~({ENTRY_BITS{1'b1}} << quad_shift);
-  wire [ENTRY_BITS-1:0] load_q = load_entry & quad_mask;
-  wire load_q_zero = (load_q == {ENTRY_BITS{1'b0}});
-  wire [2:0] grandchild_shift = quad_shift - 3'd2;
-  wire load_has_grandchildren = (quad_shift >= 3'd2) && (load_q_zero || ((load_q >> grandchild_shift) == {ENTRY_BITS{1'b0}}));
-  wire split_seen = (retire && dec_zero_reg) ? dec_split_reg : split_zero_reg;
-
-  wire [1:0] load_state = load_written ? load_word[5:4] : ((load_spec && !split_seen) ? SET_IDLE : SET_TYPE_A);
-  wire [3:0] load_sig = load_written ? load_word[3:0] : 4'b0000;
-
-  // coefficient tests
-  reg [3:0] coef_sig;
-  reg [3:0] coef_refine;
-  reg [3:0] coef_sign;
-  integer j;
-  always @(*) begin
-    for (j = 0; j < 4; j = j + 1) begin
-      coef_sig[j] = ((load_quad[j*COEF_BITS+:MAG_BITS] >> plane_reg) != {MAG_BITS{1'b0}});
-      coef_refine[j] = load_quad[j*COEF_BITS+{27'd0, plane_reg}];
-      coef_sign[j] = load_quad[j*COEF_BITS+COEF_BITS-1];
-    end
-  end
-
-  // sorting visit
-  wire load_reached = (load_state == SET_TYPE_B) || (load_state == SET_DONE);
-  wire [3:0] reached = {{3{load_reached}}, load_reached || load_q_zero};
-  wire [3:0] step_one = reached & ~load_sig;
-  wire is_type_a = (load_state == SET_TYPE_A);
-  wire set_test = (load_dmax > plane_reg);
-  wire [3:0] step_two = (is_type_a && set_test) ? {3'b111, !load_q_zero} : 4'b0000;
-  wire [1:0] after_a = !is_type_a ? load_state : (!set_test ? SET_TYPE_A : (load_has_grandchildren ? SET_TYPE_B : SET_DONE));
-  wire level_test_valid = (after_a == SET_TYPE_B);
-  wire level_test = (load_gmax > plane_reg);
-  wire split = level_test_valid && level_test;
-  wire [1:0] state_new = split ? SET_DONE : after_a;
-  wire [3:0] sig_new = load_sig | ((step_one | step_two) & coef_sig);
-  wire reached_new = (state_new == SET_TYPE_B) || (state_new == SET_DONE);
-  wire [3:0] reached_after = {{3{reached_new}}, reached_new || load_q_zero};
-  wire work_new = (state_new == SET_TYPE_A) || (state_new == SET_TYPE_B) || ((reached_after & ~sig_new) != 4'b0000);
-
-  wire [SLOTS-1:0] sort_slots = {level_test_valid, step_two, is_type_a, step_one};
-  wire [SLOTS-1:0] sort_bits = {level_test, coef_sig, set_test, coef_sig};
-  wire [SLOTS-1:0] sort_sign_valid = {1'b0, coef_sig, 1'b0, coef_sig};
-  wire [SLOTS-1:0] sort_signs = {1'b0, coef_sign, 1'b0, coef_sign};
-  wire [SLOTS-1:0] refine_slots = {6'd0, load_sig};
-  wire [SLOTS-1:0] refine_bits = {6'd0, coef_refine};
-
-  // children of q sit at 4q in the same block, and a block never spans two bitmap words
-  wire [5:0] child_bit = load_q_zero ? load_entry[5:0] : (load_entry[5:0] + {load_q[4:0], 1'b0} + load_q[5:0]);
-
   always @(posedge clk) begin
-    if (clear_pipeline) begin
-      dec_valid_reg  <= 1'b0;
-      split_zero_reg <= 1'b0;
-    end else begin
-      if (queue_pop) dec_valid_reg <= 1'b1;
-      else if (retire) dec_valid_reg <= 1'b0;
-      if (retire && dec_zero_reg) split_zero_reg <= dec_split_reg;
-    end
+    if (clear_pipeline) dec_valid_reg <= 1'b0;
+    else if (queue_pop) dec_valid_reg <= 1'b1;
+    else if (retire) dec_valid_reg <= 1'b0;
   end
 
   always @(posedge clk) begin
     if (queue_pop) begin
-      dec_slots_reg <= load_sort ? sort_slots : refine_slots;
-      dec_bit_reg <= load_sort ? sort_bits : refine_bits;
-      dec_sign_valid_reg <= load_sort ? sort_sign_valid : {SLOTS{1'b0}};
-      dec_sign_reg <= sort_signs;
-      dec_write_reg <= load_sort && (load_state != SET_IDLE);
-      dec_zero_reg <= load_sort && load_q_zero;
-      dec_entry_reg <= load_entry;
-      dec_word_reg <= {state_new, sig_new};
-      dec_work_reg <= work_new;
-      dec_any_sig_reg <= (sig_new != 4'b0000);
-      dec_split_reg <= split;
-      dec_child_bit_reg <= child_bit;
-      dec_child_mask_reg <= {3'b111, !load_q_zero};
+      {dec_sign_reg, dec_pair_reg, dec_bit_reg, dec_slots_reg} <= queue_out_data;
     end else if (emit) begin
       dec_slots_reg <= remaining_slots;
     end
   end
 
-  // write-back
-  always @(posedge clk) begin
-    if (clear_pipeline) update_valid_reg <= 1'b0;
-    else update_valid_reg <= retire && dec_write_reg;
-  end
-
-  always @(posedge clk) begin
-    update_entry_reg <= dec_entry_reg;
-    update_word_reg <= dec_word_reg;
-    update_work_reg <= dec_work_reg;
-    update_any_sig_reg <= dec_any_sig_reg;
-    update_split_reg <= dec_split_reg;
-    update_child_bit_reg <= dec_child_bit_reg;
-    update_child_mask_reg <= dec_child_mask_reg;
-  end
-
-  assign pipeline_empty = (credit_count_reg == {QUEUE_COUNT_BITS{1'b0}}) && !dec_valid_reg && !update_valid_reg;
+  assign pipeline_empty = !s1_valid_reg && !s2_valid_reg && (rec_count_reg == {(RECORD_BITS + 1) {1'b0}}) &&
+      !wb_valid_reg && !wb_group_write_reg && (delay_valid_reg == {DELAY{1'b0}}) &&
+      (credit_count_reg == {QUEUE_COUNT_BITS{1'b0}}) && !dec_valid_reg;
 
   // bit packing
   wire emit_bit = |(emit_slot & dec_bit_reg);
-  wire emit_pair = |(emit_slot & dec_sign_valid_reg);
+  wire emit_pair = |(emit_slot & dec_pair_reg);
   wire emit_sign = |(emit_slot & dec_sign_reg);
   wire packer_word_valid;
   wire [63:0] packer_word;

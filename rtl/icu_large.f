@@ -13,7 +13,7 @@ icu_dwt_linebuf.v
 icu_dwt_sat.v
 icu_enc_geometry.v
 icu_enc_lane.v
-icu_enc_scan.v
+icu_enc_search.v
 icu_fifo.v
 icu_fifo_ram.v
 icu_fwd53_col.v

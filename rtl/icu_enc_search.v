@@ -1,0 +1,180 @@
+module icu_enc_search #(
+    parameter SLOTS = 1,
+    parameter SLOT_BITS = 1,
+    parameter POSITION_BITS = 10,
+    parameter MASKS = 1,
+    parameter CHUNK_BITS = (POSITION_BITS < 6) ? POSITION_BITS : 6,
+    parameter CHUNK = 1 << CHUNK_BITS
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         clear,
+    input  wire [        MASKS*CHUNK-1:0] cfg_masks,
+    input  wire [                    1:0] find_kind,
+    input  wire [                    1:0] find_mask,
+    input  wire [          SLOT_BITS-1:0] find_slot,
+    input  wire [          POSITION_BITS:0] find_position,
+    output wire                           found,
+    output wire [      POSITION_BITS-1:0] found_position,
+    input  wire [          SLOT_BITS-1:0] lookup_slot,
+    input  wire [      POSITION_BITS-1:0] lookup_position,
+    output wire [                    2:0] lookup_bits,
+    input  wire                           write_valid,
+    input  wire [          SLOT_BITS-1:0] write_slot,
+    input  wire [      POSITION_BITS-1:0] write_position,
+    input  wire [                    2:0] write_bits,
+    input  wire                           set_valid,
+    input  wire [          SLOT_BITS-1:0] set_slot,
+    input  wire [      POSITION_BITS-1:0] set_position,
+    input  wire [                    3:0] set_mask,
+    input  wire [                    2:0] set_shift
+);
+
+  localparam KINDS = 3;
+  localparam SLOT_WIDTH = (SLOTS > 1) ? SLOT_BITS : 0;
+  localparam ADDRESS_BITS = POSITION_BITS + SLOT_WIDTH;
+  localparam WORDS = 1 << ADDRESS_BITS;
+  localparam SLOT_CHUNK_BITS = POSITION_BITS - CHUNK_BITS;
+  localparam SLOT_CHUNKS = 1 << SLOT_CHUNK_BITS;
+  localparam CHUNKS = SLOTS * SLOT_CHUNKS;
+  localparam CHUNK_INDEX_BITS = (ADDRESS_BITS > CHUNK_BITS) ? (ADDRESS_BITS - CHUNK_BITS) : 1;
+  localparam SUMMARIES = KINDS * MASKS;
+
+  reg [WORDS-1:0] map_reg[0:KINDS-1];
+  reg [CHUNKS-1:0] summary_reg[0:SUMMARIES-1];
+
+  // lowest set bit, as eight groups of eight to keep the tree shallow
+  function [2:0] first_of_eight;
+    input [7:0] value;
+    begin
+      casez (value)
+        8'b???????1: first_of_eight = 3'd0;
+        8'b??????10: first_of_eight = 3'd1;
+        8'b?????100: first_of_eight = 3'd2;
+        8'b????1000: first_of_eight = 3'd3;
+        8'b???10000: first_of_eight = 3'd4;
+        8'b??100000: first_of_eight = 3'd5;
+        8'b?1000000: first_of_eight = 3'd6;
+        default: first_of_eight = 3'd7;
+      endcase
+    end
+  endfunction
+
+  function [5:0] first_of_64;
+    input [63:0] value;
+    integer i;
+    reg [7:0] byte_any;
+    reg [2:0] byte_index;
+    begin
+      for (i = 0; i < 8; i = i + 1) byte_any[i] = |value[8*i+:8];
+      byte_index  = first_of_eight(byte_any);
+      first_of_64 = {byte_index, first_of_eight(value[8*byte_index+:8])};
+    end
+  endfunction
+
+  function [ADDRESS_BITS-1:0] address_of;
+    input [SLOT_BITS-1:0] slot;
+    input [POSITION_BITS-1:0] position;
+    reg [SLOT_BITS+POSITION_BITS-1:0] joined;
+    begin
+      joined = {slot, position};
+      address_of = joined[ADDRESS_BITS-1:0];
+    end
+  endfunction
+
+  function [CHUNK_INDEX_BITS-1:0] chunk_of;
+    input [ADDRESS_BITS-1:0] address;
+    reg [ADDRESS_BITS+CHUNK_INDEX_BITS-1:0] wide;
+    begin
+      wide = {{CHUNK_INDEX_BITS{1'b0}}, address};
+      chunk_of = wide[CHUNK_BITS+:CHUNK_INDEX_BITS];
+    end
+  endfunction
+
+  function [CHUNK-1:0] chunk_bits;
+    input [WORDS-1:0] map;
+    input [CHUNK_INDEX_BITS-1:0] chunk;
+    begin
+      chunk_bits = map[chunk*CHUNK+:CHUNK];
+    end
+  endfunction
+
+  // current chunk from the position on, then the next chunk of this slot with work
+  wire [ADDRESS_BITS-1:0] find_address = address_of(find_slot, find_position[POSITION_BITS-1:0]);
+  wire find_end = find_position[POSITION_BITS];
+  wire [CHUNK_INDEX_BITS-1:0] find_chunk = chunk_of(find_address);
+  wire [CHUNK_BITS-1:0] find_bit = find_position[CHUNK_BITS-1:0];
+  wire [CHUNK-1:0] find_mask_bits = cfg_masks[find_mask*CHUNK+:CHUNK];
+  wire [WORDS-1:0] find_map = map_reg[find_kind];
+  wire [CHUNKS-1:0] find_summary = summary_reg[find_kind*MASKS+{30'd0, find_mask}];
+
+  wire [CHUNK-1:0] current_hits = find_end ? {CHUNK{1'b0}} :
+      (chunk_bits(find_map, find_chunk) & find_mask_bits & ({CHUNK{1'b1}} << find_bit));
+
+  wire [SLOT_CHUNKS-1:0] slot_summary = find_summary[find_slot*SLOT_CHUNKS+:SLOT_CHUNKS];
+  wire [POSITION_BITS-1:0] find_chunk_base = (find_position[POSITION_BITS-1:0] >> CHUNK_BITS) << CHUNK_BITS;
+  wire [POSITION_BITS:0] find_slot_chunk = {1'b0, find_position[POSITION_BITS-1:0]} >> CHUNK_BITS;
+  wire [SLOT_CHUNKS:0] after_chunk = {{SLOT_CHUNKS{1'b1}}, 1'b0} << find_slot_chunk;
+  wire [SLOT_CHUNKS-1:0] later_chunks = find_end ? {SLOT_CHUNKS{1'b0}} : (slot_summary & after_chunk[SLOT_CHUNKS-1:0]);
+
+  wire [63:0] later_padded = {{(64 - SLOT_CHUNKS) {1'b0}}, later_chunks};
+  wire [5:0] next_slot_chunk = first_of_64(later_padded);
+  wire [POSITION_BITS+5:0] next_chunk_wide = {{POSITION_BITS{1'b0}}, next_slot_chunk} << CHUNK_BITS;
+  wire [POSITION_BITS-1:0] next_chunk_base = next_chunk_wide[POSITION_BITS-1:0];
+  wire [CHUNK-1:0] next_hits = chunk_bits(find_map, chunk_of(address_of(find_slot, next_chunk_base))) & find_mask_bits;
+
+  wire [63:0] current_padded = {{(64 - CHUNK) {1'b0}}, current_hits};
+  wire [63:0] next_padded = {{(64 - CHUNK) {1'b0}}, next_hits};
+  wire [5:0] current_first = first_of_64(current_padded);
+  wire [5:0] next_first = first_of_64(next_padded);
+  wire current_found = |current_hits;
+
+  assign found = current_found || (|later_chunks);
+  assign found_position = current_found ? (find_chunk_base | {{POSITION_BITS{1'b0}}, current_first[CHUNK_BITS-1:0]}) :
+      (next_chunk_base | {{POSITION_BITS{1'b0}}, next_first[CHUNK_BITS-1:0]});
+
+  // bits of one word
+  wire [ADDRESS_BITS-1:0] lookup_address = address_of(lookup_slot, lookup_position);
+  assign lookup_bits = {map_reg[2][lookup_address], map_reg[1][lookup_address], map_reg[0][lookup_address]};
+
+  // next state of every map after this clock's write and set
+  wire [ADDRESS_BITS-1:0] write_address = address_of(write_slot, write_position);
+  wire [ADDRESS_BITS-1:0] set_address = address_of(set_slot, set_position);
+  reg [WORDS-1:0] map_next[0:KINDS-1];
+  integer k;
+  integer b;
+  always @(*) begin
+    for (k = 0; k < KINDS; k = k + 1) begin
+      map_next[k] = map_reg[k];
+      if (write_valid) map_next[k][write_address] = write_bits[k];
+    end
+    if (set_valid) begin
+      for (b = 0; b < 4; b = b + 1) begin
+        if (set_mask[b]) map_next[1][set_address+(b<<set_shift)] = 1'b1;
+      end
+    end
+  end
+
+  // summaries of the two chunks that can change
+  wire [CHUNK_INDEX_BITS-1:0] write_chunk = chunk_of(write_address);
+  wire [CHUNK_INDEX_BITS-1:0] set_chunk = chunk_of(set_address);
+  integer m;
+  integer s;
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (k = 0; k < KINDS; k = k + 1) map_reg[k] <= {WORDS{1'b0}};
+      for (s = 0; s < SUMMARIES; s = s + 1) summary_reg[s] <= {CHUNKS{1'b0}};
+    end else begin
+      for (k = 0; k < KINDS; k = k + 1) begin
+        map_reg[k] <= map_next[k];
+        for (m = 0; m < MASKS; m = m + 1) begin
+          if (write_valid)
+            summary_reg[k*MASKS+m][write_chunk] <= |(chunk_bits(map_next[k], write_chunk) & cfg_masks[m*CHUNK+:CHUNK]);
+          if (set_valid)
+            summary_reg[k*MASKS+m][set_chunk] <= |(chunk_bits(map_next[k], set_chunk) & cfg_masks[m*CHUNK+:CHUNK]);
+        end
+      end
+    end
+  end
+
+endmodule

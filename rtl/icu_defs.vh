@@ -142,13 +142,21 @@
 // stream header: 16 bytes
 `define ICU_HDR_BYTES 16
 `define ICU_HDR_SYNC 16'h5A1C
-`define ICU_HDR_VERSION 8'd1
+`define ICU_HDR_VERSION 8'd2
 `define ICU_CRC_BYTES 4
 `define ICU_MIN_BUDGET 20
 // header byte 3 fields
 `define ICU_HDR_FILTER 0
 `define ICU_HDR_LEVELS 3:1
 `define ICU_HDR_BITS16 4
+
+// per-pass width code and length fields
+`define ICU_FIELD_WIDTH_MAX 16
+`define ICU_WIDTH_CODE_BITS_MAX 5
+
+// group sets: one per detail band over four local blocks
+`define ICU_GROUP_BLOCKS 4
+`define ICU_GROUP_SETS 3
 
 // coder set states
 `define ICU_SET_IDLE 2'd0

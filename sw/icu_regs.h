@@ -146,7 +146,7 @@ struct icu_record {
 /* stream header */
 #define ICU_HDR_BYTES   16u
 #define ICU_HDR_SYNC    0x5A1Cu
-#define ICU_HDR_VERSION 1u
+#define ICU_HDR_VERSION 2u
 #define ICU_CRC_BYTES   4u
 #define ICU_MIN_BUDGET  20u
 

@@ -10,7 +10,6 @@ sys.path[:0] = [str(HERE), str(HERE.parent / "tests")]
 from cases.cases import NAMES, gen  # noqa: E402
 from icu_model import dwt, dwt_double, spiht_classic, tree  # noqa: E402
 from icu_model.coder import KIND_NAMES, Encoder, encode_passes  # noqa: E402
-from icu_model.spec import CUT_IN_FIELDS  # noqa: E402
 from icu_model.stream import Header, build_stream, parse_stream  # noqa: E402
 
 CASES = ("texture", "gradient", "edges", "periodic64", "noise")
@@ -37,7 +36,6 @@ def tree_coder(coef, bits, levels, budgets, filt="97", fields=True):
     the same scan would reach if the fields were free."""
     width = coef.shape[1]
     top = tree.n_top(coef)
-    w = tree.geometry(width, levels).w
     hdr = Header(filter=1 if filt == "97" else 0, levels=levels, bits=bits, width=width, n_top=top, final=0)
     passes = encode_passes(tree.to_tree(coef, levels), levels, top, 0)
     out = {}
@@ -45,8 +43,7 @@ def tree_coder(coef, bits, levels, budgets, filt="97", fields=True):
         extra = 0
         for _ in range(4 if not fields else 1):
             data, info = build_stream(hdr, passes, budget + extra)
-            present = info.passes_whole + (1 if info.cut and info.cut_sub != CUT_IN_FIELDS else 0)
-            extra = (present * 4 * w + 7) // 8
+            extra = (info.field_bits + 7) // 8
         status, _, nodes, _ = parse_stream(data, len(data), complete=True)
         out[budget] = tree.from_tree(nodes, width, levels)
     return out

@@ -183,7 +183,7 @@ def worst_case_stream(width, bits, levels, budget):
     if budget:
         return roundup16(budget)
     geo = tree.geometry(width, levels)
-    body_bits = mag_bits(bits) * (4 * geo.w + sum(geo.part_max(v) for v in range(4)))
+    body_bits = mag_bits(bits) * (geo.code_bits + 4 * geo.w + sum(geo.part_max(v) for v in range(4)))
     return roundup16(HDR_BYTES + CRC_BYTES + -(-body_bits // 8))
 
 

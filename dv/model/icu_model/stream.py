@@ -109,6 +109,15 @@ def _field(value, width):
     return [(value >> (width - 1 - k)) & 1 for k in range(width)]
 
 
+def cut_room(room, w):
+    """Width code w_c and part room R of a pass that starts with room bits left before the budget."""
+    x = room - w.bit_length()
+    width = 0
+    while width < w and x - 4 * width >= 1 << width:
+        width += 1
+    return width, x - 4 * width
+
+
 @dataclass
 class StreamInfo:
     length: int = 0
@@ -124,7 +133,9 @@ class StreamInfo:
     field_bits: int = 0
     fill_bits: int = 0
     pass_starts: list = field(default_factory=list)
+    pass_widths: list = field(default_factory=list)
     pass_field_bits: list = field(default_factory=list)
+    field_spans: list = field(default_factory=list)
 
 
 def build_stream(hdr, passes, budget=None):
@@ -134,47 +145,50 @@ def build_stream(hdr, passes, budget=None):
     hdr = Header(**{**hdr.__dict__, "budget": budget})
     geo = geometry(hdr.width, hdr.levels)
     w = geo.w
+    code = geo.code_bits
     room = (budget - HDR_BYTES - CRC_BYTES) * 8 if budget else None
     body = []
     info = StreamInfo(n_top=hdr.n_top, last_plane=hdr.n_top)
     for index, parts in enumerate(passes):
         n = hdr.n_top - 1 - index
         lengths = [len(p) for p in parts]
-        need = 4 * w + sum(lengths)
-        info.pass_starts.append(len(body))
-        if room is None or len(body) + need <= room:
-            for length in lengths:
-                body += _field(length, w)
-            info.field_bits += 4 * w
-            info.pass_field_bits.append(4 * w)
-            for part in parts:
-                body += part
-            info.last_plane = n
-            info.passes_whole += 1
-            continue
-        info.cut = True
-        left = room - len(body)
-        info.cut_fields = (len(body), min(len(body) + 4 * w, room))
-        if left >= 4 * w:
-            rest = left - 4 * w
-            cut_lengths = []
-            for length in lengths:
-                cut_lengths.append(min(length, rest))
-                rest -= cut_lengths[-1]
-            for length in cut_lengths:
-                body += _field(length, w)
-            info.field_bits += 4 * w
-            info.pass_field_bits.append(4 * w)
-            info.cut_lengths = cut_lengths
-            for part, length in zip(parts, cut_lengths):
-                body += part[:length]
-            info.cut_sub = next(v for v in range(4) if cut_lengths[v] < lengths[v])
-            info.last_plane = n
-        else:
-            body += [0] * left
-            info.fill_bits = left
-            info.cut_sub = CUT_IN_FIELDS
-        break
+        width = max(lengths).bit_length()
+        start = len(body)
+        info.pass_starts.append(start)
+        if room is not None:
+            cut_width, part_room = cut_room(room - start, w)
+            if part_room < 0:
+                info.cut = True
+                info.cut_sub = CUT_IN_FIELDS
+                info.fill_bits = room - start
+                info.cut_fields = (start, room)
+                body += [0] * info.fill_bits
+                break
+            if sum(lengths) > part_room:
+                width = cut_width
+                rest = part_room
+                cut = []
+                for length in lengths:
+                    cut.append(min(length, rest))
+                    rest -= cut[-1]
+                info.cut = True
+                info.cut_lengths = cut
+                info.cut_sub = next(v for v in range(4) if cut[v] < lengths[v])
+                info.cut_fields = (start, start + code + 4 * width)
+                lengths = cut
+        body += _field(width, code)
+        for length in lengths:
+            body += _field(length, width)
+        info.pass_widths.append(width)
+        info.pass_field_bits.append(code + 4 * width)
+        info.field_bits += code + 4 * width
+        info.field_spans.append((start, len(body)))
+        for part, length in zip(parts, lengths):
+            body += part[:length]
+        info.last_plane = n
+        if info.cut:
+            break
+        info.passes_whole += 1
     info.body_bits = len(body)
     body += [0] * (-len(body) % 8)
     data = hdr.pack() + _pack_bits(body)
@@ -226,19 +240,36 @@ def parse_stream(data, avail=None, complete=False, build="large", dest_stride=No
         limit_by = "budget"
     bits = _unpack_bits(data[HDR_BYTES:HDR_BYTES + limit])
     total = len(bits)
+    room = (hdr.budget - HDR_BYTES - CRC_BYTES) * 8 if hdr.budget else None
+    code = geo.code_bits
     pos = 0
     ended_by = "final"
+
+    def read(count):
+        value = 0
+        for b in bits[pos:pos + count]:
+            value = (value << 1) | b
+        return value
+
     for n in range(hdr.n_top - 1, hdr.final - 1, -1):
-        if total - pos < 4 * w:
+        if room is not None and cut_room(room - pos, w)[1] < 0:
+            ended_by = limit_by
+            break
+        if total - pos < code:
+            ended_by = limit_by
+            break
+        width = read(code)
+        pos += code
+        if width > w:
+            info.reason = f"width code {width} > {w} (plane {n})"
+            return ST_STREAM_ERROR, hdr, None, info
+        if total - pos < 4 * width:
             ended_by = limit_by
             break
         lengths = []
         for v in range(4):
-            value = 0
-            for b in bits[pos:pos + w]:
-                value = (value << 1) | b
-            pos += w
-            lengths.append(value)
+            lengths.append(read(width))
+            pos += width
         for v in range(4):
             if lengths[v] > geo.part_max(v):
                 info.reason = f"length field {lengths[v]} > {geo.part_max(v)} (sub-stream {v}, plane {n})"

@@ -4,7 +4,7 @@ from functools import lru_cache
 import numpy as np
 
 from .dwt import band_slices
-from .spec import SEG_ROWS
+from .spec import GROUP_BLOCKS, SEG_ROWS
 
 
 def bitlen(x):
@@ -38,16 +38,28 @@ def block_of(v, i):
     return 4 * i + (v - digit_sum4(i)) % 4
 
 
-def part_weight(levels):
-    return 2 * 4 ** levels + 4 ** (levels - 1) + (4 ** (levels - 2) if levels >= 2 else 0)
+def block_bits(levels):
+    """T(L): two bits per coefficient, one per D set of entries 1 to Q-1, one per L set of entries 1 to 4^(L-2)-1."""
+    l_sets = 4 ** (levels - 2) - 1 if levels >= 2 else 0
+    return 2 * 4 ** levels + 4 ** (levels - 1) - 1 + l_sets
 
 
-def entry_groups(levels):
-    q_count = 4 ** (levels - 1)
-    groups = [list(range(0, min(3, q_count - 1) + 1))]
-    for k in range(1, max(levels - 2, 0) + 1):
-        groups.append(list(range(4 ** k, 4 ** (k + 1))))
-    return groups
+def group_bits(levels):
+    """U(L): a TYPE_A and, from L = 2, a TYPE_B test for each of the three group sets of a group."""
+    return 3 * (2 if levels >= 2 else 1)
+
+
+def group_count(n_blocks, group_blocks=GROUP_BLOCKS):
+    return -(-n_blocks // group_blocks)
+
+
+def part_bound(n_blocks, levels):
+    return n_blocks * block_bits(levels) + group_count(n_blocks) * group_bits(levels)
+
+
+def level_entries(levels):
+    # entries of level phases k = 1 to L-1
+    return [range(4 ** (k - 1), 4 ** k) for k in range(1, levels)]
 
 
 @dataclass
@@ -62,11 +74,18 @@ class Geometry:
     w: int
     counts: tuple
 
+    @property
+    def code_bits(self):
+        return self.w.bit_length()
+
     def n_blocks_of(self, v):
         return self.counts[v]
 
+    def groups_of(self, v):
+        return group_count(self.counts[v])
+
     def part_max(self, v):
-        return self.counts[v] * part_weight(self.levels)
+        return part_bound(self.counts[v], self.levels)
 
     def blocks_of(self, v):
         return [block_of(v, i) for i in range(self.counts[v])]
@@ -84,7 +103,7 @@ def geometry(width, levels):
     counts = [0, 0, 0, 0]
     for b in range(nblocks):
         counts[substream_of(b)] += 1
-    w = (S * part_weight(levels)).bit_length()
+    w = part_bound(S, levels).bit_length()
     return Geometry(width, levels, nblocks, block_rows, block_cols, S, 4 ** (levels - 1), w, tuple(counts))
 
 

@@ -9,7 +9,7 @@ sys.path[:0] = [str(DV / "model"), str(DV / "tests")]
 
 from cases.cases import NAMES, gen  # noqa: E402
 from icu_model import codec, coder, dwt, tree  # noqa: E402
-from icu_model.spec import SET_IDLE, SET_TYPE_A, ST_OK  # noqa: E402
+from icu_model.spec import SET_DONE, SET_IDLE, SET_TYPE_A, SET_TYPE_B, ST_OK  # noqa: E402
 
 
 def _passes_with_checks(coef, levels, final=0):
@@ -20,8 +20,9 @@ def _passes_with_checks(coef, levels, final=0):
     errors = []
     for v in range(4):
         errors += coder.check_state(enc.state[v], levels)
-        assert np.all(enc.state[v]["set"][:, 0] == SET_TYPE_A)
-        assert np.all(enc.state[v]["set"][:, 1:] == SET_IDLE)
+        assert np.all(enc.state[v]["set"] == SET_IDLE)
+        assert np.all(enc.state[v]["group"] == SET_TYPE_A)
+        assert enc.state[v]["group"].shape == (-(-len(nodes[v]) // 4), 3)
         assert not enc.state[v]["sig"].any()
     previous = enc.state
     passes = []
@@ -33,6 +34,7 @@ def _passes_with_checks(coef, levels, final=0):
         for v in range(4):
             errors += coder.check_state(state[v], levels, previous[v])
             assert np.array_equal(state[v]["set"], dec.state[v]["set"])
+            assert np.array_equal(state[v]["group"], dec.state[v]["group"])
             assert np.array_equal(state[v]["sig"], dec.state[v]["sig"])
             sig = state[v]["sig"].reshape(len(nodes[v]), 4 ** levels)
             assert np.all(sig.astype(bool) == (np.abs(nodes[v]) >= 1 << n))
@@ -101,19 +103,25 @@ def test_final_plane_at_or_above_top():
         assert status == ST_OK and np.all(y == 2048)
 
 
-def test_same_visit_type_b():
-    # entry 0 splits D(0) and L(0) in one visit, and entry 1 then splits within the same pass
+def test_group_split_same_visit():
+    # the HL group set splits both ways in one visit, and entry 1 then splits D(1) and tests L(1) in the same pass
     levels, width = 3, 16
     geo = tree.geometry(width, levels)
+    assert geo.counts == (2, 2, 2, 2)
     nodes = [np.zeros((geo.counts[v], 4 ** levels), dtype=np.int64) for v in range(4)]
     nodes[0][0, 4] = -40
     enc = coder.Encoder(nodes, levels)
     parts = enc.run_pass(5)
     state = enc.state[0]
-    assert list(state["set"][0, :4]) == [3, 2, 1, 1]
+    assert list(state["group"][0]) == [SET_DONE, SET_TYPE_A, SET_TYPE_A]
+    assert list(state["set"][0, :4]) == [SET_IDLE, SET_TYPE_B, SET_IDLE, SET_IDLE]
+    assert list(state["set"][1, :4]) == [SET_IDLE, SET_TYPE_A, SET_IDLE, SET_IDLE]
     assert list(state["sig"][0, 1]) == [1, 0, 0, 0]
-    # node 0 insignificant, D(0) yes, nodes 1..3 no, L(0) yes, D(1) yes, node 4 yes and negative, 5..7 no,
-    # L(1) no, D(2) no, D(3) no, then the second block of the sub-stream: node 0 no, D(0) no
-    assert geo.counts == (2, 2, 2, 2)
-    assert parts[0] == [0, 1, 0, 0, 0, 1, 1, 1, 1, 0, 0, 0, 0, 0, 0, 0, 0]
-    assert parts[1:] == [[0, 0, 0, 0]] * 3
+    # root phase: node 0 of blocks 0 and 1; group HL: set 1, nodes 1 of blocks 0 and 1, L set 1; group LH and
+    # HH: 0; block 0 entry 1: D(1) 1, node 4 significant and negative, nodes 5 to 7 not, L(1) 0; block 1
+    # entry 1: D(1) 0
+    assert parts[0] == [0, 0, 1, 0, 0, 1, 0, 0, 1, 1, 1, 0, 0, 0, 0, 0]
+    assert parts[1:] == [[0, 0, 0, 0, 0]] * 3
+    dec = coder.Decoder(geo.counts, levels)
+    assert dec.run_pass(5, parts) == [16, 5, 5, 5]
+    assert dec.nodes()[0][0, 4] == -48

@@ -12,7 +12,7 @@ from cases.cases import gen  # noqa: E402
 from icu_model import codec, tree  # noqa: E402
 from icu_model.spec import (CUT_IN_FIELDS, CUT_NONE, ST_HEADER_ERROR, ST_OK, ST_STREAM_ERROR,  # noqa: E402
                             ST_TRUNCATED)
-from icu_model.stream import Header, build_stream, crc32, parse_stream  # noqa: E402
+from icu_model.stream import Header, build_stream, crc32, cut_room, parse_stream  # noqa: E402
 
 
 def _prepared(name="texture", width=128, bits=12, filt="97", levels=4, final=0):
@@ -35,28 +35,45 @@ def test_header_layout():
     hdr = Header(filter=1, levels=3, bits=16, width=0x230, band=0x1234, tag=0xBEEF, n_top=19, final=2,
                  budget=0x01020304)
     data = hdr.pack()
-    assert data == bytes([0x1C, 0x5A, 1, 0x17, 0x30, 0x02, 0x34, 0x12, 0xEF, 0xBE, 19, 2, 4, 3, 2, 1])
+    assert data == bytes([0x1C, 0x5A, 2, 0x17, 0x30, 0x02, 0x34, 0x12, 0xEF, 0xBE, 19, 2, 4, 3, 2, 1])
     assert Header.unpack(data) == hdr
 
 
 def _ladder(full_length):
-    budgets = list(range(20, 120)) + list(range(120, full_length + 40, 37))
-    return budgets
+    return list(range(20, 120)) + list(range(120, full_length + 40, 37))
 
 
-def _set_aside(info):
-    mask = {12, 13, 14, 15, info.length - 4, info.length - 3, info.length - 2, info.length - 1}
-    if info.cut_fields:
-        first, last = info.cut_fields
-        mask |= set(range(16 + first // 8, 16 + (last + 7) // 8))
-    return mask
+def _body_bits(data, info):
+    return np.unpackbits(np.frombuffer(data[16:-4], dtype=np.uint8))[:info.body_bits].tolist()
 
 
-@pytest.mark.parametrize("width,levels", [(128, 4), (48, 4), (64, 1), (80, 2)])
+def _parts_only(data, info):
+    # body bits with every width code, length field and ignored-pass fill taken out
+    bits = _body_bits(data, info)
+    out = []
+    spans = info.field_spans
+    for k, (_, end) in enumerate(spans):
+        stop = spans[k + 1][0] if k + 1 < len(spans) else info.body_bits - info.fill_bits
+        out += bits[end:stop]
+    return out
+
+
+def _repack(data, bits):
+    body = np.packbits(np.array(bits, dtype=np.uint8)).tobytes() if bits else b""
+    return data[:16] + body + zlib.crc32(data[:16] + body).to_bytes(4, "little")
+
+
+def _field_bits(value, width):
+    return [(value >> (width - 1 - k)) & 1 for k in range(width)]
+
+
+@pytest.mark.parametrize("width,levels", [(128, 4), (48, 4), (64, 1), (80, 2), (16, 4)])
 def test_budget_and_prefix(width, levels):
     _, (hdr, passes) = _prepared(width=width, levels=levels)
     full, full_info = build_stream(hdr, passes, 0)
-    streams = []
+    reference = _parts_only(full, full_info)
+    assert reference == [b for parts in passes for part in parts for b in part]
+    previous = []
     for budget in _ladder(len(full)):
         data, info = build_stream(hdr, passes, budget)
         assert len(data) <= budget
@@ -65,14 +82,47 @@ def test_budget_and_prefix(width, levels):
             assert len(data) == budget
         else:
             assert data[:12] == full[:12] and data[16:-4] == full[16:-4]
-        streams.append((data, info))
-    streams.append((full, full_info))
-    for k, (short, info) in enumerate(streams[:-1]):
-        mask = _set_aside(info)
-        for longer, _ in streams[k + 1:k + 6] + [streams[-1]]:
-            for pos in range(len(short)):
-                if pos not in mask:
-                    assert short[pos] == longer[pos], (len(short), len(longer), pos)
+        parts = _parts_only(data, info)
+        assert parts == reference[:len(parts)], budget
+        assert len(parts) >= len(previous)
+        status, _, _, pinfo = parse_stream(data, complete=True)
+        assert status == ST_OK
+        assert [b for p in pinfo.passes for part in p for b in part] == parts
+        previous = parts
+
+
+def test_prefix_inside_one_pass():
+    # every budget from the start of one pass to the start of the next, and across the pass boundary
+    _, (hdr, passes) = _prepared(width=128, levels=4)
+    full, info = build_stream(hdr, passes, 0)
+    reference = _parts_only(full, info)
+    index = len(passes) // 2
+    first = 20 + info.pass_starts[index] // 8
+    last = 20 + info.pass_starts[index + 1] // 8 + 2
+    previous = None
+    for budget in range(first - 2, last + 1):
+        data, cut_info = build_stream(hdr, passes, budget)
+        parts = _parts_only(data, cut_info)
+        assert parts == reference[:len(parts)]
+        if previous is not None:
+            assert len(parts) >= len(previous) and parts[:len(previous)] == previous
+        previous = parts
+        if cut_info.cut and cut_info.cut_sub != CUT_IN_FIELDS:
+            assert cut_info.passes_whole == index or budget <= first + 2 or budget > last - 3
+
+
+def test_cut_room_steps():
+    # R never drops when the room grows by a byte, which keeps budget-cut streams prefixes of each other
+    for w in (12, 15, 16):
+        last = None
+        for room in range(0, 3000):
+            width, part_room = cut_room(room, w)
+            assert 0 <= width <= w
+            if part_room >= 0 and width < w:
+                assert part_room < 1 << width
+            if room >= 8:
+                assert part_room >= cut_room(room - 8, w)[1]
+        assert cut_room(1 << 20, w) == (w, (1 << 20) - w.bit_length() - 4 * w)
 
 
 def test_cut_pass_lengths():
@@ -84,31 +134,62 @@ def test_cut_pass_lengths():
         seen.add(info.cut_sub)
         status, _, _, pinfo = parse_stream(data, complete=True)
         assert status == ST_OK and pinfo.ended_by == "budget"
+        index = info.passes_whole
+        width, room = cut_room((budget - 20) * 8 - info.pass_starts[index], geo.w)
         if info.cut_sub == CUT_IN_FIELDS:
-            assert info.last_plane == hdr.n_top - info.passes_whole or info.passes_whole == 0
+            assert room < 0 and len(pinfo.passes) == index
+            assert info.last_plane == hdr.n_top - index
         elif info.cut_sub != CUT_NONE:
-            index = info.passes_whole
+            assert info.pass_widths[index] == width
             cut_parts = pinfo.passes[index]
-            room = (budget - 20) * 8 - info.pass_starts[index] - 4 * geo.w
             assert sum(len(p) for p in cut_parts) == room
             for v, part in enumerate(cut_parts):
                 assert part == passes[index][v][:len(part)]
             assert len(cut_parts[info.cut_sub]) < len(passes[index][info.cut_sub])
+            assert info.last_plane == hdr.n_top - 1 - index
     assert {0, 1, 2, 3, CUT_IN_FIELDS} <= seen
 
 
-def test_prefix_decodes_like_budget():
-    # a prefix of A bytes decodes to the same coefficients as the stream cut at budget A + 4
+def test_whole_pass_widths():
+    _, (hdr, passes) = _prepared()
+    geo = tree.geometry(hdr.width, hdr.levels)
+    data, info = build_stream(hdr, passes, 0)
+    bits = _body_bits(data, info)
+    for index, parts in enumerate(passes):
+        start = info.pass_starts[index]
+        width = max(len(p) for p in parts).bit_length()
+        assert bits[start:start + geo.code_bits] == _field_bits(width, geo.code_bits)
+        for v, part in enumerate(parts):
+            at = start + geo.code_bits + v * width
+            assert bits[at:at + width] == _field_bits(len(part), width)
+        assert info.pass_field_bits[index] == geo.code_bits + 4 * width
+
+
+def test_prefix_decodes_parts_in_order():
+    # a prefix of A bytes decodes the whole passes it holds and then the parts in sub-stream order
     _, (hdr, passes) = _prepared(width=64)
-    full, _ = build_stream(hdr, passes, 0)
+    full, info = build_stream(hdr, passes, 0)
+    bits = _body_bits(full, info)
     for avail in range(16, len(full), 17):
-        status, _, nodes, _ = parse_stream(full, avail)
+        status, _, nodes, pinfo = parse_stream(full, avail)
         assert status == ST_TRUNCATED
-        if avail + 4 >= 20:
-            cut, _ = build_stream(hdr, passes, avail + 4)
-            status2, _, nodes2, _ = parse_stream(cut, complete=True)
-            assert status2 == ST_OK
-            assert all(np.array_equal(a, b) for a, b in zip(nodes, nodes2)), avail
+        room = (avail - 16) * 8
+        expect = []
+        for index, parts in enumerate(passes):
+            start = info.pass_starts[index]
+            end = start + info.pass_field_bits[index]
+            if end > room:
+                break
+            left = room - end
+            taken = []
+            for part in parts:
+                taken.append(part[:max(0, min(len(part), left))])
+                left -= len(taken[-1])
+            expect.append(taken)
+            if sum(map(len, taken)) < sum(map(len, parts)):
+                break
+        assert pinfo.passes == expect, avail
+        assert len(bits) >= room or avail >= len(full) - 4
 
 
 def test_truncated_sweep():
@@ -126,7 +207,7 @@ def test_truncated_sweep():
                 assert pinfo.consumed <= avail
             else:
                 assert status == ST_OK and pinfo.consumed == len(data)
-            if 16 <= avail < 16 + 4 * geo.w // 8:
+            if 16 <= avail < 16 + info.field_spans[0][1] // 8:
                 assert np.all(samples == 2048)
         status, _, _ = codec.decode_segment(data + b"\x00" * 8)
         assert status == ST_OK
@@ -138,9 +219,8 @@ def test_truncated_sweep():
 def test_complete_flag_errors():
     _, (hdr, passes) = _prepared(width=64)
     data, info = build_stream(hdr, passes, 600)
-    geo = tree.geometry(hdr.width, hdr.levels)
     assert codec.decode_segment(data, complete=True)[0] == ST_OK
-    for bit in range(4 * geo.w):
+    for bit in range(info.field_spans[0][1]):
         bad = bytearray(data)
         bad[16 + bit // 8] ^= 0x80 >> (bit % 8)
         assert codec.decode_segment(bytes(bad), complete=True)[0] == ST_STREAM_ERROR, bit
@@ -152,21 +232,47 @@ def test_complete_flag_errors():
     assert codec.decode_segment(data + bytes(4), complete=True)[0] == ST_STREAM_ERROR
 
 
+def _first_pass_fields(data, info, geo, width, lengths):
+    bits = _body_bits(data, info)
+    start, end = info.field_spans[0]
+    fields = _field_bits(width, geo.code_bits)
+    for length in lengths:
+        fields += _field_bits(length, width)
+    return _repack(data, bits[:start] + fields + bits[end:])
+
+
+def test_width_code_bound():
+    _, (hdr, passes) = _prepared(width=64)
+    geo = tree.geometry(hdr.width, hdr.levels)
+    data, info = build_stream(hdr, passes, 0)
+    lengths = [len(p) for p in passes[0]]
+    at_bound = _first_pass_fields(data, info, geo, geo.w, lengths)
+    status, reference, _ = codec.decode_segment(data)
+    status_bound, samples, _ = codec.decode_segment(at_bound)
+    assert status == status_bound == ST_OK and np.array_equal(samples, reference)
+    above = _first_pass_fields(data, info, geo, geo.w + 1, lengths)
+    assert codec.decode_segment(above)[0] == ST_STREAM_ERROR
+    assert codec.decode_segment(above, 16 + 1)[0] == ST_STREAM_ERROR
+    assert codec.decode_segment(above, complete=True)[0] == ST_STREAM_ERROR
+
+
 def test_length_field_above_limit():
     _, (hdr, passes) = _prepared(width=64)
     geo = tree.geometry(hdr.width, hdr.levels)
-    data, _ = build_stream(hdr, passes, 0)
-    bits = np.unpackbits(np.frombuffer(data[16:-4], dtype=np.uint8))
-    value = geo.part_max(2) + 1
-    bits[2 * geo.w:3 * geo.w] = [(value >> (geo.w - 1 - k)) & 1 for k in range(geo.w)]
-    body = np.packbits(bits).tobytes()
-    bad = data[:16] + body + zlib.crc32(data[:16] + body).to_bytes(4, "little")
-    assert codec.decode_segment(bad)[0] == ST_STREAM_ERROR
-    assert codec.decode_segment(bad, 16 + (4 * geo.w + 7) // 8)[0] == ST_STREAM_ERROR
+    data, info = build_stream(hdr, passes, 0)
+    for v in range(4):
+        lengths = [len(p) for p in passes[0]]
+        lengths[v] = geo.part_max(v) + 1
+        bad = _first_pass_fields(data, info, geo, geo.w, lengths)
+        assert codec.decode_segment(bad)[0] == ST_STREAM_ERROR
+        assert codec.decode_segment(bad, 16 + (geo.code_bits + 4 * geo.w + 7) // 8)[0] == ST_STREAM_ERROR
+        lengths[v] = geo.part_max(v)
+        at_limit = _first_pass_fields(data, info, geo, geo.w, lengths)
+        assert codec.decode_segment(at_limit, 16 + (geo.code_bits + 4 * geo.w + 7) // 8)[0] == ST_TRUNCATED
 
 
 @pytest.mark.parametrize("field,value", [
-    ("sync", 0x5A1D), ("version", 2), ("reserved", 1), ("width", 0), ("width", 17), ("width", 2064),
+    ("sync", 0x5A1D), ("version", 1), ("version", 3), ("reserved", 1), ("width", 0), ("width", 17), ("width", 2064),
     ("levels", 0), ("levels", 5), ("n_top", 22), ("final", 21), ("budget", 19), ("budget", 1)])
 def test_header_checks(field, value):
     _, (hdr, passes) = _prepared(bits=16)

@@ -100,7 +100,20 @@ def test_maxplanes_brute_force():
         assert tree.n_top(coef) == max(tree.bitlen(x) for x in coef.ravel())
 
 
-def test_entry_groups():
-    assert tree.entry_groups(1) == [[0]]
-    assert tree.entry_groups(2) == [[0, 1, 2, 3]]
-    assert tree.entry_groups(4) == [[0, 1, 2, 3], list(range(4, 16)), list(range(16, 64))]
+def test_level_entries():
+    assert tree.level_entries(1) == []
+    assert [list(r) for r in tree.level_entries(2)] == [[1, 2, 3]]
+    assert [list(r) for r in tree.level_entries(4)] == [[1, 2, 3], list(range(4, 16)), list(range(16, 64))]
+
+
+def test_worst_case_part():
+    assert [tree.block_bits(levels) for levels in (1, 2, 3, 4)] == [8, 35, 146, 590]
+    assert [tree.group_bits(levels) for levels in (1, 2, 3, 4)] == [3, 6, 6, 6]
+    geo = tree.geometry(2048, 4)
+    assert geo.part_max(0) == 64 * 590 + 16 * 6 == 37856 and geo.w == 16 and geo.code_bits == 5
+    assert max(tree.geometry(2048, levels).w for levels in (1, 2, 3, 4)) == 16
+    assert tree.geometry(1024, 4).w == 15
+    assert tree.geometry(128, 4).part_max(3) == 4 * 590 + 6
+    geo = tree.geometry(48, 4)
+    assert [geo.part_max(v) for v in range(4)] == [596, 1186, 1186, 596]
+    assert tree.geometry(16, 4).part_max(3) == 0

@@ -7,6 +7,7 @@ import pytest
 DV = Path(__file__).resolve().parents[2]
 sys.path[:0] = [str(DV / "model"), str(DV / "tests")]
 
+from cases import coder_cases  # noqa: E402
 from cases.cases import NAMES, gen  # noqa: E402
 from icu_model import codec, coder, dwt, tree  # noqa: E402
 from icu_model.spec import SET_DONE, SET_IDLE, SET_TYPE_A, SET_TYPE_B, ST_OK  # noqa: E402
@@ -125,3 +126,93 @@ def test_group_split_same_visit():
     dec = coder.Decoder(geo.counts, levels)
     assert dec.run_pass(5, parts) == [16, 5, 5, 5]
     assert dec.nodes()[0][0, 4] == -48
+
+
+@pytest.mark.parametrize("width,bits,levels", [(2048, 16, 4), (1024, 12, 4), (128, 12, 4), (128, 16, 4),
+                                               (128, 12, 1), (128, 12, 2), (128, 12, 3), (48, 12, 4)])
+def test_every_set_first_pass(width, bits, levels):
+    coef, samples = coder_cases.every_set_first_pass(width, bits, levels)
+    assert np.array_equal(dwt.forward(samples, bits, "53", levels), coef)
+    assert tree.n_top(coef) == 6
+    geo = tree.geometry(width, levels)
+    nodes = tree.to_tree(coef, levels)
+    parts = coder.Encoder(nodes, levels).run_pass(5)
+    assert [len(p) for p in parts] == [geo.part_max(v) for v in range(4)]
+    assert max(len(p) for p in parts).bit_length() <= geo.w
+    dec = coder.Decoder(geo.counts, levels)
+    assert dec.run_pass(5, parts) == [len(p) for p in parts]
+    assert all(np.array_equal(np.abs(d), np.full(d.shape, 48)) for d in dec.nodes())
+
+
+@pytest.mark.parametrize("levels", [1, 2, 3, 4])
+@pytest.mark.parametrize("band", [1, 2, 3])
+def test_one_band_one_block(levels, band):
+    width = 128
+    v, i = 2, 1
+    coef, _ = coder_cases.one_band_one_block(width, 12, levels, band, v, i)
+    nodes, decoded, _ = _passes_with_checks(coef, levels)
+    assert all(np.array_equal(a, b) for a, b in zip(nodes, decoded))
+    enc = coder.Encoder(nodes, levels)
+    for n in range(tree.n_top(coef) - 1, -1, -1):
+        enc.run_pass(n)
+    for s, state in enumerate(enc.state):
+        group = state["group"]
+        for g in range(len(group)):
+            for b in (1, 2, 3):
+                active = (s, g, b) == (v, i // 4, band)
+                assert (group[g, b - 1] == SET_DONE) == active
+        for block in range(len(state["set"])):
+            if (s, block) != (v, i):
+                assert np.all(state["set"][block, 1:] <= SET_TYPE_A)
+                assert not state["sig"][block].any()
+        if levels >= 2 and s == v:
+            others = [b for b in (1, 2, 3) if b != band]
+            assert np.all(state["set"][i, others] == SET_IDLE)
+
+
+@pytest.mark.parametrize("levels", [1, 2, 3, 4])
+@pytest.mark.parametrize("width", [16, 48, 128])
+def test_split_in_last_word(levels, width):
+    coef, _ = coder_cases.split_in_last_word(width, 12, levels)
+    v, i = coder_cases.last_block(width, levels)
+    nodes, decoded, passes = _passes_with_checks(coef, levels)
+    assert all(np.array_equal(a, b) for a, b in zip(nodes, decoded))
+    first = passes[0][v]
+    assert first[-2:] == [1, 1]
+    enc = coder.Encoder(nodes, levels)
+    enc.run_pass(tree.n_top(coef) - 1)
+    state = enc.state[v]
+    Q = 4 ** (levels - 1)
+    assert state["sig"][i, Q - 1, 3] == 1
+    if levels >= 2:
+        assert state["set"][i, Q - 1] == SET_DONE
+        assert np.all(state["set"][:i, 1:] <= SET_TYPE_A)
+
+
+@pytest.mark.parametrize("levels", [1, 2, 3, 4])
+@pytest.mark.parametrize("width", [16, 48, 128])
+def test_found_in_last_entry(levels, width):
+    coef, _ = coder_cases.found_in_last_entry(width, 12, levels)
+    v, i = coder_cases.last_block(width, levels)
+    nodes, decoded, passes = _passes_with_checks(coef, levels)
+    assert all(np.array_equal(a, b) for a, b in zip(nodes, decoded))
+    assert tree.n_top(coef) == 5
+    assert passes[2][v][-2:] == [1, 0]
+    dec = coder.Decoder([len(n) for n in nodes], levels)
+    for index in range(3):
+        dec.run_pass(4 - index, passes[index])
+    assert dec.nodes()[v][i, -1] == 6
+    dec.run_pass(1, passes[3])
+    assert dec.nodes()[v][i, -1] == 5
+
+
+def test_empty_substreams():
+    x = gen("texture", 16, 12, seed=2)
+    coef = dwt.forward(x, 12, "53", 4)
+    nodes, decoded, passes = _passes_with_checks(coef, 4)
+    assert [len(n) for n in nodes] == [1, 1, 0, 0]
+    assert all(parts[2] == [] and parts[3] == [] for parts in passes)
+    assert all(np.array_equal(a, b) for a, b in zip(nodes, decoded))
+    data, info = codec.encode_segment(x, 12, "53", 4)
+    status, y, _ = codec.decode_segment(data, complete=True)
+    assert status == ST_OK and np.array_equal(y, x)

@@ -9,14 +9,27 @@ sys.path[:0] = [str(HERE), str(HERE.parent / "tests")]
 
 from cases.cases import NAMES, gen  # noqa: E402
 from icu_model import dwt, dwt_double, spiht_classic, tree  # noqa: E402
-from icu_model.coder import KIND_NAMES, Encoder, encode_passes  # noqa: E402
-from icu_model.stream import Header, build_stream, parse_stream  # noqa: E402
+from icu_model.coder import KIND_NAMES, Decoder, Encoder, encode_passes  # noqa: E402
+from icu_model.stream import Header, build_stream, cut_room, parse_stream  # noqa: E402
 
 CASES = ("texture", "gradient", "edges", "periodic64", "noise")
 RATES = (0.5, 1.0, 2.0)
 SIZES = (128, 2048)
+LEVELS = 4
 TARGET_FIXED = 0.05
 TARGET_SCAN = 0.3
+MARGIN = 0.1
+
+SHAPES = {
+    "groups of 4": {"group_blocks": 4},
+    "groups of 16": {"group_blocks": 16},
+    "4-way tree": {"group_tree": True},
+    "no group sets": {"group_blocks": 1},
+}
+FIELD_CODES = ("width code", "relative")
+
+KINDS = KIND_NAMES + ("fields", "padding", "unused")
+SHORT = ("sig", "sign", "refine", "group", "D set", "L set", "fields", "padding", "unused")
 
 
 def psnr(a, b, bits):
@@ -29,77 +42,154 @@ def budget_of(rate, width):
     return int(rate * 32 * width / 8)
 
 
-def tree_coder(coef, bits, levels, budgets, filt="97", fields=True):
-    """Tree-order coder at each budget; returns the decoded coefficient arrays.
+def _relative_width(lengths, previous):
+    # two's complement width of the largest change from the previous whole pass
+    return max(max(d.bit_length(), (-d - 1).bit_length()) + 1 if d else 0
+               for d in (a - b for a, b in zip(lengths, previous)))
 
-    With fields=False the budget is raised by the length fields of the passes it holds, which shows what
-    the same scan would reach if the fields were free."""
+
+def layout(passes, w, room, fields="width code"):
+    """Parts of each pass as a decoder receives them within room body bits, and the field bits spent.
+
+    "width code" is the stream format. "relative" codes whole-pass fields as changes from the previous whole
+    pass (a width code then four signed fields) and cuts like the stream format. "free" spends no bits on
+    fields, which bounds what any field code can gain."""
+    code = w.bit_length()
+    used = 0
+    spent = 0
+    previous = [0, 0, 0, 0]
+    out = []
+    for parts in passes:
+        lengths = [len(p) for p in parts]
+        left = None if room is None else room - used
+        if fields == "free":
+            cost = 0
+        elif fields == "relative":
+            cost = (w + 1).bit_length() + 4 * _relative_width(lengths, previous)
+        else:
+            cost = code + 4 * max(lengths).bit_length()
+        if left is None or cost + sum(lengths) <= left:
+            whole = True
+        elif fields == "free":
+            whole = False
+            part_room = left
+        else:
+            width, part_room = cut_room(left, w)
+            if part_room < 0:
+                break
+            whole = False
+            cost = code + 4 * width
+        if whole:
+            out.append(parts)
+            used += cost + sum(lengths)
+            spent += cost
+            previous = lengths
+            continue
+        cut = []
+        for part in parts:
+            cut.append(part[:max(0, min(len(part), part_room))])
+            part_room -= len(cut[-1])
+        out.append(cut)
+        spent += cost
+        break
+    return out, spent
+
+
+def tree_coder(coef, bits, budgets, decode_inverse, shape=None, fields="width code"):
+    """Decoded samples of coef at each budget, through the stream format unless a shape or field code is given."""
     width = coef.shape[1]
+    shape = shape or {}
+    nodes = tree.to_tree(coef, LEVELS)
     top = tree.n_top(coef)
-    hdr = Header(filter=1 if filt == "97" else 0, levels=levels, bits=bits, width=width, n_top=top, final=0)
-    passes = encode_passes(tree.to_tree(coef, levels), levels, top, 0)
+    geo = tree.geometry(width, LEVELS)
+    passes = encode_passes(None, LEVELS, top, 0, encoder=Encoder(nodes, LEVELS, **shape))
     out = {}
     for budget in budgets:
-        extra = 0
-        for _ in range(4 if not fields else 1):
-            data, info = build_stream(hdr, passes, budget + extra)
-            extra = (info.field_bits + 7) // 8
-        status, _, nodes, _ = parse_stream(data, len(data), complete=True)
-        out[budget] = tree.from_tree(nodes, width, levels)
+        if not shape and fields == "width code":
+            hdr = Header(filter=1, levels=LEVELS, bits=bits, width=width, n_top=top, final=0)
+            data, _ = build_stream(hdr, passes, budget)
+            status, _, decoded, _ = parse_stream(data, len(data), complete=True)
+            assert status == 0
+        else:
+            received, _ = layout(passes, geo.w, (budget - 20) * 8, fields)
+            decoder = Decoder(geo.counts, LEVELS, **shape)
+            for index, parts in enumerate(received):
+                decoder.run_pass(top - 1 - index, parts)
+            decoded = decoder.nodes()
+        out[budget] = decode_inverse(tree.from_tree(decoded, width, LEVELS))
     return out
 
 
-def measure(cases=CASES, rates=RATES, sizes=SIZES, bits=12, levels=4, seed=0, classic=True):
+def measure(cases=CASES, rates=RATES, sizes=SIZES, bits=12, seed=0, alternatives=True):
     rows = []
     for width in sizes:
         budgets = [budget_of(r, width) for r in rates]
         for name in cases:
             x = gen(name, width, bits, seed)
-            fixed = tree_coder(dwt.forward(x, bits, "97", levels), bits, levels, budgets)
-            double_coef = dwt_double.forward(x, bits, levels)
-            double = tree_coder(double_coef, bits, levels, budgets)
-            spiht = spiht_classic.code(double_coef, bits, levels, budgets) if classic else {}
-            free = tree_coder(double_coef, bits, levels, budgets, fields=False) if classic else {}
+            fixed_inverse = lambda c: dwt.inverse(c, bits, "97", LEVELS)  # noqa: E731
+            double_inverse = lambda c: dwt_double.inverse(c, bits, LEVELS)  # noqa: E731
+            double_coef = dwt_double.forward(x, bits, LEVELS)
+            runs = {
+                "fixed": tree_coder(dwt.forward(x, bits, "97", LEVELS), bits, budgets, fixed_inverse),
+                "double": tree_coder(double_coef, bits, budgets, double_inverse),
+                "free": tree_coder(double_coef, bits, budgets, double_inverse, fields="free"),
+            }
+            if alternatives:
+                runs["relative"] = tree_coder(double_coef, bits, budgets, double_inverse, fields="relative")
+                for label, shape in SHAPES.items():
+                    if label != "groups of 4":
+                        runs[label] = tree_coder(double_coef, bits, budgets, double_inverse, shape=shape)
+            spiht = spiht_classic.code(double_coef, bits, LEVELS, budgets)
             for rate, budget in zip(rates, budgets):
                 row = {"width": width, "case": name, "rate": rate,
-                       "fixed": psnr(dwt.inverse(fixed[budget], bits, "97", levels), x, bits),
-                       "double": psnr(dwt_double.inverse(double[budget], bits, levels), x, bits)}
-                if classic:
-                    row["classic"] = psnr(dwt_double.inverse(spiht[budget], bits, levels), x, bits)
-                    row["no_fields"] = psnr(dwt_double.inverse(free[budget], bits, levels), x, bits)
+                       "classic": psnr(dwt_double.inverse(spiht[budget], bits, LEVELS), x, bits)}
+                for label, decoded in runs.items():
+                    row[label] = psnr(decoded[budget], x, bits)
+                row["groups of 4"] = row["double"]
+                row["width code"] = row["double"]
                 rows.append(row)
     return rows
 
 
-def summarize(rows, classic=True):
-    lines = []
+def _mean(rows, key):
+    return float(np.mean([r[key] for r in rows]))
+
+
+def summarize(rows):
+    lines = [f"{'size':>8} {'bps':>4} {'fixed':>8} {'double':>8} {'diff':>7} {'met':>4} {'classic':>8} "
+             f"{'loss':>7} {'met':>4} {'fields':>7}"]
     verdict = True
-    header = f"{'size':>8} {'bps':>4} {'fixed':>8} {'double':>8} {'diff':>7} {'target':>7} {'met':>4}"
-    if classic:
-        header += f" {'classic':>8} {'loss':>7} {'target':>7} {'met':>4} {'fields':>7}"
-    lines.append(header)
     for width in sorted({r["width"] for r in rows}):
         for rate in sorted({r["rate"] for r in rows}):
             sel = [r for r in rows if r["width"] == width and r["rate"] == rate]
-            fixed = np.mean([r["fixed"] for r in sel])
-            double = np.mean([r["double"] for r in sel])
-            ok = abs(fixed - double) <= TARGET_FIXED
-            verdict &= ok
-            line = (f"{'32x' + str(width):>8} {rate:>4} {fixed:8.3f} {double:8.3f} {fixed - double:7.3f} "
-                    f"{TARGET_FIXED:7.2f} {'yes' if ok else 'no':>4}")
-            if classic:
-                spiht = np.mean([r["classic"] for r in sel])
-                ok = spiht - double <= TARGET_SCAN
-                verdict &= ok
-                free = np.mean([r["no_fields"] for r in sel])
-                line += (f" {spiht:8.3f} {spiht - double:7.3f} {TARGET_SCAN:7.2f} {'yes' if ok else 'no':>4}"
-                         f" {free - double:7.3f}")
-            lines.append(line)
+            fixed, double, classic, free = (_mean(sel, k) for k in ("fixed", "double", "classic", "free"))
+            fixed_ok = abs(fixed - double) <= TARGET_FIXED
+            scan_ok = classic - double <= TARGET_SCAN
+            verdict &= fixed_ok and scan_ok
+            lines.append(f"{'32x' + str(width):>8} {rate:>4} {fixed:8.3f} {double:8.3f} {fixed - double:7.3f} "
+                         f"{'yes' if fixed_ok else 'no':>4} {classic:8.3f} {classic - double:7.3f} "
+                         f"{'yes' if scan_ok else 'no':>4} {free - double:7.3f}")
     return lines, verdict
 
 
-KINDS = KIND_NAMES + ("fields", "padding", "unused")
-SHORT = ("sig", "sign", "refine", "group", "D set", "L set", "fields", "padding", "unused")
+def alternative_lines(rows):
+    labels = list(SHAPES) + ["relative"]
+    lines = [f"{'size':>8} {'bps':>4}" + "".join(f"{label:>15}" for label in labels)]
+    totals = {label: [] for label in labels}
+    for width in sorted({r["width"] for r in rows}):
+        for rate in sorted({r["rate"] for r in rows}):
+            sel = [r for r in rows if r["width"] == width and r["rate"] == rate]
+            losses = [_mean(sel, "classic") - _mean(sel, label) for label in labels]
+            for label, loss in zip(labels, losses):
+                totals[label].append(loss)
+            lines.append(f"{'32x' + str(width):>8} {rate:>4}" + "".join(f"{loss:15.3f}" for loss in losses))
+    means = {label: float(np.mean(v)) for label, v in totals.items()}
+    lines.append(f"{'mean':>13}" + "".join(f"{means[label]:15.3f}" for label in labels))
+    draft = means["groups of 4"]
+    better = [label for label in labels if draft - means[label] > MARGIN]
+    lines.append("no alternative gains more than 0.1 dB over groups of 4 with width codes" if not better else
+                 "gains more than 0.1 dB over groups of 4 with width codes: " + ", ".join(better))
+    return lines
 
 
 def _tree_kinds(kinds, lengths=None):
@@ -110,26 +200,24 @@ def _tree_kinds(kinds, lengths=None):
     return counts
 
 
-def bit_counts(bits, sizes=SIZES, rates=RATES, cases=NAMES, levels=4, seed=0):
+def bit_counts(bits, sizes=SIZES, rates=RATES, cases=NAMES, seed=0):
     """Bits of each kind, per plane over whole passes and within each budget, summed over the cases."""
     result = {}
     for width in sizes:
         budgets = [budget_of(r, width) for r in rates]
         planes = {"tree": {}, "classic": {}}
-        within = {"tree": {b: np.zeros(len(KINDS), dtype=np.int64) for b in budgets},
-                  "classic": {b: np.zeros(len(KINDS), dtype=np.int64) for b in budgets}}
+        within = {coder: {b: np.zeros(len(KINDS), dtype=np.int64) for b in budgets} for coder in planes}
         for name in cases:
-            coef = dwt_double.forward(gen(name, width, bits, seed), bits, levels)
+            coef = dwt_double.forward(gen(name, width, bits, seed), bits, LEVELS)
             top = tree.n_top(coef)
-            hdr = Header(filter=1, levels=levels, bits=bits, width=width, n_top=top, final=0)
-            enc = Encoder(tree.to_tree(coef, levels), levels, trace=True)
-            passes = encode_passes(None, levels, top, 0, encoder=enc)
+            hdr = Header(filter=1, levels=LEVELS, bits=bits, width=width, n_top=top, final=0)
+            enc = Encoder(tree.to_tree(coef, LEVELS), LEVELS, trace=True)
+            passes = encode_passes(None, LEVELS, top, 0, encoder=enc)
             _, info = build_stream(hdr, passes, 0)
             for index, kinds in enumerate(enc.kinds):
                 counts = _tree_kinds(kinds)
                 counts[6] = info.pass_field_bits[index]
-                row = planes["tree"].setdefault(top - 1 - index, np.zeros(len(KINDS), dtype=np.int64))
-                row += counts
+                planes["tree"].setdefault(top - 1 - index, np.zeros(len(KINDS), dtype=np.int64))[:] += counts
             for budget in budgets:
                 _, info = build_stream(hdr, passes, budget)
                 counts = np.zeros(len(KINDS), dtype=np.int64)
@@ -142,35 +230,34 @@ def bit_counts(bits, sizes=SIZES, rates=RATES, cases=NAMES, levels=4, seed=0):
                 counts[8] = 8 * (budget - info.length)
                 within["tree"][budget] += counts
             tally = {}
-            spiht_classic.code(coef, bits, levels, [0] + budgets, tally=tally)
+            spiht_classic.code(coef, bits, LEVELS, [0] + budgets, tally=tally)
             for plane, row in tally[0].items():
                 planes["classic"].setdefault(plane, np.zeros(len(KINDS), dtype=np.int64))[:6] += row
             for budget in budgets:
                 counts = np.zeros(len(KINDS), dtype=np.int64)
                 for row in tally[budget].values():
                     counts[:6] += row
+                room = (budget - 20) * 8
                 used = counts[:6].sum()
-                if used + 2 > (budget - 20) * 8:
-                    counts[7] = (budget - 20) * 8 - used
-                else:
-                    counts[8] = (budget - 20) * 8 - used
+                # classic SPIHT stops at the first decision that does not fit, so a gap of one bit is padding
+                counts[7 if used + 2 > room else 8] = room - used
                 within["classic"][budget] += counts
         result[width] = {"planes": planes, "within": within, "budgets": dict(zip(rates, budgets))}
     return result
 
 
 def bit_count_lines(result, bits, cases=NAMES):
-    lines = [f"bits by kind, {bits}-bit samples, 4 levels, double 9/7, summed over {', '.join(cases)}"]
-    cell = "".join(f"{k:>9}" for k in SHORT)
+    lines = [f"bits by kind, {bits}-bit samples, {LEVELS} levels, double 9/7, summed over {', '.join(cases)}"]
+    cell = "".join(f"{k:>9}" for k in SHORT[:7])
     for width, data in result.items():
         for coder in ("tree", "classic"):
             lines.append(f"32x{width} {'tree order' if coder == 'tree' else 'classic SPIHT'}, whole passes")
             lines.append(f"{'plane':>7}{cell}{'total':>10}")
             for plane in sorted(data["planes"][coder], reverse=True):
-                row = data["planes"][coder][plane]
+                row = data["planes"][coder][plane][:7]
                 lines.append(f"{plane:>7}" + "".join(f"{c:>9}" for c in row) + f"{row.sum():>10}")
-        lines.append(f"32x{width} within the budget (unused: room left by streams that end before it)")
-        lines.append(f"{'bps':>4} {'coder':>8}{cell}{'total':>10}")
+        lines.append(f"32x{width} within the budget (unused is room left by streams that end before it)")
+        lines.append(f"{'bps':>4} {'coder':>8}" + "".join(f"{k:>9}" for k in SHORT) + f"{'total':>10}")
         for rate, budget in data["budgets"].items():
             for coder in ("tree", "classic"):
                 row = data["within"][coder][budget]
@@ -183,22 +270,27 @@ def main():
     parser.add_argument("--bits", type=int, default=12)
     parser.add_argument("--sizes", type=int, nargs="+", default=list(SIZES))
     parser.add_argument("--seed", type=int, default=0)
-    parser.add_argument("--no-classic", action="store_true")
     parser.add_argument("--cases", action="store_true", help="print every case")
     parser.add_argument("--no-counts", action="store_true", help="leave out the bit counts by kind")
+    parser.add_argument("--no-alternatives", action="store_true", help="leave out the measured alternatives")
     args = parser.parse_args()
     if not args.no_counts:
-        print("\n".join(bit_count_lines(bit_counts(args.bits, sizes=args.sizes), args.bits)))
+        print("\n".join(bit_count_lines(bit_counts(args.bits, sizes=args.sizes, seed=args.seed), args.bits)))
         print()
-    rows = measure(sizes=args.sizes, bits=args.bits, seed=args.seed, classic=not args.no_classic)
+    rows = measure(sizes=args.sizes, bits=args.bits, seed=args.seed, alternatives=not args.no_alternatives)
     if args.cases:
         for r in rows:
             print(" ".join(f"{k}={v:.3f}" if isinstance(v, float) else f"{k}={v}" for k, v in r.items()))
-    lines, verdict = summarize(rows, classic=not args.no_classic)
-    print(f"{args.bits}-bit samples, 4 levels, mean PSNR in dB over {', '.join(CASES)}")
-    if not args.no_classic:
-        print("loss = classic SPIHT minus tree order (double 9/7); fields = share of the loss due to length fields")
+    lines, verdict = summarize(rows)
+    print(f"{args.bits}-bit samples, {LEVELS} levels, mean PSNR in dB over {', '.join(CASES)}")
+    print(f"diff = fixed minus double 9/7 (target {TARGET_FIXED} dB); loss = classic SPIHT minus tree order, "
+          f"both double 9/7 (target {TARGET_SCAN} dB); fields = part of the loss due to width codes and fields")
     print("\n".join(lines))
+    if not args.no_alternatives:
+        print()
+        print("loss against classic SPIHT in dB: group-set shapes with width codes, and relative fields with "
+              "groups of 4")
+        print("\n".join(alternative_lines(rows)))
     print("all targets met" if verdict else "target missed")
     return 0 if verdict else 1
 

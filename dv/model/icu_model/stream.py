@@ -155,7 +155,7 @@ def build_stream(hdr, passes, budget=None):
         width = max(lengths).bit_length()
         start = len(body)
         info.pass_starts.append(start)
-        if room is not None:
+        if room is not None and code + 4 * width + sum(lengths) > room - start:
             cut_width, part_room = cut_room(room - start, w)
             if part_room < 0:
                 info.cut = True
@@ -164,18 +164,17 @@ def build_stream(hdr, passes, budget=None):
                 info.cut_fields = (start, room)
                 body += [0] * info.fill_bits
                 break
-            if sum(lengths) > part_room:
-                width = cut_width
-                rest = part_room
-                cut = []
-                for length in lengths:
-                    cut.append(min(length, rest))
-                    rest -= cut[-1]
-                info.cut = True
-                info.cut_lengths = cut
-                info.cut_sub = next(v for v in range(4) if cut[v] < lengths[v])
-                info.cut_fields = (start, start + code + 4 * width)
-                lengths = cut
+            width = cut_width
+            rest = part_room
+            cut = []
+            for length in lengths:
+                cut.append(min(length, rest))
+                rest -= cut[-1]
+            info.cut = True
+            info.cut_lengths = cut
+            info.cut_sub = next(v for v in range(4) if cut[v] < lengths[v])
+            info.cut_fields = (start, start + code + 4 * width)
+            lengths = cut
         body += _field(width, code)
         for length in lengths:
             body += _field(length, width)

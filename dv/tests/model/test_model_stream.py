@@ -108,7 +108,7 @@ def test_prefix_inside_one_pass():
             assert len(parts) >= len(previous) and parts[:len(previous)] == previous
         previous = parts
         if cut_info.cut and cut_info.cut_sub != CUT_IN_FIELDS:
-            assert cut_info.passes_whole == index or budget <= first + 2 or budget > last - 3
+            assert cut_info.passes_whole == index or budget <= first or budget >= 20 + -(-info.pass_starts[index + 1] // 8)
 
 
 def test_cut_room_steps():
@@ -125,6 +125,26 @@ def test_cut_room_steps():
         assert cut_room(1 << 20, w) == (w, (1 << 20) - w.bit_length() - 4 * w)
 
 
+@pytest.mark.parametrize("width", [128, 2048])
+def test_budget_at_stream_length(width):
+    # a pass that fits with its own fields is whole, so the unbudgeted length is enough for a lossless stream
+    x = gen("texture", width, 12, seed=5)
+    hdr, passes = codec.prepare(x, 12, "53", 4)
+    full, info = build_stream(hdr, passes, 0)
+    for budget in (len(full), len(full) + 1, len(full) + 2):
+        data, cut_info = build_stream(hdr, passes, budget)
+        assert not cut_info.cut and data[:12] == full[:12] and data[16:-4] == full[16:-4]
+        status, y, _ = codec.decode_segment(data, complete=True)
+        assert status == ST_OK and np.array_equal(y, x)
+    for index in range(len(passes)):
+        end = info.pass_starts[index + 1] if index + 1 < len(passes) else info.body_bits
+        budget = 20 + -(-end // 8)
+        data, cut_info = build_stream(hdr, passes, budget)
+        assert cut_info.passes_whole >= index + 1
+        if end % 8 == 0 and index + 1 < len(passes):
+            assert cut_info.cut_sub == CUT_IN_FIELDS and cut_info.fill_bits == 0
+
+
 def test_cut_pass_lengths():
     _, (hdr, passes) = _prepared()
     geo = tree.geometry(hdr.width, hdr.levels)
@@ -135,7 +155,11 @@ def test_cut_pass_lengths():
         status, _, _, pinfo = parse_stream(data, complete=True)
         assert status == ST_OK and pinfo.ended_by == "budget"
         index = info.passes_whole
-        width, room = cut_room((budget - 20) * 8 - info.pass_starts[index], geo.w)
+        left = (budget - 20) * 8 - info.pass_starts[index]
+        width, room = cut_room(left, geo.w)
+        if index < len(passes):
+            lengths = [len(p) for p in passes[index]]
+            assert geo.code_bits + 4 * max(lengths).bit_length() + sum(lengths) > left
         if info.cut_sub == CUT_IN_FIELDS:
             assert room < 0 and len(pinfo.passes) == index
             assert info.last_plane == hdr.n_top - index

@@ -273,7 +273,7 @@ A descriptor that fails one completes with status ``DESC_ERROR`` and moves no da
 * Encode: W is a multiple of 16 from 16 to ``MAX_COLUMNS``, L is 1 to 4, 16-bit samples only where ``SAMPLE_BITS`` is 16, the source address and stride are multiples of 16 and the stride is at least the row length, the budget is 0 or at least 20 (the header and CRC), and f is at most ``mag_bits(B) - 1``.
 * Encode: the worst-case stream fits the output ring, that is ``roundup16(worst) <= OUT_SIZE - 16``.
   With a budget, ``worst`` is the budget.
-  Without one, it is ``16 + 4 + ceil(mag_bits(B) * (4w + P_0 + P_1 + P_2 + P_3) / 8)`` with w and ``P_v`` from the section Stream format.
+  Without one, it is ``16 + 4 + ceil(mag_bits(B) * (c + 4w + P_0 + P_1 + P_2 + P_3) / 8)`` with c, w and ``P_v`` from the section Stream format.
 * Decode: the stream address, destination address and destination stride are multiples of 16.
 
 Completion records
@@ -319,7 +319,7 @@ A record is 32 bytes, written as two 128-bit beats.
      - last plane coded, the plane of the last pass present at least in part (n_top when none)
    * - 3
      - 18:16
-     - cut sub-stream: 0 to 3 where the body ended, 4 when it ended inside the length fields, 7 when not cut
+     - cut sub-stream: 0 to 3 where the body ended, 4 when the cut pass was ignored, 7 when not cut
    * - 4
      - 31:0
      - CRC-32 of the stream
@@ -341,7 +341,7 @@ A record with a status from 0x10 to 0x1F carries only the tag, the status and th
 For ``CHECK_READ_ERROR`` and ``CHECK_STREAM_ERROR`` the error figures are 0, because they were not measured, and for ``CHECK_ECC_ERROR`` they are measured on the reconstruction as it was read.
 The lossless bit is set for every 5/3 encode job with final plane 0 whose stream was not cut, with or without decode-back.
 
-For a decode job the record carries n_top from the header, the last plane from the parse (the plane of the last pass whose length fields were read, or n_top when none) and cut sub-stream 7.
+For a decode job the record carries n_top from the header, the last plane from the parse (the plane of the last pass whose width code and length fields were read, or n_top when none) and cut sub-stream 7.
 Bit 25 is set when the body ended at the header's budget.
 Word 4 is the stream's CRC field when it was checked and matched, and 0 for a ``TRUNCATED`` job.
 Word 2 counts the bytes consumed: header, body and CRC when the CRC was checked, and header and body otherwise.
@@ -373,7 +373,7 @@ Words 1, 5, 6 and 7 and bits 26 and 27 are 0.
      - the stream header failed a check, or fewer than 16 bytes were available
    * - 0x14
      - ``STREAM_ERROR``
-     - a length field above its limit, a CRC mismatch, or a complete stream whose body does not end where its CRC starts
+     - a width code or length field above its limit, a CRC mismatch, or a complete stream whose body does not end where its CRC starts
    * - 0x15
      - ``ECC_ERROR``
      - an uncorrectable SECDED error in a coefficient buffer, or in a reconstruction buffer of a decode job
@@ -884,6 +884,7 @@ For each quad index q of a block, the table holds two 5-bit values.
      - largest bitlen of the grandchildren of node q and below (0 when there are none)
 
 ``n_top`` is the largest bitlen in the segment.
+The coder does not use the values of entry 0.
 
 Coding
 ------
@@ -891,59 +892,110 @@ Coding
 State
 ~~~~~
 
-Each sub-stream has one state entry per quad index of each of its blocks.
+Each sub-stream has one state entry per quad index of each of its blocks, and one group-set entry per group of its blocks.
+
 An entry holds a set state and four significance bits ``sig[3:0]``, one per node of the quad.
-The set state of entry q describes the set D(q), the descendants of node q (for entry 0, the nodes 1 to 4^L - 1), and the set L(q), D(q) without the children of node q.
+For q of 1 or more, the set state of entry q describes the set D(q), the descendants of node q, and the set L(q), which is D(q) without the children of node q.
+Entry 0 describes no set, and its set state is ``IDLE`` for the whole segment.
+
+The local blocks of sub-stream v are taken four at a time.
+Group g holds local blocks 4g to ``min(4g+3, n_v - 1)``, so a sub-stream has ``G_v = ceil(n_v / 4)`` groups and its last group can hold one to three blocks.
+A sub-stream with no blocks has no groups.
+Each group has three group sets, one per detail band β (1 for HL, 2 for LH and 3 for HH).
+Group set (g, β) covers node β and the set D(β) of every block of group g, and its L set is the union of those D(β) sets.
+At L = 1 the sets D(β) are empty.
 
 .. list-table::
    :header-rows: 1
 
    * - Set state
-     - Meaning
+     - Entry q of 1 or more
+     - Group set (g, β)
    * - ``IDLE``
      - D(q) is not yet in the list of insignificant sets
+     - not used
    * - ``TYPE_A``
      - D(q) is insignificant
+     - the nodes β of the group and their descendants are insignificant
    * - ``TYPE_B``
      - D(q) was split, and L(q) is insignificant
+     - the nodes β were tested, and the L set is insignificant
    * - ``DONE``
      - L(q) was split, or q has no grandchildren and D(q) was split
+     - the L set was split, or L = 1 and the nodes β were tested
 
-At the start of a segment entry 0 of every block is ``TYPE_A`` and every other entry is ``IDLE``, and every significance bit is clear.
-Node 0 is reached from the start.
-Nodes 1 to 3 are reached once entry 0 has left ``TYPE_A``.
-For q of 1 or more, the nodes of quad q are reached once entry q has left ``TYPE_A`` (it is then ``TYPE_B`` or ``DONE``).
+At the start of a segment every group set is ``TYPE_A``, every entry is ``IDLE`` and every significance bit is clear.
+Node 0 of every block is reached from the start.
+Node β of local block i is reached once group set (i div 4, β) has left ``TYPE_A``.
+For q of 1 or more, the nodes of quad q are reached once entry q has left ``TYPE_A``.
 A node that is reached and not significant is in the list of insignificant pixels, and a significant node is in the list of significant pixels.
+Entries 1 to 3 are made ``TYPE_A`` only by the group set of their band, and an entry q of 4 or more only by entry q div 4.
 
 Each node is in exactly one state, a significance bit is never cleared, and a set state only moves forward from ``IDLE`` through ``TYPE_A`` and possibly ``TYPE_B`` to ``DONE``.
+
+The group sets use two maxima per group and band, taken over the blocks of the group.
+
+* ``gd(g, β)`` is the largest of bitlen(node β) and dmax(β).
+* ``gg(g, β)`` is the largest dmax(β), and is used only when L is 2 or more.
+
+dmax(β) is entry β of the block's max-plane table, and 0 when L = 1.
+
+Each lane keeps the group-set states of its sub-streams in a 1R1W RAM beside its state table, one word per group with three 2-bit states.
+The group table is initialised lazily at the start of every segment, like the state table, so no segment sees the states of the one before.
+An encoder lane also keeps gd and gg for each group and band.
+It computes them before the first pass of the segment from the quad-0 coefficient word and max-plane entries 1 to 3 of each block.
+
+A lane can leave entries 1 to 3 stored as ``IDLE`` when their group set splits, and read entry β of block i as ``TYPE_A`` while it is stored ``IDLE`` and group set (i div 4, β) is ``DONE``.
+A group split then writes only the group word, because entries 0 to 3 of a block share one table word.
+The state described in this section is the state read this way.
 
 Passes
 ~~~~~~
 
 Coding runs one pass per bit plane n, from n_top - 1 down to the final plane f.
 There is no pass when f is n_top or more.
-In each pass each sub-stream runs its refinement step over all its entries and then its sorting step over all its entries.
+In each pass each sub-stream runs its refinement step and then its sorting step.
 Each sub-stream writes its own bit string for the pass, called its part.
 
-Both steps visit entries in this order: for each entry group k from 0 to ``max(L-2, 0)``, for each local block i from 0 to ``n_v - 1``, for each entry q of the group in ascending order.
-Group 0 is the entries 0 to ``min(3, Q-1)``, and group k of 1 or more is the entries 4^k to ``4^(k+1) - 1``.
-Within an entry the nodes are taken in the order j = 0 to 3.
-Entries that a split makes ``TYPE_A`` are visited later in the same pass, because they lie in the same group after the splitting entry (entry 0) or in the next group.
+The sorting step visits the sub-stream in three phases.
 
-In the refinement step, entry q emits bit n of ``|c|`` for each node ``4q+j`` whose significance bit was set before the pass.
+1. Root phase: entry 0 of local blocks i = 0 to ``n_v - 1``.
+2. Group phase: groups g = 0 to ``G_v - 1``, and within a group the bands β = 1, 2 and 3.
+3. Level phases k = 1 to L - 1: local blocks i = 0 to ``n_v - 1``, and within a block the entries ``4^(k-1)`` to ``4^k - 1`` in ascending order.
 
-In the sorting step, entry q does the following in order.
+The refinement step visits the root phase and the level phases in the same order.
+Within an entry the nodes are taken in the order j = 0 to 3, and within a group set the blocks of the group in ascending order.
+An entry that a split makes ``TYPE_A`` lies in a later phase of the same pass and is visited in that pass.
+Group sets activate entries 1 to 3, which are in level phase 1, and an entry in level phase k activates entries in level phase k + 1.
+At L = 1 there are no level phases.
 
-1. For each node ``4q+j`` that was reached before this visit and is not significant, it emits 1 if ``|c| >= 2^n`` and 0 otherwise.
-   After a 1 it emits the sign (1 for negative) and sets ``sig[j]``.
+In the refinement step, an entry emits bit n of ``|c|`` for each node ``4q+j`` whose significance bit was set before the pass.
+
+To test a node, the coder emits 1 if ``|c| >= 2^n`` and 0 otherwise.
+After a 1 it emits the sign (1 for negative) and sets the node's significance bit.
+
+In the root phase of the sorting step, entry 0 of block i tests node 0 if it is not significant.
+It then tests, in the order β = 1 to 3, each node β that is reached and not significant.
+Because the group phase follows, a node β is tested here only when its group set left ``TYPE_A`` in an earlier pass.
+
+In the group phase, group set (g, β) does the following in order.
+
+1. If it is ``TYPE_A``, it emits 1 if ``gd(g, β) > n`` and 0 otherwise.
+   After a 1 it tests node β of each block of the group, and then becomes ``TYPE_B`` when L is 2 or more and ``DONE`` when L is 1.
+2. If it is ``TYPE_B``, including a group set that has just become ``TYPE_B`` in step 1, it emits 1 if ``gg(g, β) > n`` and 0 otherwise.
+   After a 1 it becomes ``DONE``, and entry β of every block of the group becomes ``TYPE_A``.
+
+In the level phases, entry q does the following in order.
+
+1. It tests each node ``4q+j`` that was reached before this visit and is not significant.
 2. If the entry is ``TYPE_A``, it emits 1 if ``dmax(q) > n`` and 0 otherwise.
-   After a 1 it tests each child as in step 1 (nodes 1 to 3 for entry 0, nodes ``4q`` to ``4q+3`` otherwise), and the entry becomes ``TYPE_B`` if it has grandchildren and ``DONE`` if not.
-   Entry 0 has grandchildren when L is 2 or more, and entry q of 1 or more when q is below ``4^(L-2)``.
+   After a 1 it tests nodes ``4q`` to ``4q+3``, and the entry becomes ``TYPE_B`` if q is below ``4^(L-2)`` (it has grandchildren) and ``DONE`` if not.
 3. If the entry is ``TYPE_B``, including an entry that has just become ``TYPE_B`` in step 2, it emits 1 if ``gmax(q) > n`` and 0 otherwise.
-   After a 1 the entry becomes ``DONE`` and the entries of the child sets become ``TYPE_A`` (entries 1 to 3 for entry 0, entries ``4q`` to ``4q+3`` otherwise).
+   After a 1 the entry becomes ``DONE`` and entries ``4q`` to ``4q+3`` become ``TYPE_A``.
 
 Because refinement comes first, every node refined in plane n was significant before plane n.
 The fixed per-entry tables in place of linked lists, and the refinement step ahead of the sorting step, follow the same paper's modified SPIHT (abstract and section 1.2).
+The group sets play the part of classic SPIHT's sets at the roots, so a band that is quiet across a group costs one bit per plane instead of two per block.
 A decision is one significance, refinement or set bit together with the sign that may follow it.
 
 Stream format
@@ -965,7 +1017,7 @@ Header
      - sync word 0x5A1C
    * - 2
      - 7:0
-     - format version 1
+     - format version 2
    * - 3
      - 0
      - filter, 0 for 5/3 and 1 for 9/7
@@ -1001,12 +1053,48 @@ Body
 ~~~~
 
 Body bits are packed into bytes most significant bit first.
-Each pass is written as four length fields of w bits, most significant bit first, for sub-streams 0 to 3, followed by the parts of sub-streams 0 to 3 back to back without padding.
-A length field holds the number of bits of its part.
+Each pass is written as a width code of c bits, four length fields of w_p bits for sub-streams 0 to 3, and then the parts of sub-streams 0 to 3 back to back without padding.
+The width code holds w_p, and each length field holds the number of bits of its part, both most significant bit first.
+In a whole pass w_p is ``bitlen(max(L_0, L_1, L_2, L_3))``, where L_v is the length of part v, so a pass whose parts are all empty has w_p = 0 and no field bits.
 
-The field width depends only on the geometry.
-With ``T = 2 * 4^L + 4^(L-1) + (4^(L-2) when L >= 2, else 0)``, the bits a block can emit in one pass (two per coefficient, one per D set and one per L set), the largest part of sub-stream v is ``P_v = n_v * T`` and ``w = bitlen(S * T)``.
-At 32 by 2048 and L = 4 this gives w = 16, and at 32 by 128 and L = 4 it gives w = 12.
+The largest part that sub-stream v can emit in one pass is
+
+* ``T(L) = 2 * 4^L + (4^(L-1) - 1) + (4^(L-2) - 1 when L >= 2, else 0)`` bits per block, which is two per coefficient, one per D set of entries 1 to Q - 1 and one per L set of entries 1 to ``4^(L-2) - 1``,
+* ``U(L) = 6`` bits per group when L >= 2 and 3 when L = 1, which is one TYPE_A and one TYPE_B test of each group set,
+* ``P_v = n_v * T(L) + G_v * U(L)``.
+
+The geometry bound is ``w = bitlen(S * T(L) + ceil(S / 4) * U(L))``, and the width code has ``c = bitlen(w)`` bits.
+A lane buffer holds at least one part of ``P_v`` bits, and the decoder checks the length fields against it.
+The first pass of a segment whose coefficient magnitudes are all from 32 to 63 emits exactly ``P_v`` bits in every sub-stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Segment
+     - T(L)
+     - largest P_v
+     - w
+     - c
+   * - 32 by 2048, L = 4
+     - 590
+     - 37,856
+     - 16
+     - 5
+   * - 32 by 1024, L = 4
+     - 590
+     - 18,928
+     - 15
+     - 4
+   * - 32 by 128, L = 4
+     - 590
+     - 2,366
+     - 12
+     - 4
+   * - 32 by 2048, L = 1
+     - 8
+     - 35,840
+     - 16
+     - 5
 
 After the last pass the body is padded with zero bits to a byte boundary.
 The CRC-32 of header and body, as zlib computes it, follows as four bytes, least significant byte first.
@@ -1015,17 +1103,28 @@ Byte budget
 ~~~~~~~~~~~
 
 The budget counts every byte of the stream, header and CRC included, and 0 means no budget.
-The body room is ``8 * (budget - 20)`` bits.
-Passes are appended whole while they fit.
-The first pass that does not fit is the cut pass, and R' denotes the room left for it.
+Without a budget every pass is whole.
+With a budget the body room is ``8 * (budget - 20)`` bits, and R' is the room left at the start of a pass.
+A pass is whole when it fits, that is when ``c + 4 * w_p + L_0 + L_1 + L_2 + L_3 <= R'``.
 
-* When R' is at least 4w, the pass's fields carry the lengths as cut.
-  With ``R = R' - 4w``, sub-stream 0 gets ``l_0 = min(L_0, R)`` bits, sub-stream 1 gets ``min(L_1, R - l_0)`` bits, and so on, so the parts fill the room exactly.
-* When R' is less than 4w, the room is filled with zero bits and the decoder ignores it.
+The first pass that does not fit is the cut pass.
+Its width w_c and part room R depend on R' alone.
 
-Either way the body is ``budget - 20`` bytes and the stream exactly ``budget`` bytes.
-A stream that reaches the end of its final pass first is shorter than the budget.
-Setting aside header bytes 12 to 15, the cut pass's length fields and the CRC, the stream at one budget is a byte prefix of the stream at any larger budget and of the stream without a budget.
+* w_c is the smallest width w' from 0 with ``R' - c - 4w' < 2^w'``, but at most w.
+* ``R = R' - c - 4 * w_c``.
+
+The cut pass has width code w_c.
+Sub-stream 0 gets ``l_0 = min(L_0, R)`` bits, sub-stream 1 gets ``l_1 = min(L_1, R - l_0)`` bits, and so on.
+The fields hold l_0 to l_3, each part is cut to its first l_v bits, and the parts fill exactly R bits.
+Because w_c and R are known when the pass starts, no lane has to emit more than ``R + 4 * (w_c - 1)`` bits of a pass, and a pass whose parts total more than that is cut.
+When R is negative, the room left is filled with zero bits and the pass is ignored by the decoder.
+A whole pass always has R of 0 or more, because every pass has at least one bit.
+
+After a cut pass or an ignored pass the body is ``budget - 20`` bytes and the stream exactly ``budget`` bytes.
+A stream whose final pass is whole is not cut, and it can be shorter than the budget.
+
+A pass that is whole at one budget is whole at every larger budget, and R never decreases when R' grows by 8.
+Setting aside header bytes 12 to 15, every width code and length field, the zero fill of an ignored pass, the final padding and the CRC, the parts of the stream at one budget are a bit prefix of the parts of the stream at any larger budget and of the stream without a budget.
 
 Decoding
 ~~~~~~~~
@@ -1045,12 +1144,15 @@ A failed check gives ``HEADER_ERROR``, and nothing is written at the destination
 When f is n_top or more the body is empty and every coefficient decodes to zero.
 
 The body ends at the first of these points: ``budget - 20`` bytes when the budget is not 0, the end of the final plane's pass rounded up to a byte, and the available length (A - 4 when the complete-stream flag is set).
-A length field above ``P_v`` of its sub-stream gives ``STREAM_ERROR``.
-Each part ends at its length or at the end of the body, whichever comes first.
+
+With a budget, the decoder computes R', w_c and R at the start of each pass from the header's budget and the bits read so far.
+When R is negative the pass is ignored and the body ends.
+The decoder does not need to tell a whole pass from a cut pass, because each part ends at its length or at the end of the body, whichever comes first.
+A width code above w gives ``STREAM_ERROR``, and so does a length field above ``P_v`` of its sub-stream.
 After the first bit of a part that is missing, the sub-stream decodes nothing more in that pass.
 A significance bit of 1 whose sign bit is missing is not applied, so the coefficient stays insignificant.
 A set bit counts on its own.
-A pass whose fields are cut by the end of the body is ignored.
+A pass whose width code or fields are cut by the end of the body is ignored.
 A cut pass whose fields were read counts as present for the last plane coded, even when every part length is 0.
 The decoder never reads a 16-byte beat beyond the one that holds the last available byte.
 

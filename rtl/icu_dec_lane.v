@@ -39,7 +39,10 @@ module icu_dec_lane #(
     output wire                 yl_rd_en,
     output wire [ADDR_BITS-1:0] yl_rd_addr,
     input  wire [QUAD_BITS-1:0] yl_rd_quad,
+    // quads never written read as zero, which the updates rely on
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                 yl_rd_written,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                 yl_rd_corr,
     input  wire                 yl_rd_uncorr,
     output wire                 yl_wr_en,
@@ -47,31 +50,32 @@ module icu_dec_lane #(
     output wire [QUAD_BITS-1:0] yl_wr_quad
 );
 
-  localparam MAG_BITS = COEF_BITS - 1;
-  localparam STATE_BITS = 6;
-  localparam OUTSTANDING_MAX = 6;
-  localparam RECORD_BITS = ADDR_BITS + 6 + STATE_BITS + 1 + QUAD_BITS;
+  localparam WORDS = BANK_QUADS / 4;
+  localparam WORD_BITS = ADDR_BITS - 2;
+  localparam DATA_BITS = 24;
   localparam PART_BITS = 1 + 2 + 5 + 7 + LENGTH_BITS;
+  localparam QUEUE_DEPTH = 4;
+  localparam META_BITS = 1 + 3 + WORD_BITS + WORD_BITS + BLOCK_BITS;
+  localparam ENTRY_BITS = META_BITS + 2 * DATA_BITS + 2;
 
   localparam [2:0] LANE_IDLE = 3'd0;
   localparam [2:0] LANE_PART = 3'd1;
-  localparam [2:0] LANE_STEP = 3'd2;
-  localparam [2:0] LANE_STOP = 3'd3;
+  localparam [2:0] LANE_START = 3'd2;
+  localparam [2:0] LANE_RUN = 3'd3;
   localparam [2:0] LANE_DISCARD = 3'd4;
-  localparam [2:0] LANE_DONE = 3'd5;
+  localparam [2:0] LANE_FINISH = 3'd5;
+  localparam [2:0] LANE_DONE = 3'd6;
 
-  localparam [2:0] ITEM_NONE = 3'd0;
-  localparam [2:0] ITEM_REFINE = 3'd1;
-  localparam [2:0] ITEM_SIG = 3'd2;
-  localparam [2:0] ITEM_SET_D = 3'd3;
-  localparam [2:0] ITEM_SET_L = 3'd4;
+  localparam [2:0] PHASE_GROUP = 3'd1;
+  localparam [2:0] PHASE_LEVEL1 = 3'd2;
+
+  // unwritten group words: every band TYPE_A; activated table words: every entry TYPE_A
+  localparam [DATA_BITS-1:0] GROUP_INIT = {2'b01, 4'd0, 2'b01, 4'd0, 2'b01, 4'd0, 2'b00, 4'd0};
+  localparam [DATA_BITS-1:0] STATE_ACTIVE = {2'b01, 4'd0, 2'b01, 4'd0, 2'b01, 4'd0, 2'b01, 4'd0};
 
   reg [2:0] lane_state_reg;
-  reg sort_reg;
   reg [4:0] plane_reg;
   reg ecc_error_reg;
-  reg [3:0] outstanding_reg;
-  reg [1:0] write_recent_reg;
 
   // part headers and words
   wire part_fifo_valid;
@@ -129,7 +133,7 @@ module icu_dec_lane #(
   wire bit1;
   wire reader_ready;
   wire [LENGTH_BITS-1:0] bits_left;
-  reg [1:0] consume;
+  wire [1:0] consume;
   wire reader_idle;
 
   icu_bit_reader #(
@@ -152,395 +156,445 @@ module icu_dec_lane #(
       .idle       (reader_idle)
   );
 
-  // sub-stream base address ((v div LANES) * S) * Q
+  // part geometry, registered when the part is taken
   wire [1:0] head_group = (LANES == 1) ? head_sub : (LANES == 2) ? {1'b0, head_sub[1]} : 2'd0;
-  // only the one-lane build offsets sub-streams, and there 3 x S x Q fits the bank
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ADDR_BITS+BLOCK_BITS-1:0] stride_wide = {{ADDR_BITS{1'b0}}, cfg_stride} << {cfg_levels - 3'd1, 1'b0};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [ADDR_BITS-1:0] stride_quads = stride_wide[ADDR_BITS-1:0];
-  wire [ADDR_BITS-1:0] head_base = (head_group[1] ? (stride_quads << 1) : {ADDR_BITS{1'b0}}) +
-      (head_group[0] ? stride_quads : {ADDR_BITS{1'b0}});
-  reg [ADDR_BITS-1:0] sub_base_reg;
   wire [BLOCK_BITS-1:0] head_blocks = cfg_blocks[head_sub*BLOCK_BITS+:BLOCK_BITS];
-  reg [BLOCK_BITS-1:0] sub_blocks_reg;
+  wire [BLOCK_BITS-1:0] group_stride = (cfg_stride + {{(BLOCK_BITS - 2) {1'b0}}, 2'd3}) >> 2;
+  wire [BLOCK_BITS-1:0] head_block_base = (head_group[1] ? (cfg_stride << 1) : {BLOCK_BITS{1'b0}}) +
+      (head_group[0] ? cfg_stride : {BLOCK_BITS{1'b0}});
+  wire [BLOCK_BITS-1:0] head_group_base = (head_group[1] ? (group_stride << 1) : {BLOCK_BITS{1'b0}}) +
+      (head_group[0] ? group_stride : {BLOCK_BITS{1'b0}});
+  wire [BLOCK_BITS-1:0] head_groups = (head_blocks + {{(BLOCK_BITS - 2) {1'b0}}, 2'd3}) >> 2;
+  wire [3:0] block_shift = (cfg_levels == 3'd4) ? 4'd4 : (cfg_levels == 3'd3) ? 4'd2 : 4'd0;
 
-  // visit order; the bitmaps are cleared with the first part, once the levels are known
-  reg fresh_reg;
-  wire bitmap_clear;
-  wire step_start;
-  wire step_issued;
-  wire issue_valid;
-  wire issue_ready;
-  wire [ADDR_BITS-1:0] issue_addr;
-  wire [5:0] issue_quad;
+  reg [BLOCK_BITS-1:0] block_base_reg;
+  reg [WORD_BITS-1:0] state_base_reg;
+  reg [WORD_BITS:0] state_end_reg;
+  reg [WORD_BITS-1:0] group_base_reg;
+  reg [WORD_BITS:0] group_end_reg;
+  reg [WORD_BITS-1:0] group_last_reg;
+  reg [3:0] last_members_reg;
+
+  // only the one-lane build offsets sub-streams, and its bank holds 4 x S x Q quads
+  /* verilator lint_off WIDTHTRUNC */
+  /* verilator lint_off WIDTHEXPAND */
+  always @(posedge clk) begin
+    if (reader_load) begin
+      plane_reg <= head_plane;
+      block_base_reg <= head_block_base;
+      state_base_reg <= head_block_base << block_shift;
+      state_end_reg <= ({1'b0, head_block_base} + head_blocks) << block_shift;
+      group_base_reg <= head_group_base;
+      group_end_reg <= {1'b0, head_group_base} + head_groups;
+      group_last_reg <= head_group_base + head_groups - 1'b1;
+      last_members_reg <= (head_blocks[1:0] == 2'd0) ? 4'b1111 : (4'b0001 << head_blocks[1:0]) - 4'd1;
+    end
+  end
+  /* verilator lint_on WIDTHEXPAND */
+  /* verilator lint_on WIDTHTRUNC */
+
+  // visit order
+  wire fetch_finished;
+  wire fetch_sorting;
+  wire [2:0] fetch_phase;
+  wire fetch_credit;
+  reg frontier_valid;
+  reg [BLOCK_BITS-1:0] frontier_block;
+  wire f1_valid;
+  wire f1_step;
+  wire [2:0] f1_phase;
+  wire [WORD_BITS-1:0] f1_addr;
+  wire [WORD_BITS-1:0] f1_group;
+  wire [BLOCK_BITS-1:0] f1_block;
+  wire f1_state_written;
+  wire f1_group_written;
   wire stop;
-  wire quiet = (outstanding_reg == 4'd0) && (write_recent_reg == 2'b00) && !yl_wr_en;
-  wire update_en;
-  wire update_refine;
-  wire update_sort;
-  wire activate_en;
-  wire [ADDR_BITS-3:0] activate_group;
-  reg [ADDR_BITS-1:0] vis_addr_reg;
+  wire pipe_abort = flush || stop;
+  wire fetch_start = (lane_state_reg == LANE_START);
+
+  wire dec_write_en;
+  wire dec_group;
+  wire [WORD_BITS-1:0] dec_addr;
+  wire [DATA_BITS-1:0] dec_final;
+  wire dec_refine;
+  wire dec_sort;
+  wire dec_root;
+  wire dec_band;
+  wire child_en;
+  wire [WORD_BITS-1:0] child_addr;
+  wire members_en;
+  wire [WORD_BITS-1:0] members_addr;
+  wire [3:0] members_mask;
 
   icu_dec_visit #(
-      .BANK_QUADS(BANK_QUADS),
-      .ADDR_BITS (ADDR_BITS),
+      .WORDS     (WORDS),
+      .WORD_BITS (WORD_BITS),
       .BLOCK_BITS(BLOCK_BITS)
   ) u_visit (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .clear         (bitmap_clear),
-      .cfg_levels    (cfg_levels),
-      .step_start    (step_start),
-      .step_sort     (!reader_load),
-      .step_base     (reader_load ? head_base : sub_base_reg),
-      .step_blocks   (reader_load ? head_blocks : sub_blocks_reg),
-      .abort         (stop || flush),
-      .quiet         (quiet),
-      .step_issued   (step_issued),
-      .issue_valid   (issue_valid),
-      .issue_ready   (issue_ready),
-      .issue_addr    (issue_addr),
-      .issue_quad    (issue_quad),
-      .update_en     (update_en),
-      .update_addr   (vis_addr_reg),
-      .update_refine (update_refine),
-      .update_sort   (update_sort),
-      .activate_en   (activate_en),
-      .activate_group(activate_group)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .clear              (start),
+      .cfg_levels         (cfg_levels),
+      .start              (fetch_start),
+      .abort              (pipe_abort),
+      .state_base         (state_base_reg),
+      .state_end          (state_end_reg),
+      .group_base         (group_base_reg),
+      .group_end          (group_end_reg),
+      .finished           (fetch_finished),
+      .sorting            (fetch_sorting),
+      .phase              (fetch_phase),
+      .credit             (fetch_credit),
+      .frontier_valid     (frontier_valid),
+      .frontier_block     (frontier_block),
+      .issue_valid_reg    (f1_valid),
+      .issue_step_reg     (f1_step),
+      .issue_phase_reg    (f1_phase),
+      .issue_addr_reg     (f1_addr),
+      .issue_group_reg    (f1_group),
+      .issue_block_reg    (f1_block),
+      .issue_state_written(f1_state_written),
+      .issue_group_written(f1_group_written),
+      .state_update_en    (dec_write_en && !dec_group),
+      .state_update_addr  (dec_addr),
+      .state_update_refine(dec_refine),
+      .state_update_sort  (dec_sort),
+      .group_update_en    (dec_write_en && dec_group),
+      .group_update_addr  (dec_addr),
+      .group_update_refine(dec_refine),
+      .group_update_root  (dec_root),
+      .group_update_band  (dec_band),
+      .child_en           (child_en),
+      .child_addr         (child_addr),
+      .members_en         (members_en),
+      .members_addr       (members_addr),
+      .members_mask       (members_mask)
   );
 
-  // entry reads: state table (one cycle) aligned to Y (three cycles)
-  wire visit_done;
-  assign issue_ready = (lane_state_reg == LANE_STEP) && (outstanding_reg < OUTSTANDING_MAX);
-  wire issued = issue_valid && issue_ready;
-  wire [STATE_BITS-1:0] state_rdata;
-  reg [2:0] issue_valid_pipe_reg;
-  reg [ADDR_BITS-1:0] issue_addr_pipe_reg[0:2];
-  reg [5:0] issue_quad_pipe_reg[0:2];
-  reg [STATE_BITS-1:0] state_pipe_reg[0:1];
-
-  assign yl_rd_en   = issued;
-  assign yl_rd_addr = issue_addr;
-
-  wire state_we;
-  wire [STATE_BITS-1:0] state_wdata;
+  // table words: state entries, and group sets with the root significance bits
+  wire f1_reads_state = (f1_phase >= PHASE_LEVEL1);
+  wire f1_reads_group = (f1_phase <= PHASE_LEVEL1);
+  wire [DATA_BITS-1:0] state_rdata;
+  wire [DATA_BITS-1:0] group_rdata;
+  reg wb_valid_reg;
+  reg wb_group_reg;
+  reg [WORD_BITS-1:0] wb_addr_reg;
+  reg [DATA_BITS-1:0] wb_data_reg;
 
   icu_ram_1r1w #(
-      .DEPTH(BANK_QUADS),
-      .WIDTH(STATE_BITS)
+      .DEPTH(WORDS),
+      .WIDTH(DATA_BITS)
   ) u_state (
       .clk  (clk),
-      .re   (issued),
-      .raddr(issue_addr),
+      .re   (f1_valid && f1_reads_state),
+      .raddr(f1_addr),
       .rdata(state_rdata),
-      .we   (state_we),
-      .waddr(vis_addr_reg),
-      .wdata(state_wdata)
+      .we   (wb_valid_reg && !wb_group_reg),
+      .waddr(wb_addr_reg),
+      .wdata(wb_data_reg)
+  );
+
+  icu_ram_1r1w #(
+      .DEPTH(WORDS),
+      .WIDTH(DATA_BITS)
+  ) u_group (
+      .clk  (clk),
+      .re   (f1_valid && f1_reads_group),
+      .raddr(f1_group),
+      .rdata(group_rdata),
+      .we   (wb_valid_reg && wb_group_reg),
+      .waddr(wb_addr_reg),
+      .wdata(wb_data_reg)
   );
 
   always @(posedge clk) begin
-    if (!rst_n || flush || stop) begin
-      issue_valid_pipe_reg <= 3'b000;
+    if (!rst_n) begin
+      wb_valid_reg <= 1'b0;
     end else begin
-      issue_valid_pipe_reg <= {issue_valid_pipe_reg[1:0], issued};
+      wb_valid_reg <= dec_write_en;
     end
   end
 
   always @(posedge clk) begin
-    issue_addr_pipe_reg[0] <= issue_addr;
-    issue_addr_pipe_reg[1] <= issue_addr_pipe_reg[0];
-    issue_addr_pipe_reg[2] <= issue_addr_pipe_reg[1];
-    issue_quad_pipe_reg[0] <= issue_quad;
-    issue_quad_pipe_reg[1] <= issue_quad_pipe_reg[0];
-    issue_quad_pipe_reg[2] <= issue_quad_pipe_reg[1];
-    state_pipe_reg[0] <= state_rdata;
-    state_pipe_reg[1] <= state_pipe_reg[0];
+    if (dec_write_en) begin
+      wb_group_reg <= dec_group;
+      wb_addr_reg  <= dec_addr;
+      wb_data_reg  <= dec_final;
+    end
   end
 
-  // entries waiting for the decision stage
-  wire record_valid;
-  wire record_ready;
-  wire [RECORD_BITS-1:0] record_data;
-  // room is guaranteed by the outstanding limit, which the bound checker asserts
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire record_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // words not yet in the macro are taken from the write-back: the word finishing
+  // now, and for a read issued now also the word being written
+  wire f1_state_now = dec_write_en && !dec_group && f1_reads_state && (dec_addr == f1_addr);
+  wire f1_state_late = wb_valid_reg && !wb_group_reg && f1_reads_state && (wb_addr_reg == f1_addr);
+  wire f1_group_now = dec_write_en && dec_group && f1_reads_group && (dec_addr == f1_group);
+  wire f1_group_late = wb_valid_reg && wb_group_reg && f1_reads_group && (wb_addr_reg == f1_group);
 
-  icu_fifo #(
-      .WIDTH(RECORD_BITS),
-      .DEPTH(OUTSTANDING_MAX)
-  ) u_records (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(flush || stop),
-      .in_valid(issue_valid_pipe_reg[2]),
-      .in_ready(record_in_ready),
-      .in_data({
-        issue_addr_pipe_reg[2], issue_quad_pipe_reg[2], state_pipe_reg[1], yl_rd_written, yl_rd_quad
-      }),
-      .out_valid(record_valid),
-      .out_ready(record_ready),
-      .out_data(record_data),
-      // the outstanding limit keeps it from filling
+  reg f2_valid_reg;
+  reg [META_BITS-1:0] f2_meta_reg;
+  reg f2_state_written_reg;
+  reg f2_group_written_reg;
+  reg f2_state_patch_reg;
+  reg f2_group_patch_reg;
+  reg [DATA_BITS-1:0] f2_state_data_reg;
+  reg [DATA_BITS-1:0] f2_group_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || pipe_abort) begin
+      f2_valid_reg <= 1'b0;
+    end else begin
+      f2_valid_reg <= f1_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    f2_meta_reg <= {f1_step, f1_phase, f1_addr, f1_group, f1_block};
+    f2_state_written_reg <= f1_state_written;
+    f2_group_written_reg <= f1_group_written;
+    f2_state_patch_reg <= f1_state_now || f1_state_late;
+    f2_group_patch_reg <= f1_group_now || f1_group_late;
+    f2_state_data_reg <= f1_state_now ? dec_final : wb_data_reg;
+    f2_group_data_reg <= f1_group_now ? dec_final : wb_data_reg;
+  end
+
+  // an entry is {meta, group written, group data, state written, state data}
+  function [ENTRY_BITS-1:0] snoop;
+    input [ENTRY_BITS-1:0] entry;
+    input write_en;
+    input write_group;
+    input [WORD_BITS-1:0] write_addr;
+    input [DATA_BITS-1:0] write_data;
+    reg [2:0] phase;
+    reg [WORD_BITS-1:0] addr;
+    reg [WORD_BITS-1:0] group;
+    begin
+      snoop = entry;
+      phase = entry[ENTRY_BITS-2-:3];
+      addr = entry[ENTRY_BITS-5-:WORD_BITS];
+      group = entry[ENTRY_BITS-5-WORD_BITS-:WORD_BITS];
+      if (write_en && !write_group && (phase >= PHASE_LEVEL1) && (addr == write_addr)) begin
+        snoop[DATA_BITS:0] = {1'b1, write_data};
+      end
+      if (write_en && write_group && (phase <= PHASE_LEVEL1) && (group == write_addr)) begin
+        snoop[2*DATA_BITS+1:DATA_BITS+1] = {1'b1, write_data};
+      end
+    end
+  endfunction
+
+  wire [ENTRY_BITS-1:0] f2_entry = {
+    f2_meta_reg,
+    f2_group_patch_reg || f2_group_written_reg,
+    f2_group_patch_reg ? f2_group_data_reg : group_rdata,
+    f2_state_patch_reg || f2_state_written_reg,
+    f2_state_patch_reg ? f2_state_data_reg : state_rdata
+  };
+  wire [ENTRY_BITS-1:0] f2_live = snoop(f2_entry, dec_write_en, dec_group, dec_addr, dec_final);
+
+  // look-ahead queue, kept current with every write-back
+  reg [ENTRY_BITS-1:0] queue_reg[0:QUEUE_DEPTH-1];
+  reg [2:0] queue_count_reg;
+  reg [ENTRY_BITS-1:0] queue_live[0:QUEUE_DEPTH-1];
+  integer k;
+  always @(*) begin
+    for (k = 0; k < QUEUE_DEPTH; k = k + 1) begin
+      queue_live[k] = snoop(queue_reg[k], dec_write_en, dec_group, dec_addr, dec_final);
+    end
+  end
+
+  wire dec_active;
+  wire visit_done;
+  wire next_valid = (queue_count_reg != 3'd0) || f2_valid_reg;
+  wire [ENTRY_BITS-1:0] next_entry = (queue_count_reg != 3'd0) ? queue_live[0] : f2_live;
+  wire load = (lane_state_reg == LANE_RUN) && next_valid && (!dec_active || visit_done) && !stop;
+  wire pop = load && (queue_count_reg != 3'd0);
+  wire push = f2_valid_reg && !(load && (queue_count_reg == 3'd0));
+
+  always @(posedge clk) begin
+    if (!rst_n || pipe_abort) begin
+      queue_count_reg <= 3'd0;
+    end else begin
+      queue_count_reg <= queue_count_reg + {2'd0, push} - {2'd0, pop};
+    end
+  end
+
+  wire [1:0] push_index = queue_count_reg[1:0] - {1'b0, pop};
+
+  always @(posedge clk) begin
+    for (k = 0; k < QUEUE_DEPTH; k = k + 1) begin
+      if (pop) queue_reg[k] <= (k == QUEUE_DEPTH - 1) ? queue_live[k] : queue_live[k+1];
+      else queue_reg[k] <= queue_live[k];
+    end
+    if (push) queue_reg[push_index] <= f2_live;
+  end
+
+  wire [2:0] in_flight = queue_count_reg + {2'd0, f2_valid_reg} + {2'd0, f1_valid};
+  assign fetch_credit = (in_flight < QUEUE_DEPTH);
+
+  // oldest undecided word of the phase before the one searched
+  wire dec_step;
+  wire [2:0] dec_phase;
+  wire [BLOCK_BITS-1:0] dec_block;
+  wire hold_search = fetch_sorting && (fetch_phase >= PHASE_LEVEL1);
+  wire [2:0] prior_phase = fetch_phase - 3'd1;
+  always @(*) begin
+    frontier_valid = 1'b0;
+    frontier_block = {BLOCK_BITS{1'b0}};
+    if (f1_valid && f1_step && (f1_phase == prior_phase)) begin
+      frontier_valid = 1'b1;
+      frontier_block = f1_block;
+    end
+    if (f2_valid_reg && f2_entry[ENTRY_BITS-1] && (f2_entry[ENTRY_BITS-2-:3] == prior_phase)) begin
+      frontier_valid = 1'b1;
+      frontier_block = f2_entry[ENTRY_BITS-META_BITS+BLOCK_BITS-1-:BLOCK_BITS];
+    end
+    for (k = QUEUE_DEPTH - 1; k >= 0; k = k - 1) begin
+      if ((k < queue_count_reg) && queue_reg[k][ENTRY_BITS-1] && (queue_reg[k][ENTRY_BITS-2-:3] == prior_phase)) begin
+        frontier_valid = 1'b1;
+        frontier_block = queue_reg[k][ENTRY_BITS-META_BITS+BLOCK_BITS-1-:BLOCK_BITS];
+      end
+    end
+    if (dec_active && dec_step && (dec_phase == prior_phase)) begin
+      frontier_valid = 1'b1;
+      frontier_block = dec_block;
+    end
+    if (!hold_search) frontier_valid = 1'b0;
+  end
+
+  // lazy initialisation: unwritten words, and level-1 entries whose band split
+  wire next_step = next_entry[ENTRY_BITS-1];
+  wire [2:0] next_phase = next_entry[ENTRY_BITS-2-:3];
+  wire [WORD_BITS-1:0] next_addr = next_entry[ENTRY_BITS-5-:WORD_BITS];
+  wire [BLOCK_BITS-1:0] next_block = next_entry[ENTRY_BITS-META_BITS+BLOCK_BITS-1-:BLOCK_BITS];
+  wire next_group_written = next_entry[2*DATA_BITS+1];
+  wire [DATA_BITS-1:0] next_group_data = next_group_written ? next_entry[2*DATA_BITS:DATA_BITS+1] : GROUP_INIT;
+  wire next_state_written = next_entry[DATA_BITS];
+  wire [DATA_BITS-1:0] next_state_data = next_entry[DATA_BITS-1:0];
+  wire next_is_group = (next_phase <= PHASE_GROUP);
+
+  reg [DATA_BITS-1:0] level1_word;
+  integer e;
+  always @(*) begin
+    level1_word = next_state_written ? next_state_data : {DATA_BITS{1'b0}};
+    for (e = 1; e < 4; e = e + 1) begin
+      if ((level1_word[6*e+4+:2] == `ICU_SET_IDLE) && (next_group_data[6*e+4+:2] == `ICU_SET_DONE)) begin
+        level1_word[6*e+4+:2] = `ICU_SET_TYPE_A;
+      end
+    end
+  end
+
+  wire [DATA_BITS-1:0] load_word = next_is_group ? next_group_data :
+      (next_phase == PHASE_LEVEL1) ? level1_word : (next_state_written ? next_state_data : STATE_ACTIVE);
+  wire [3:0] load_members = (next_addr == group_last_reg) ? last_members_reg : 4'b1111;
+
+  // decisions
+  wire y_valid;
+  wire [ADDR_BITS-1:0] y_addr;
+  wire [1:0] y_node;
+  wire y_sig;
+  wire y_bit;
+
+  icu_dec_decide #(
+      .WORD_BITS  (WORD_BITS),
+      .ADDR_BITS  (ADDR_BITS),
+      .BLOCK_BITS (BLOCK_BITS),
+      .LENGTH_BITS(LENGTH_BITS)
+  ) u_decide (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .abort       (flush),
+      .cfg_levels  (cfg_levels),
+      .state_base  (state_base_reg),
+      .block_base  (block_base_reg),
+      .load        (load),
+      .load_group  (next_is_group),
+      .load_step   (next_step),
+      .load_phase  (next_phase),
+      .load_addr   (next_addr),
+      .load_block  (next_block),
+      .load_word   (load_word),
+      .load_members(load_members),
+      .bit0        (bit0),
+      .bit1        (bit1),
+      .reader_ready(reader_ready),
+      .bits_left   (bits_left),
+      .consume     (consume),
+      .active      (dec_active),
+      .visit_done  (visit_done),
+      .stop        (stop),
+      // decisions are counted by the tests through the hierarchy
       /* verilator lint_off PINCONNECTEMPTY */
-      .count()
+      .fire        (),
       /* verilator lint_on PINCONNECTEMPTY */
+      .cur_group   (dec_group),
+      .cur_step    (dec_step),
+      .cur_phase   (dec_phase),
+      .cur_addr    (dec_addr),
+      .cur_block   (dec_block),
+      .final_word  (dec_final),
+      .write_en    (dec_write_en),
+      .final_refine(dec_refine),
+      .final_sort  (dec_sort),
+      .final_root  (dec_root),
+      .final_band  (dec_band),
+      .child_en    (child_en),
+      .child_addr  (child_addr),
+      .members_en  (members_en),
+      .members_addr(members_addr),
+      .members_mask(members_mask),
+      .y_valid     (y_valid),
+      .y_addr      (y_addr),
+      .y_node      (y_node),
+      .y_sig       (y_sig),
+      .y_bit       (y_bit)
   );
 
-  wire [ADDR_BITS-1:0] rec_addr = record_data[RECORD_BITS-1-:ADDR_BITS];
-  wire [5:0] rec_quad = record_data[QUAD_BITS+1+STATE_BITS+:6];
-  wire [1:0] rec_set = record_data[QUAD_BITS+1+4+:2];
-  wire [3:0] rec_sig = record_data[QUAD_BITS+1+:4];
-  wire rec_written = record_data[QUAD_BITS];
-  wire [QUAD_BITS-1:0] rec_y = record_data[QUAD_BITS-1:0];
+  // reconstruction read-modify-write
+  wire update_busy;
+  wire update_corr;
+  wire update_uncorr;
 
-  // decision stage
-  reg vis_active_reg;
-  reg [5:0] vis_quad_reg;
-  reg [1:0] vis_set_reg;
-  reg [3:0] vis_sig_reg;
-  reg [QUAD_BITS-1:0] vis_y_reg;
-  reg [3:0] vis_mask1_reg;
-  reg vis_dtest_reg;
-  reg [3:0] vis_mask2_reg;
-  reg vis_ltest_reg;
-  reg [3:0] vis_refine_reg;
-  reg vis_dirty_reg;
-  reg [1:0] entry0_set_reg;
-  reg entry0_valid_reg;
-  reg [ADDR_BITS-1:0] entry0_addr_reg;
+  icu_dec_update #(
+      .COEF_BITS(COEF_BITS),
+      .QUAD_BITS(QUAD_BITS),
+      .ADDR_BITS(ADDR_BITS)
+  ) u_update (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .op_valid    (y_valid),
+      .op_addr     (y_addr),
+      .op_node     (y_node),
+      .op_sig      (y_sig),
+      .op_bit      (y_bit),
+      .op_plane    (plane_reg),
+      .busy        (update_busy),
+      .yl_rd_en    (yl_rd_en),
+      .yl_rd_addr  (yl_rd_addr),
+      .yl_rd_quad  (yl_rd_quad),
+      .yl_rd_corr  (yl_rd_corr),
+      .yl_rd_uncorr(yl_rd_uncorr),
+      .yl_wr_en    (yl_wr_en),
+      .yl_wr_addr  (yl_wr_addr),
+      .yl_wr_quad  (yl_wr_quad),
+      .corr        (update_corr),
+      .uncorr      (update_uncorr)
+  );
 
-  wire vis_root = (vis_quad_reg == 6'd0);
-  wire [5:0] split_limit = (cfg_levels == 3'd4) ? 6'd16 : (cfg_levels == 3'd3) ? 6'd4 : 6'd1;
-  wire vis_grandchildren = vis_root ? (cfg_levels >= 3'd2) : (vis_quad_reg < split_limit);
-
-  reg [2:0] item;
-  reg [1:0] item_j;
-  always @(*) begin
-    item   = ITEM_NONE;
-    item_j = 2'd0;
-    if (!sort_reg) begin
-      if (vis_refine_reg != 4'd0) item = ITEM_REFINE;
-      item_j = vis_refine_reg[0] ? 2'd0 : vis_refine_reg[1] ? 2'd1 : vis_refine_reg[2] ? 2'd2 : 2'd3;
-    end else if (vis_mask1_reg != 4'd0) begin
-      item   = ITEM_SIG;
-      item_j = vis_mask1_reg[0] ? 2'd0 : vis_mask1_reg[1] ? 2'd1 : vis_mask1_reg[2] ? 2'd2 : 2'd3;
-    end else if (vis_dtest_reg) begin
-      item = ITEM_SET_D;
-    end else if (vis_mask2_reg != 4'd0) begin
-      item   = ITEM_SIG;
-      item_j = vis_mask2_reg[0] ? 2'd0 : vis_mask2_reg[1] ? 2'd1 : vis_mask2_reg[2] ? 2'd2 : 2'd3;
-    end else if (vis_ltest_reg) begin
-      item = ITEM_SET_L;
-    end
-  end
-
-  // the sign of a significance bit must be in the part too, or the
-  // decision is dropped and the sub-stream stops
-  wire has_item = vis_active_reg && (item != ITEM_NONE);
-  wire exhausted = has_item && reader_ready &&
-      ((bits_left == {LENGTH_BITS{1'b0}}) || ((item == ITEM_SIG) && bit0 && (bits_left == 1)));
-  wire fire = has_item && reader_ready && !exhausted;
-  assign stop = exhausted;
-
-  always @(*) begin
-    consume = 2'd0;
-    if (fire) consume = ((item == ITEM_SIG) && bit0) ? 2'd2 : 2'd1;
-  end
-
-  // coefficient updates
-  wire [MAG_BITS-1:0] old_mag = vis_y_reg[item_j*COEF_BITS+:MAG_BITS];
-  wire [MAG_BITS-1:0] half = {{(MAG_BITS - 1) {1'b0}}, 1'b1} << (plane_reg - 5'd1);
-  wire [MAG_BITS-1:0] refined_mag = (plane_reg == 5'd0) ? (bit0 ? old_mag : old_mag - 1'b1) :
-      (bit0 ? old_mag + half : old_mag - half);
-  wire [MAG_BITS-1:0] new_mag = (plane_reg == 5'd0) ? {{(MAG_BITS - 1) {1'b0}}, 1'b1} :
-      (half | (half << 1));
-
-  reg [QUAD_BITS-1:0] y_next;
-  reg [3:0] sig_next;
-  reg [1:0] set_next;
-  reg [3:0] mask1_next;
-  reg dtest_next;
-  reg [3:0] mask2_next;
-  reg ltest_next;
-  reg [3:0] refine_next;
-  reg split;
-
-  always @(*) begin
-    y_next = vis_y_reg;
-    sig_next = vis_sig_reg;
-    set_next = vis_set_reg;
-    mask1_next = vis_mask1_reg;
-    dtest_next = vis_dtest_reg;
-    mask2_next = vis_mask2_reg;
-    ltest_next = vis_ltest_reg;
-    refine_next = vis_refine_reg;
-    split = 1'b0;
-    if (fire) begin
-      case (item)
-        ITEM_REFINE: begin
-          y_next[item_j*COEF_BITS+:MAG_BITS] = refined_mag;
-          refine_next[item_j] = 1'b0;
-        end
-        ITEM_SIG: begin
-          if (vis_mask1_reg != 4'd0) mask1_next[item_j] = 1'b0;
-          else mask2_next[item_j] = 1'b0;
-          if (bit0) begin
-            y_next[item_j*COEF_BITS+:COEF_BITS] = {bit1, new_mag};
-            sig_next[item_j] = 1'b1;
-          end
-        end
-        ITEM_SET_D: begin
-          dtest_next = 1'b0;
-          if (bit0) begin
-            mask2_next = vis_root ? 4'b1110 : 4'b1111;
-            set_next   = vis_grandchildren ? `ICU_SET_TYPE_B : `ICU_SET_DONE;
-            ltest_next = vis_grandchildren;
-          end
-        end
-        ITEM_SET_L: begin
-          ltest_next = 1'b0;
-          if (bit0) begin
-            set_next = `ICU_SET_DONE;
-            split = 1'b1;
-          end
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  wire nothing_left = (mask1_next == 4'd0) && !dtest_next && (mask2_next == 4'd0) && !ltest_next &&
-      (refine_next == 4'd0);
-  assign visit_done = vis_active_reg && (!has_item || exhausted || (fire && nothing_left));
-  wire visit_write = visit_done && (vis_dirty_reg || fire);
-
-  // write-back
-  wire [1:0] final_reached = (set_next == `ICU_SET_TYPE_B) || (set_next == `ICU_SET_DONE) ? 2'b11 : 2'b00;
-  wire [3:0] reached_after = vis_root ? {final_reached, final_reached[0], 1'b1} :
-      {final_reached, final_reached};
-  assign state_we = visit_write;
-  assign state_wdata = {set_next, sig_next};
-  assign yl_wr_en = visit_write;
-  assign yl_wr_addr = vis_addr_reg;
-  assign yl_wr_quad = y_next;
-  assign update_en = visit_write;
-  assign update_refine = (sig_next != 4'd0);
-  assign update_sort = (set_next == `ICU_SET_TYPE_A) || (set_next == `ICU_SET_TYPE_B) ||
-      ((reached_after & ~sig_next) != 4'd0);
-  assign activate_en = split && !vis_root;
-  // children entries 4q to 4q+3 start on a multiple of four
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ADDR_BITS-1:0] children_addr = vis_addr_reg + {{(ADDR_BITS - 7) {1'b0}}, vis_quad_reg, 1'b0} +
-      {{(ADDR_BITS - 6) {1'b0}}, vis_quad_reg};
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign activate_group = children_addr[ADDR_BITS-1:2];
-
-  // load the next entry, resolving entries never written this segment; entry
-  // 0 of a block is visited before entries 1 to 3 when it has work, and has
-  // none only once its sets are split
-  wire root_done_now = visit_done && vis_root;
-  wire [1:0] entry0_set_now = root_done_now ? set_next : entry0_set_reg;
-  wire entry0_valid_now = root_done_now || entry0_valid_reg;
-  wire [ADDR_BITS-1:0] entry0_addr_now = root_done_now ? vis_addr_reg : entry0_addr_reg;
-  wire [ADDR_BITS-1:0] rec_root_addr = rec_addr - {{(ADDR_BITS - 6) {1'b0}}, rec_quad};
-  wire root_seen = entry0_valid_now && (entry0_addr_now == rec_root_addr);
-  wire load = record_valid && (!vis_active_reg || visit_done) && !stop;
-  assign record_ready = load;
-
-  reg [1:0] load_set;
-  always @(*) begin
-    if (rec_written) load_set = rec_set;
-    else if (rec_quad == 6'd0) load_set = `ICU_SET_TYPE_A;
-    else if (rec_quad < 6'd4)
-      load_set = (!root_seen || (entry0_set_now == `ICU_SET_DONE)) ? `ICU_SET_TYPE_A : `ICU_SET_IDLE;
-    else load_set = sort_reg ? `ICU_SET_TYPE_A : `ICU_SET_IDLE;
-  end
-  wire [3:0] load_sig = rec_written ? rec_sig : 4'd0;
-  wire load_reached_sets = (load_set == `ICU_SET_TYPE_B) || (load_set == `ICU_SET_DONE);
-  wire [3:0] load_reached = (rec_quad == 6'd0) ? {{3{load_reached_sets}}, 1'b1} : {4{load_reached_sets}};
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      vis_active_reg <= 1'b0;
-    end else if (load) begin
-      vis_active_reg <= 1'b1;
-    end else if (visit_done) begin
-      vis_active_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (load) begin
-      vis_addr_reg <= rec_addr;
-      vis_quad_reg <= rec_quad;
-      vis_set_reg <= load_set;
-      vis_sig_reg <= load_sig;
-      vis_y_reg <= rec_y;
-      vis_mask1_reg <= sort_reg ? (load_reached & ~load_sig) : 4'd0;
-      vis_dtest_reg <= sort_reg && (load_set == `ICU_SET_TYPE_A);
-      vis_mask2_reg <= 4'd0;
-      vis_ltest_reg <= sort_reg && (load_set == `ICU_SET_TYPE_B);
-      vis_refine_reg <= sort_reg ? 4'd0 : load_sig;
-      vis_dirty_reg <= 1'b0;
-    end else if (vis_active_reg) begin
-      vis_set_reg <= set_next;
-      vis_sig_reg <= sig_next;
-      vis_y_reg <= y_next;
-      vis_mask1_reg <= mask1_next;
-      vis_dtest_reg <= dtest_next;
-      vis_mask2_reg <= mask2_next;
-      vis_ltest_reg <= ltest_next;
-      vis_refine_reg <= refine_next;
-      vis_dirty_reg <= vis_dirty_reg || fire;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (root_done_now) begin
-      entry0_set_reg  <= set_next;
-      entry0_addr_reg <= vis_addr_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || step_start) entry0_valid_reg <= 1'b0;
-    else if (root_done_now) entry0_valid_reg <= 1'b1;
-  end
-
-  // outstanding entries and write settling
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      outstanding_reg  <= 4'd0;
-      write_recent_reg <= 2'b00;
-    end else begin
-      write_recent_reg <= {write_recent_reg[0], yl_wr_en};
-      if (stop) outstanding_reg <= 4'd0;
-      else outstanding_reg <= outstanding_reg + {3'd0, issued} - {3'd0, visit_done};
-    end
-  end
-
-  // ECC status of entries read this segment
-  wire rec_uncorr = yl_rd_uncorr && issue_valid_pipe_reg[2];
   always @(posedge clk) begin
     if (!rst_n || start) begin
       ecc_error_reg <= 1'b0;
-    end else if (rec_uncorr) begin
+    end else if (update_uncorr) begin
       ecc_error_reg <= 1'b1;
     end
   end
   assign ecc_error = ecc_error_reg;
-  assign ecc_corr  = yl_rd_corr && issue_valid_pipe_reg[2];
+  assign ecc_corr  = update_corr;
 
   // part sequencing
   wire take_part = (lane_state_reg == LANE_PART) && part_fifo_valid;
   assign part_fifo_ready = take_part;
   assign reader_load = take_part && !head_end && (head_length != {LENGTH_BITS{1'b0}});
-  wire step_finished = step_issued && quiet;
-  assign step_start = (reader_load) || ((lane_state_reg == LANE_STEP) && step_finished && !sort_reg && !stop);
+  wire drained = fetch_finished && !f1_valid && !f2_valid_reg && (queue_count_reg == 3'd0) && !dec_active;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -549,38 +603,19 @@ module icu_dec_lane #(
       case (lane_state_reg)
         LANE_IDLE: if (start) lane_state_reg <= LANE_PART;
         LANE_PART: begin
-          if (take_part && head_end) lane_state_reg <= LANE_DONE;
-          else if (reader_load) lane_state_reg <= LANE_STEP;
+          if (take_part && head_end) lane_state_reg <= LANE_FINISH;
+          else if (reader_load) lane_state_reg <= LANE_START;
         end
-        LANE_STEP: begin
-          if (stop) lane_state_reg <= LANE_STOP;
-          else if (step_finished && sort_reg) lane_state_reg <= LANE_DISCARD;
-        end
-        LANE_STOP: if (quiet) lane_state_reg <= LANE_DISCARD;
+        LANE_START: lane_state_reg <= LANE_RUN;
+        LANE_RUN: if (stop || drained) lane_state_reg <= LANE_DISCARD;
         LANE_DISCARD: if (reader_idle) lane_state_reg <= LANE_PART;
+        LANE_FINISH: if (!update_busy && !wb_valid_reg) lane_state_reg <= LANE_DONE;
         LANE_DONE: lane_state_reg <= LANE_IDLE;
         default: lane_state_reg <= LANE_IDLE;
       endcase
     end
   end
 
-  always @(posedge clk) begin
-    if (reader_load) begin
-      sort_reg <= 1'b0;
-      plane_reg <= head_plane;
-      sub_base_reg <= head_base;
-      sub_blocks_reg <= head_blocks;
-    end else if (step_start) begin
-      sort_reg <= 1'b1;
-    end
-  end
-
   assign done = (lane_state_reg == LANE_DONE);
-
-  always @(posedge clk) begin
-    if (!rst_n || start) fresh_reg <= 1'b1;
-    else if (reader_load) fresh_reg <= 1'b0;
-  end
-  assign bitmap_clear = reader_load && fresh_reg;
 
 endmodule

@@ -1,228 +1,268 @@
-`include "icu_defs.vh"
-
-// Entry visit order of one step, skipping entries without work through two
-// bitmaps. At one or two levels the visit order is the address order, so the
-// whole sub-stream is scanned 64 entries a row. Otherwise each block's window
-// of the current group is scanned, and sorting drains between groups so that
-// the sets a group activates are in the bitmap before the next group.
 module icu_dec_visit #(
-    parameter BANK_QUADS = 4096,
-    parameter ADDR_BITS  = $clog2(BANK_QUADS),
+    parameter WORDS = 1024,
+    parameter WORD_BITS = $clog2(WORDS),
     parameter BLOCK_BITS = 13
 ) (
     input wire clk,
     input wire rst_n,
 
-    input wire clear,
+    input wire       clear,
     input wire [2:0] cfg_levels,
 
-    input  wire                  step_start,
-    input  wire                  step_sort,
-    input  wire [ ADDR_BITS-1:0] step_base,
-    input  wire [BLOCK_BITS-1:0] step_blocks,
-    input  wire                  abort,
-    input  wire                  quiet,
-    output wire                  step_issued,
+    input  wire                 start,
+    input  wire                 abort,
+    input  wire [WORD_BITS-1:0] state_base,
+    input  wire [  WORD_BITS:0] state_end,
+    input  wire [WORD_BITS-1:0] group_base,
+    input  wire [  WORD_BITS:0] group_end,
+    output wire                 finished,
+    output wire                 sorting,
+    output wire [          2:0] phase,
 
-    output wire                 issue_valid,
-    input  wire                 issue_ready,
-    output wire [ADDR_BITS-1:0] issue_addr,
-    output wire [          5:0] issue_quad,
+    input wire                  credit,
+    input wire                  frontier_valid,
+    input wire [BLOCK_BITS-1:0] frontier_block,
 
-    input wire                 update_en,
-    input wire [ADDR_BITS-1:0] update_addr,
-    input wire                 update_refine,
-    input wire                 update_sort,
-    input wire                 activate_en,
-    input wire [ADDR_BITS-3:0] activate_group
+    output reg                  issue_valid_reg,
+    output reg                  issue_step_reg,
+    output reg  [          2:0] issue_phase_reg,
+    output reg  [WORD_BITS-1:0] issue_addr_reg,
+    output reg  [WORD_BITS-1:0] issue_group_reg,
+    output reg  [BLOCK_BITS-1:0] issue_block_reg,
+    output wire                 issue_state_written,
+    output wire                 issue_group_written,
+
+    input wire                 state_update_en,
+    input wire [WORD_BITS-1:0] state_update_addr,
+    input wire                 state_update_refine,
+    input wire                 state_update_sort,
+    input wire                 group_update_en,
+    input wire [WORD_BITS-1:0] group_update_addr,
+    input wire                 group_update_refine,
+    input wire                 group_update_root,
+    input wire                 group_update_band,
+    input wire                 child_en,
+    input wire [WORD_BITS-1:0] child_addr,
+    input wire                 members_en,
+    input wire [WORD_BITS-1:0] members_addr,
+    input wire [          3:0] members_mask
 );
 
-  localparam ROW_BITS = 64;
-  localparam ROWS = (BANK_QUADS + ROW_BITS - 1) / ROW_BITS;
-  localparam ROW_INDEX_BITS = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam [2:0] PHASE_ROOT = 3'd0;
+  localparam [2:0] PHASE_GROUP = 3'd1;
+  localparam [2:0] PHASE_LEVEL1 = 3'd2;
+  localparam [2:0] PHASE_END = 3'd7;
 
-  localparam [2:0] IT_IDLE = 3'd0;
-  localparam [2:0] IT_FLAT_LOAD = 3'd1;
-  localparam [2:0] IT_FLAT_SCAN = 3'd2;
-  localparam [2:0] IT_LOAD = 3'd3;
-  localparam [2:0] IT_SCAN = 3'd4;
-  localparam [2:0] IT_DRAIN = 3'd5;
-  localparam [2:0] IT_END = 3'd6;
+  localparam ROW_BITS = (WORDS >= 64) ? 64 : WORDS;
+  localparam COL_BITS = $clog2(ROW_BITS);
+  localparam ROWS = WORDS / ROW_BITS;
+  localparam ROW_INDEX_BITS = WORD_BITS + 1 - COL_BITS;
+  localparam WIDE_BITS = WORD_BITS + BLOCK_BITS + 1;
 
-  reg [2:0] state_reg;
-  reg sort_reg;
-  reg [1:0] group_reg;
-  reg [BLOCK_BITS-1:0] block_reg;
-  reg [BLOCK_BITS-1:0] blocks_reg;
-  reg [ADDR_BITS-1:0] step_base_reg;
-  reg [ADDR_BITS-1:0] base_reg;
-  reg [ADDR_BITS:0] flat_end_reg;
-  reg [ROW_BITS-1:0] mask_reg;
+  reg running_reg;
+  reg step_reg;
+  reg [2:0] phase_reg;
+  reg [WORD_BITS:0] pos_reg;
 
-  // geometry of the levels
-  wire flat = (cfg_levels <= 3'd2);
-  wire [ADDR_BITS-1:0] quads_per_block = {{(ADDR_BITS - 1) {1'b0}}, 1'b1} << {cfg_levels - 3'd1, 1'b0};
-  wire [1:0] last_group = (cfg_levels >= 3'd3) ? (cfg_levels[1:0] + 2'd2) : 2'd0;
-  wire last_block = (block_reg + 1'b1 == blocks_reg);
+  // summary bits, one per table word
+  reg [WORDS-1:0] state_written_reg;
+  reg [WORDS-1:0] state_refine_reg;
+  reg [WORDS-1:0] state_sort_reg;
+  reg [WORDS-1:0] group_written_reg;
+  reg [WORDS-1:0] group_refine_reg;
+  reg [WORDS-1:0] group_root_reg;
+  reg [WORDS-1:0] group_band_reg;
 
-  // entries 0 to 3 of every block start with sorting work: entry 0 is TYPE_A,
-  // and entries 1 to 3 stay candidates until written, because entry 0 can
-  // activate them one visit earlier
-  wire [ROW_BITS-1:0] root_pattern = flat ? {ROW_BITS{1'b1}} :
-      (cfg_levels == 3'd3) ? 64'h000F_000F_000F_000F : 64'h0000_0000_0000_000F;
+  wire level_phase = (phase_reg >= PHASE_LEVEL1) && (phase_reg != PHASE_END);
+  wire [3:0] block_shift = (cfg_levels == 3'd4) ? 4'd4 : (cfg_levels == 3'd3) ? 4'd2 : 4'd0;
+  wire [WORD_BITS-1:0] words_per_block = {{(WORD_BITS - 1) {1'b0}}, 1'b1} << block_shift;
 
-  // work bitmaps: entries with sig bits (refinement) and entries with sorting
-  // work, which for an entry never written means its set was activated
-  reg [ROWS*ROW_BITS-1:0] refine_work_reg;
-  reg [ROWS*ROW_BITS-1:0] sort_work_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      refine_work_reg <= {(ROWS * ROW_BITS) {1'b0}};
-      sort_work_reg   <= {(ROWS * ROW_BITS) {1'b0}};
-    end else if (clear) begin
-      refine_work_reg <= {(ROWS * ROW_BITS) {1'b0}};
-      sort_work_reg   <= {ROWS{root_pattern}};
-    end else begin
-      if (update_en) begin
-        refine_work_reg[update_addr] <= update_refine;
-        sort_work_reg[update_addr]   <= update_sort;
-      end
-      if (activate_en) sort_work_reg[{activate_group, 2'b00}+:4] <= 4'b1111;
-    end
-  end
-
-  // row of the bitmap holding the current position
-  wire [ROW_INDEX_BITS-1:0] row_index = base_reg[ADDR_BITS-1:6];
-  wire [ROW_BITS-1:0] row = sort_reg ? sort_work_reg[row_index*ROW_BITS+:ROW_BITS] :
-      refine_work_reg[row_index*ROW_BITS+:ROW_BITS];
-
-  // block window: the block starts on a multiple of 16 entries
-  wire [ROW_BITS-1:0] row_shifted = row >> {base_reg[5:4], 4'd0};
-  wire [ROW_BITS-1:0] group_mask = (group_reg == 2'd0) ? 64'h0000_0000_0000_000F :
-      (group_reg == 2'd1) ? 64'h0000_0000_0000_FFF0 : 64'hFFFF_FFFF_FFFF_0000;
-  wire [ROW_BITS-1:0] window = row_shifted & group_mask;
-
-  // flat window: the row from the position up to the end of the sub-stream
-  wire [ADDR_BITS:0] row_start = {1'b0, base_reg[ADDR_BITS-1:6], 6'd0};
-  wire [ADDR_BITS:0] row_next = row_start + {{(ADDR_BITS - 6) {1'b0}}, 7'd64};
-  wire [ADDR_BITS:0] end_offset = flat_end_reg - row_start;
-  wire [ROW_BITS-1:0] upper_mask = (end_offset >= {{(ADDR_BITS - 6) {1'b0}}, 7'd64}) ? {ROW_BITS{1'b1}} :
-      (({{(ROW_BITS - 1) {1'b0}}, 1'b1} << end_offset[5:0]) - 1'b1);
-  wire [ROW_BITS-1:0] lower_mask = {ROW_BITS{1'b1}} << base_reg[5:0];
-  wire [ROW_BITS-1:0] flat_window = row & upper_mask & lower_mask;
-  wire flat_last_row = (row_next >= flat_end_reg);
-
-  // lowest entry of the scan mask
-  reg [5:0] lowest;
-  integer bit_index;
+  // words of the level phase by their offset inside the block
+  reg [15:0] block_pattern;
   always @(*) begin
-    lowest = 6'd0;
-    for (bit_index = ROW_BITS - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-      if (mask_reg[bit_index]) lowest = bit_index[5:0];
-    end
+    case (cfg_levels)
+      3'd4: block_pattern = (phase_reg == 3'd2) ? 16'h0001 : (phase_reg == 3'd3) ? 16'h000E : 16'hFFF0;
+      3'd3: block_pattern = (phase_reg == 3'd2) ? 16'h1111 : 16'hEEEE;
+      default: block_pattern = 16'hFFFF;
+    endcase
   end
-  wire [ROW_BITS-1:0] mask_after = mask_reg & ~({{(ROW_BITS - 1) {1'b0}}, 1'b1} << lowest);
+  wire [WORDS-1:0] level_pattern = {(WORDS + 15) / 16{block_pattern}};
 
-  wire scanning = (state_reg == IT_SCAN) || (state_reg == IT_FLAT_SCAN);
-  assign issue_valid = !abort && scanning && (mask_reg != 0);
-  assign issue_addr = (state_reg == IT_FLAT_SCAN) ? {base_reg[ADDR_BITS-1:6], lowest} :
-      base_reg + {{(ADDR_BITS - 6) {1'b0}}, lowest};
-  assign issue_quad = (state_reg == IT_FLAT_SCAN) ? (lowest & (quads_per_block[5:0] - 6'd1)) : lowest;
-  assign step_issued = (state_reg == IT_END);
-  wire issued = issue_valid && issue_ready;
-  wire scan_ends = (mask_reg == 0) || (issued && (mask_after == 0));
-
-  // next group or end of step; sorting drains first so activations are seen
-  wire [2:0] group_end_state = (sort_reg && (group_reg != last_group)) ? IT_DRAIN :
-      ((group_reg == last_group) ? IT_END : IT_LOAD);
-  wire group_ends = ((state_reg == IT_LOAD) && ((window == 0) || (blocks_reg == 0)) &&
-      (last_block || (blocks_reg == 0))) || ((state_reg == IT_SCAN) && scan_ends && last_block);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      state_reg <= IT_IDLE;
-    end else if (abort) begin
-      state_reg <= IT_IDLE;
-    end else if (step_start) begin
-      state_reg <= flat ? IT_FLAT_LOAD : IT_LOAD;
-    end else begin
-      case (state_reg)
-        IT_FLAT_LOAD: begin
-          if (flat_window != 0) state_reg <= IT_FLAT_SCAN;
-          else if (flat_last_row) state_reg <= IT_END;
-        end
-        IT_FLAT_SCAN: begin
-          if (scan_ends) state_reg <= flat_last_row ? IT_END : IT_FLAT_LOAD;
-        end
-        IT_LOAD: begin
-          if (group_ends) state_reg <= group_end_state;
-          else if (window != 0) state_reg <= IT_SCAN;
-        end
-        IT_SCAN: begin
-          if (scan_ends) state_reg <= last_block ? group_end_state : IT_LOAD;
-        end
-        IT_DRAIN: begin
-          if (quiet) state_reg <= IT_LOAD;
-        end
-        IT_END:  state_reg <= IT_END;
-        default: state_reg <= IT_IDLE;
-      endcase
-    end
+  reg [WORDS-1:0] bitmap;
+  always @(*) begin
+    case (phase_reg)
+      PHASE_ROOT: bitmap = step_reg ? group_root_reg : group_refine_reg;
+      PHASE_GROUP: bitmap = group_band_reg;
+      default: bitmap = (step_reg ? state_sort_reg : state_refine_reg) & level_pattern;
+    endcase
   end
 
-  // position, block, group and scan mask
-  always @(posedge clk) begin
-    if (step_start) begin
-      sort_reg <= step_sort;
-      group_reg <= 2'd0;
-      block_reg <= {BLOCK_BITS{1'b0}};
-      blocks_reg <= step_blocks;
-      step_base_reg <= step_base;
-      base_reg <= step_base;
-      flat_end_reg <= {1'b0, step_base} + ({{(ADDR_BITS + 1 - BLOCK_BITS) {1'b0}}, step_blocks} <<
-          {cfg_levels[0] ? 1'b0 : 1'b1, 1'b0});
+  // search window: from the position to the phase end, or to the first block
+  // whose words an undecided split can still activate
+  wire hold_phase = step_reg && level_phase && frontier_valid;
+  // only the low bits of the wide sums are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WIDE_BITS-1:0] limit_wide = {{(WIDE_BITS - WORD_BITS) {1'b0}}, state_base} +
+      ({{(WIDE_BITS - BLOCK_BITS) {1'b0}}, frontier_block} << block_shift);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WORD_BITS:0] limit = limit_wide[WORD_BITS:0];
+  wire [WORD_BITS:0] range_end = hold_phase ? limit : (level_phase ? state_end : group_end);
+
+  wire [ROW_INDEX_BITS-1:0] pos_row = pos_reg[WORD_BITS:COL_BITS];
+  wire [COL_BITS-1:0] pos_col = pos_reg[COL_BITS-1:0];
+  wire [ROW_INDEX_BITS-1:0] end_row = range_end[WORD_BITS:COL_BITS];
+  wire [COL_BITS-1:0] end_col = range_end[COL_BITS-1:0];
+
+  // two-level first-set search; the spare rows of the index space stay empty
+  wire [ROW_BITS-1:0] from_pos = {ROW_BITS{1'b1}} << pos_col;
+  wire [ROW_BITS-1:0] before_end = ~({ROW_BITS{1'b1}} << end_col);
+  reg [ROWS-1:0] row_any;
+  reg [ROW_BITS-1:0] rows_masked[0:(1<<ROW_INDEX_BITS)-1];
+  reg [ROW_BITS-1:0] row_window;
+  integer r;
+  integer c;
+  always @(*) begin
+    for (r = 0; r < (1 << ROW_INDEX_BITS); r = r + 1) rows_masked[r] = {ROW_BITS{1'b0}};
+    for (r = 0; r < ROWS; r = r + 1) begin
+      row_window = {ROW_BITS{1'b1}};
+      if (r[ROW_INDEX_BITS-1:0] < pos_row) row_window = {ROW_BITS{1'b0}};
+      else if (r[ROW_INDEX_BITS-1:0] == pos_row) row_window = row_window & from_pos;
+      if (r[ROW_INDEX_BITS-1:0] > end_row) row_window = {ROW_BITS{1'b0}};
+      else if (r[ROW_INDEX_BITS-1:0] == end_row) row_window = row_window & before_end;
+      rows_masked[r] = bitmap[r*ROW_BITS+:ROW_BITS] & row_window;
+      row_any[r] = |rows_masked[r];
+    end
+  end
+
+  reg [ROW_INDEX_BITS-1:0] first_row;
+  always @(*) begin
+    first_row = {ROW_INDEX_BITS{1'b0}};
+    for (r = ROWS - 1; r >= 0; r = r - 1) begin
+      if (row_any[r]) first_row = r[ROW_INDEX_BITS-1:0];
+    end
+  end
+
+  wire [ROW_BITS-1:0] row_bits = rows_masked[first_row];
+  reg [COL_BITS-1:0] first_col;
+  always @(*) begin
+    first_col = {COL_BITS{1'b0}};
+    for (c = ROW_BITS - 1; c >= 0; c = c - 1) begin
+      if (row_bits[c]) first_col = c[COL_BITS-1:0];
+    end
+  end
+
+  wire found = |row_any;
+  /* verilator lint_off WIDTHTRUNC */
+  wire [WORD_BITS-1:0] found_addr = {first_row, first_col};
+  /* verilator lint_on WIDTHTRUNC */
+
+  // block of the word found, and the group word above it
+  wire [WORD_BITS-1:0] state_offset = found_addr - state_base;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WORD_BITS-1:0] group_offset = found_addr - group_base;
+  wire [WORD_BITS-1:0] found_block = level_phase ? (state_offset >> block_shift) : {group_offset[WORD_BITS-3:0], 2'b00};
+  wire [WORD_BITS-1:0] found_group = level_phase ? (group_base + (found_block >> 2)) : found_addr;
+  wire [WIDE_BITS-1:0] found_block_wide = {{(WIDE_BITS - WORD_BITS) {1'b0}}, found_block};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // phase sequence: refinement root and levels, then sorting root, groups and levels
+  wire [2:0] last_level = cfg_levels;
+  reg next_step;
+  reg [2:0] next_phase;
+  always @(*) begin
+    next_step  = step_reg;
+    next_phase = PHASE_END;
+    if (!step_reg) begin
+      if (phase_reg == PHASE_ROOT && cfg_levels >= 3'd2) begin
+        next_phase = PHASE_LEVEL1;
+      end else if (level_phase && phase_reg < last_level) begin
+        next_phase = phase_reg + 3'd1;
+      end else begin
+        next_step  = 1'b1;
+        next_phase = PHASE_ROOT;
+      end
     end else begin
-      case (state_reg)
-        IT_FLAT_LOAD: begin
-          if (flat_window != 0) mask_reg <= flat_window;
-          else base_reg <= row_next[ADDR_BITS-1:0];
-        end
-        IT_FLAT_SCAN: begin
-          if (issued) mask_reg <= mask_after;
-          if (scan_ends) base_reg <= row_next[ADDR_BITS-1:0];
-        end
-        IT_LOAD: begin
-          if (group_ends) begin
-            if (!sort_reg) group_reg <= group_reg + 1'b1;
-            block_reg <= {BLOCK_BITS{1'b0}};
-            base_reg  <= step_base_reg;
-          end else if (window != 0) begin
-            mask_reg <= window;
-          end else begin
-            block_reg <= block_reg + 1'b1;
-            base_reg  <= base_reg + quads_per_block;
-          end
-        end
-        IT_SCAN: begin
-          if (issued) mask_reg <= mask_after;
-          if (scan_ends) begin
-            if (last_block) begin
-              if (!sort_reg) group_reg <= group_reg + 1'b1;
-              block_reg <= {BLOCK_BITS{1'b0}};
-              base_reg  <= step_base_reg;
-            end else begin
-              block_reg <= block_reg + 1'b1;
-              base_reg  <= base_reg + quads_per_block;
-            end
-          end
-        end
-        IT_DRAIN: begin
-          if (quiet) group_reg <= group_reg + 1'b1;
-        end
-        default: begin
-        end
-      endcase
+      if (phase_reg == PHASE_ROOT) next_phase = PHASE_GROUP;
+      else if (phase_reg == PHASE_GROUP && cfg_levels >= 3'd2) next_phase = PHASE_LEVEL1;
+      else if (level_phase && phase_reg < last_level) next_phase = phase_reg + 3'd1;
+    end
+  end
+  wire next_level = (next_phase >= PHASE_LEVEL1) && (next_phase != PHASE_END);
+
+  wire searching = running_reg && (phase_reg != PHASE_END);
+  wire issue = searching && credit && found;
+  wire advance = searching && !found && !hold_phase;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      running_reg <= 1'b0;
+      phase_reg <= PHASE_END;
+      step_reg <= 1'b0;
+      issue_valid_reg <= 1'b0;
+    end else if (start) begin
+      running_reg <= 1'b1;
+      step_reg <= 1'b0;
+      phase_reg <= PHASE_ROOT;
+      pos_reg <= {1'b0, group_base};
+      issue_valid_reg <= 1'b0;
+    end else begin
+      issue_valid_reg <= issue;
+      if (issue) begin
+        pos_reg <= {1'b0, found_addr} + 1'b1;
+      end else if (advance) begin
+        step_reg  <= next_step;
+        phase_reg <= next_phase;
+        pos_reg   <= next_level ? {1'b0, state_base} : {1'b0, group_base};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      issue_step_reg  <= step_reg;
+      issue_phase_reg <= phase_reg;
+      issue_addr_reg  <= found_addr;
+      issue_group_reg <= found_group;
+      issue_block_reg <= found_block_wide[BLOCK_BITS-1:0];
+    end
+  end
+
+  assign finished = running_reg && (phase_reg == PHASE_END);
+  assign sorting = step_reg;
+  assign phase = phase_reg;
+  assign issue_state_written = state_written_reg[issue_addr_reg];
+  assign issue_group_written = group_written_reg[issue_group_reg];
+
+  // summary updates; an activation wins over the write-back of another word
+  wire [WORD_BITS-1:0] member_step = words_per_block;
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      state_written_reg <= {WORDS{1'b0}};
+      state_refine_reg <= {WORDS{1'b0}};
+      state_sort_reg <= {WORDS{1'b0}};
+      group_written_reg <= {WORDS{1'b0}};
+      group_refine_reg <= {WORDS{1'b0}};
+      group_root_reg <= {WORDS{1'b1}};
+      group_band_reg <= {WORDS{1'b1}};
+    end else begin
+      if (state_update_en) begin
+        state_written_reg[state_update_addr] <= 1'b1;
+        state_refine_reg[state_update_addr] <= state_update_refine;
+        state_sort_reg[state_update_addr] <= state_update_sort;
+      end
+      if (group_update_en) begin
+        group_written_reg[group_update_addr] <= 1'b1;
+        group_refine_reg[group_update_addr] <= group_update_refine;
+        group_root_reg[group_update_addr] <= group_update_root;
+        group_band_reg[group_update_addr] <= group_update_band;
+      end
+      if (child_en) state_sort_reg[child_addr] <= 1'b1;
+      if (members_en) begin
+        if (members_mask[0]) state_sort_reg[members_addr] <= 1'b1;
+        if (members_mask[1]) state_sort_reg[members_addr+member_step] <= 1'b1;
+        if (members_mask[2]) state_sort_reg[members_addr+2*member_step] <= 1'b1;
+        if (members_mask[3]) state_sort_reg[members_addr+3*member_step] <= 1'b1;
+      end
     end
   end
 

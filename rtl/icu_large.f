@@ -7,6 +7,8 @@ icu_dec_buffer.v
 icu_dec_front.v
 icu_dec_lane.v
 icu_dec_visit.v
+icu_dec_decide.v
+icu_dec_update.v
 icu_desc_check.v
 icu_dwt_delay.v
 icu_dwt_linebuf.v

@@ -1,7 +1,8 @@
 module icu_dec_lane_chk #(
     parameter LENGTH_BITS = 16,
-    parameter QUAD_BITS   = 88,
-    parameter ADDR_BITS   = 12
+    parameter WORDS = 1024,
+    parameter WORD_BITS = 10,
+    parameter QUEUE_DEPTH = 4
 ) (
     input wire                   clk,
     input wire                   rst_n,
@@ -19,65 +20,94 @@ module icu_dec_lane_chk #(
     input wire                   word_ready,
     input wire [          127:0] word_data,
     input wire [            2:0] lane_state_reg,
-    input wire [            3:0] outstanding_reg,
-    input wire                   vis_active_reg,
+    input wire [            2:0] queue_count_reg,
+    input wire                   push,
+    input wire                   pop,
     input wire                   load,
-    input wire                   fire,
-    input wire                   sort_reg,
-    input wire [            1:0] vis_set_reg,
-    input wire [            3:0] vis_sig_reg,
-    input wire [            1:0] set_next,
-    input wire [            3:0] sig_next,
+    input wire                   next_valid,
+    input wire [            2:0] next_phase,
+    input wire [  WORD_BITS-1:0] next_addr,
+    input wire [           23:0] load_word,
+    input wire [           23:0] next_group_data,
+    input wire                   next_is_group,
     input wire [            1:0] consume,
     input wire [LENGTH_BITS-1:0] bits_left,
     input wire                   reader_ready,
-    input wire [            2:0] issue_valid_pipe_reg,
-    input wire                   record_in_ready,
-    input wire                   stop,
-    input wire                   yl_wr_en,
-    input wire                   quiet
+    input wire                   child_en,
+    input wire [  WORD_BITS-1:0] child_addr,
+    input wire                   members_en,
+    input wire [  WORD_BITS-1:0] members_addr,
+    input wire [            3:0] members_mask,
+    input wire [            3:0] block_shift,
+    input wire                   update_busy,
+    input wire                   dec_active,
+    input wire                   f1_valid,
+    input wire                   f2_valid_reg
 );
 
-  // checks start with the first reset, not with the random power-up state
-  reg reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-
-  localparam OUTSTANDING_MAX = 6;
+  localparam logic [1:0] SET_IDLE = 2'd0;
+  localparam logic [1:0] SET_DONE = 2'd3;
 
   // part and word handshakes
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
                    part_valid && !part_ready |=> part_valid && $stable(
       {part_end, part_sub, part_plane, part_offset, part_length}
   ));
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
                    word_valid && !word_ready |=> word_valid && $stable(
       word_data
   ));
 
-  // entries in flight fit the record queue
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) outstanding_reg <= OUTSTANDING_MAX);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) issue_valid_pipe_reg[2] |-> record_in_ready);
+  // the look-ahead queue never overflows and a word is loaded only when one is there
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count_reg <= QUEUE_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) push && !pop |-> queue_count_reg < QUEUE_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> next_valid);
 
   // bits are taken only from the window and never past the part
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fire |-> reader_ready);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) {14'd0, consume} <= bits_left);
+  assert property (@(posedge clk) disable iff (!rst_n) consume != 2'd0 |-> reader_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) {{(LENGTH_BITS - 2) {1'b0}}, consume} <= bits_left);
 
-  // a set state only moves forward and a significance bit is never cleared
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) vis_active_reg |-> set_next >= vis_set_reg);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) vis_active_reg |-> (sig_next & vis_sig_reg) == vis_sig_reg);
+  // an entry leaves IDLE only after the set above it split: table words below level 1 are
+  // activated by an L split, and entry beta of a level-1 word by its band's group set
+  logic [WORDS-1:0] activated_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      activated_reg <= '0;
+    end else begin
+      if (child_en) activated_reg[child_addr] <= 1'b1;
+      if (members_en) begin
+        for (int m = 0; m < 4; m++) begin
+          if (members_mask[m]) activated_reg[members_addr+(WORD_BITS'(m)<<block_shift)] <= 1'b1;
+        end
+      end
+    end
+  end
 
-  // refinement neither changes a set nor finds new coefficients
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-                   vis_active_reg && !sort_reg |-> set_next == vis_set_reg && sig_next == vis_sig_reg);
+  wire level_word = !next_is_group && (next_phase > 3'd2);
+  wire level1_word = !next_is_group && (next_phase == 3'd2);
+  wire any_active = (load_word[23:22] != SET_IDLE) || (load_word[17:16] != SET_IDLE) ||
+      (load_word[11:10] != SET_IDLE) || (load_word[5:4] != SET_IDLE);
 
-  // a lane finishes only with every write settled
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) done |-> quiet && !vis_active_reg);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) start |-> lane_state_reg == 3'd0);
+  activated_below: assert property (@(posedge clk) disable iff (!rst_n || flush)
+      load && level_word && any_active |-> activated_reg[next_addr]);
+  generate
+    for (genvar band = 1; band < 4; band++) begin : g_band
+      activated_by_band: assert property (@(posedge clk) disable iff (!rst_n || flush)
+          load && level1_word |->
+          ((load_word[6*band+4+:2] != SET_IDLE) == (next_group_data[6*band+4+:2] == SET_DONE)));
+    end
+  endgenerate
+
+  // a lane finishes with every write settled and nothing in flight
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   done |-> !update_busy && !dec_active && !f1_valid && !f2_valid_reg && queue_count_reg == 3'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> lane_state_reg == 3'd0);
 
 endmodule
 
 bind icu_dec_lane icu_dec_lane_chk #(
     .LENGTH_BITS(LENGTH_BITS),
-    .QUAD_BITS  (QUAD_BITS),
-    .ADDR_BITS  (ADDR_BITS)
+    .WORDS      (WORDS),
+    .WORD_BITS  (WORD_BITS),
+    .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_dec_lane_chk (.*);

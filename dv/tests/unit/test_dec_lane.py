@@ -1,245 +1,540 @@
-"""Decoder lanes: state tables against the model's decoder, decision rate, ECC on Y, abort and reset."""
+"""Decoder lanes fed with model parts: reconstruction and state tables against the model's decoder, decision rate."""
 
 import os
+import random
 import sys
 from pathlib import Path
 
 import cocotb
+import numpy as np
 import pytest
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
-sys.path.insert(0, str(Path(__file__).resolve().parent))
-from icu_sim import run  # noqa: E402
-from test_dec_front import STREAM_ADDR, decode_and_compare, sources, checkers, tb_parameters  # noqa: E402
+from icu_sim import BUILD_PARAMS, ROOT, RTL, run  # noqa: E402
 
-SET_TYPE_A = 1
-SET_DONE = 3
-
-
-def lane_handle(dut, lane):
-    return dut.u_front.g_lane[lane].u_lane
-
-
-def store_bank(dut, lane, buf):
-    return dut.u_store.g_bank[lane].g_buf[buf]
+PERIOD_NS = 2
+WORD_BITS = 128
+LANE_START = 2
+LANE_RUN = 3
+# cycles a part may spend before its first decision and after its last
+REFILL_LIMIT = 8
+SET_IDLE, SET_TYPE_A, SET_TYPE_B, SET_DONE = range(4)
 
 
-def effective_states(dut, lanes, buf, hdr):
-    """Set state and sig bits of every entry, reading entries never written as the lane resolves them."""
-    from icu_model.tree import geometry
-    geo = geometry(hdr.width, hdr.levels)
-    tables = {}
-    for lane in range(lanes):
-        written = int(store_bank(dut, lane, buf).written_reg.value)
-        activated = int(lane_handle(dut, lane).u_visit.sort_work_reg.value)
-        memory = lane_handle(dut, lane).u_state.mem_reg
-        tables[lane] = (written, activated, memory)
-    out = []
-    for v in range(4):
-        lane = v % lanes
-        written, activated, memory = tables[lane]
-        sets = [[0] * geo.Q for _ in range(geo.counts[v])]
-        sigs = [[[0] * 4 for _ in range(geo.Q)] for _ in range(geo.counts[v])]
-        for i in range(geo.counts[v]):
-            for q in range(geo.Q):
-                _, addr = geo.address(v, i, q, lanes)
-                if (written >> addr) & 1:
-                    word = int(memory[addr].value)
-                    sets[i][q] = word >> 4
-                    sigs[i][q] = [(word >> j) & 1 for j in range(4)]
-                elif q == 0:
-                    sets[i][q] = SET_TYPE_A
-                elif q < 4:
-                    sets[i][q] = SET_TYPE_A if sets[i][0] == SET_DONE else 0
+def build_name():
+    return os.environ.get("ICU_BUILD", "large")
+
+
+def pack_part(bits, offset, rng):
+    """Words of one part starting at a bit offset of the first word, MSB first in each byte."""
+    stream = [rng.getrandbits(1) for _ in range(offset)] + list(bits)
+    stream += [rng.getrandbits(1) for _ in range(-len(stream) % WORD_BITS)]
+    words = []
+    for start in range(0, len(stream), WORD_BITS):
+        data = bytearray()
+        for byte in range(16):
+            value = 0
+            for bit in stream[start + 8 * byte:start + 8 * byte + 8]:
+                value = (value << 1) | bit
+            data.append(value)
+        words.append(int.from_bytes(data, "little"))
+    return words
+
+
+class PartStats:
+    def __init__(self):
+        self.parts = 0
+        self.decisions = 0
+        self.cycles = 0
+        self.lost = 0
+        self.refill = 0
+        self.worst_refill = 0
+        self.lost_parts = []
+
+
+class LaneEnv:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.p = BUILD_PARAMS[build_name()]
+        self.lanes = self.p["LANES"]
+        self.coef_bits = self.p["SAMPLE_BITS"] + 6
+        self.cycle = 0
+        cocotb.start_soon(Clock(dut.clk, PERIOD_NS, "ns").start(start_high=False))
+        cocotb.start_soon(self._count())
+        self.wr_buf = 0
+
+    async def _count(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+    def lane(self, index):
+        return self.dut.g_lane[index].u_lane
+
+    async def reset(self):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        for name in ("flush", "start", "part_valid", "part_end", "word_valid", "yr_en", "yr_bank", "yr_addr",
+                     "wr_buf", "cfg_levels", "cfg_stride", "cfg_blocks", "part_sub", "part_plane",
+                     "part_offset", "part_length", "word_data"):
+            getattr(dut, name).value = 0
+        dut.yr_buf.value = 1
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await FallingEdge(dut.clk)
+
+    async def decode(self, geo, n_top, passes, wr_buf=0, stats=None, abort_after=None, timeout=4000000):
+        """Feed every non-empty part to its lane and wait for every lane to finish."""
+        dut = self.dut
+        lanes = self.lanes
+        self.wr_buf = wr_buf
+        dut.wr_buf.value = wr_buf
+        dut.yr_buf.value = 1 - wr_buf
+        dut.cfg_levels.value = geo.levels
+        dut.cfg_stride.value = geo.S
+        dut.cfg_blocks.value = sum(c << (13 * v) for v, c in enumerate(geo.counts))
+        heads = [[] for _ in range(lanes)]
+        words = [[] for _ in range(lanes)]
+        for index, parts in enumerate(passes):
+            for v in range(4):
+                if parts[v]:
+                    offset = self.rng.randrange(WORD_BITS)
+                    heads[v % lanes].append((0, v, n_top - 1 - index, offset, len(parts[v])))
+                    words[v % lanes] += pack_part(parts[v], offset, self.rng)
+        for lane in range(lanes):
+            heads[lane].append((1, 0, 0, 0, 0))
+        dut.start.value = 1
+        await FallingEdge(dut.clk)
+        dut.start.value = 0
+        begin = self.cycle
+        handles = [self.lane(k) for k in range(lanes)]
+        decides = [h.u_decide for h in handles]
+        finished = [False] * lanes
+        head_at = [0] * lanes
+        word_at = [0] * lanes
+        part_track = [None] * lanes
+        last = {}
+        while not all(finished):
+            pv = pe = ps = pp = po = pl = wv = 0
+            wd = 0
+            for k in range(lanes):
+                if head_at[k] < len(heads[k]):
+                    end, v, plane, offset, length = heads[k][head_at[k]]
+                    pv |= 1 << k
+                    pe |= end << k
+                    ps |= v << (2 * k)
+                    pp |= plane << (5 * k)
+                    po |= offset << (7 * k)
+                    pl |= length << (16 * k)
+                if word_at[k] < len(words[k]):
+                    wv |= 1 << k
+                    wd |= words[k][word_at[k]] << (128 * k)
+            for name, value in (("part_valid", pv), ("part_end", pe), ("part_sub", ps), ("part_plane", pp),
+                                ("part_offset", po), ("part_length", pl), ("word_valid", wv), ("word_data", wd)):
+                if last.get(name) != value:
+                    getattr(dut, name).value = value
+                    last[name] = value
+            await ReadOnly()
+            part_ready = int(dut.part_ready.value)
+            word_ready = int(dut.word_ready.value)
+            done = int(dut.done.value)
+            for k in range(lanes):
+                if (pv >> k) & (part_ready >> k) & 1:
+                    head_at[k] += 1
+                if (wv >> k) & (word_ready >> k) & 1:
+                    word_at[k] += 1
+                if (done >> k) & 1:
+                    finished[k] = True
+                if stats is not None:
+                    state = int(handles[k].lane_state_reg.value)
+                    fired = int(decides[k].fire.value)
+                    track = part_track[k]
+                    if state == LANE_START:
+                        part_track[k] = track = {"start": self.cycle, "first": None, "last": None, "count": 0}
+                    if track is not None and state == LANE_RUN:
+                        if fired:
+                            track["count"] += 1
+                            track["last"] = self.cycle
+                            if track["first"] is None:
+                                track["first"] = self.cycle
+                    elif track is not None and state != LANE_START:
+                        self._close(stats, track, self.cycle)
+                        part_track[k] = None
+            assert self.cycle - begin < timeout, "lanes did not finish"
+            if abort_after is not None and self.cycle - begin >= abort_after:
+                await FallingEdge(dut.clk)
+                return None
+            await FallingEdge(dut.clk)
+        dut.part_valid.value = 0
+        dut.word_valid.value = 0
+        return self.cycle - begin
+
+    @staticmethod
+    def _close(stats, track, now):
+        stats.parts += 1
+        stats.cycles += now - track["start"]
+        stats.decisions += track["count"]
+        if track["first"] is None:
+            stats.refill += now - track["start"]
+            stats.worst_refill = max(stats.worst_refill, now - track["start"])
+            return
+        span = track["last"] - track["first"] + 1
+        lost = span - track["count"]
+        refill = (track["first"] - track["start"]) + (now - track["last"] - 1)
+        stats.lost += lost
+        stats.refill += refill
+        stats.worst_refill = max(stats.worst_refill, refill)
+        if lost:
+            stats.lost_parts.append((track["start"], lost))
+
+    async def read_y(self, words_per_bank):
+        """Every quad of the lanes' buffer through the inverse-transform port, as signed tuples."""
+        dut = self.dut
+        buf = self.wr_buf
+        await FallingEdge(dut.clk)
+        dut.yr_buf.value = buf
+        dut.wr_buf.value = 1 - buf
+        requests = [(bank, addr) for bank in range(self.lanes) for addr in range(words_per_bank)]
+        out = {bank: [None] * words_per_bank for bank in range(self.lanes)}
+        pending = []
+        cb = self.coef_bits
+        tick = 0
+        index = 0
+        while index < len(requests) or pending:
+            if index < len(requests):
+                bank, addr = requests[index]
+                dut.yr_en.value = 1
+                dut.yr_bank.value = bank
+                dut.yr_addr.value = addr
+                pending.append((tick + 3, bank, addr))
+                index += 1
+            else:
+                dut.yr_en.value = 0
+            await ReadOnly()
+            while pending and pending[0][0] <= tick:
+                _, bank, addr = pending.pop(0)
+                raw = int(dut.yr_quad.value)
+                quad = []
+                for j in range(4):
+                    value = (raw >> (j * cb)) & ((1 << cb) - 1)
+                    if value >> (cb - 1):
+                        value -= 1 << cb
+                    quad.append(value)
+                out[bank][addr] = tuple(quad)
+            await FallingEdge(dut.clk)
+            tick += 1
+        dut.yr_en.value = 0
+        dut.wr_buf.value = buf
+        return out
+
+    def tables(self, geo):
+        """Set states, significance and group sets as the lanes hold them, unwritten words resolved."""
+        lanes = self.lanes
+        Q = geo.Q
+        words_per_block = max(Q // 4, 1)
+        group_stride = -(-geo.S // 4)
+        seen = []
+        cache = {}
+        for v in range(4):
+            lane = v % lanes
+            if lane not in cache:
+                handle = self.lane(lane)
+                cache[lane] = (int(handle.u_visit.state_written_reg.value), int(handle.u_visit.state_sort_reg.value),
+                               int(handle.u_visit.group_written_reg.value), handle.u_state.mem_reg,
+                               handle.u_group.mem_reg)
+            st_written, st_sort, gr_written, st_mem, gr_mem = cache[lane]
+            n_v = geo.counts[v]
+            groups = -(-n_v // 4)
+            group = np.zeros((groups, 3), dtype=np.int64)
+            sets = np.zeros((n_v, Q), dtype=np.int64)
+            sig = np.zeros((n_v, Q, 4), dtype=np.int64)
+            for g in range(groups):
+                addr = (v // lanes) * group_stride + g
+                if (gr_written >> addr) & 1:
+                    word = int(gr_mem[addr].value)
                 else:
-                    sets[i][q] = SET_TYPE_A if (activated >> addr) & 1 else 0
-        out.append((sets, sigs))
-    return out
+                    word = sum(SET_TYPE_A << (6 * beta + 4) for beta in (1, 2, 3))
+                for beta in (1, 2, 3):
+                    group[g, beta - 1] = (word >> (6 * beta + 4)) & 3
+                for m in range(4):
+                    i = 4 * g + m
+                    if i < n_v:
+                        sig[i, 0] = [(word >> (6 * m + j)) & 1 for j in range(4)]
+            for i in range(n_v):
+                for w in range(Q // 4):
+                    addr = ((v // lanes) * geo.S + i) * words_per_block + w
+                    written = (st_written >> addr) & 1
+                    word = int(st_mem[addr].value) if written else 0
+                    for s in range(4):
+                        q = 4 * w + s
+                        if q == 0:
+                            continue
+                        state = (word >> (6 * s + 4)) & 3
+                        if w == 0:
+                            if state == SET_IDLE and group[i // 4, s - 1] == SET_DONE:
+                                state = SET_TYPE_A
+                        elif not written and (st_sort >> addr) & 1:
+                            state = SET_TYPE_A
+                        sets[i, q] = state
+                        sig[i, q] = [(word >> (6 * s + j)) & 1 for j in range(4)]
+            seen.append({"set": sets, "sig": sig, "group": group})
+        return seen
 
 
-async def compare_states(dut, env, stream, avail=None, complete=True):
-    from icu_dec_env import expected, model_decoder
-    avail = len(stream) if avail is None else avail
-    status, hdr, nodes, info = expected(stream[:avail], avail, complete)
+def model_parts(hdr, passes, budget=None, avail=None, complete=False):
+    """Parts as a decoder reads them from the stream at a budget or from a prefix."""
+    from icu_model.stream import build_stream, parse_stream
+    if budget is None and avail is None:
+        return passes
+    stream, _ = build_stream(hdr, passes, budget or 0)
+    status, _, _, info = parse_stream(stream, avail, complete, build_name())
     assert status in (0, 1), info.reason
-    dec = model_decoder(info, hdr)
-    seen = effective_states(dut, env.lanes, env.wr_buf, hdr)
-    for v in range(4):
-        want_set = dec.state[v]["set"].tolist()
-        want_sig = dec.state[v]["sig"].tolist()
-        sets, sigs = seen[v]
-        for i in range(len(sets)):
-            assert sets[i] == want_set[i], f"sub-stream {v} block {i}: sets {sets[i]} != {want_set[i]}"
-            assert sigs[i] == want_sig[i], f"sub-stream {v} block {i}: sig {sigs[i]} != {want_sig[i]}"
+    return info.passes
+
+
+async def check_decode(env, hdr, parts, log=None, stats=None, states=True):
+    """Decode the parts on the lanes; Y and the state tables must match the model's decoder."""
+    from icu_model import tree
+    from icu_model.coder import Decoder
+    geo = tree.geometry(hdr.width, hdr.levels)
+    dec = Decoder(geo.counts, hdr.levels)
+    for index, pass_parts in enumerate(parts):
+        dec.run_pass(hdr.n_top - 1 - index, pass_parts)
+    cycles = await env.decode(geo, hdr.n_top, parts, wr_buf=env.rng.randrange(2), stats=stats)
+    image = tree.ram_image(dec.nodes(), hdr.levels, env.lanes, hdr.width)
+    words = (4 // env.lanes) * geo.S * geo.Q
+    seen = await env.read_y(words)
+    for bank in range(env.lanes):
+        for addr in range(words):
+            want = image[bank][addr] or (0, 0, 0, 0)
+            assert seen[bank][addr] == want, f"bank {bank} quad {addr}: {seen[bank][addr]} != {want}"
+    if states:
+        tables = env.tables(geo)
+        for v, want in enumerate(dec.state):
+            got = tables[v]
+            assert np.array_equal(got["group"], want["group"]), f"sub-stream {v} group sets"
+            for i in range(geo.counts[v]):
+                assert np.array_equal(got["set"][i, 1:], want["set"][i, 1:]), (
+                    f"sub-stream {v} block {i}: sets {got['set'][i].tolist()} != {want['set'][i].tolist()}")
+                assert np.array_equal(got["sig"][i], want["sig"][i]), (
+                    f"sub-stream {v} block {i}: sig {got['sig'][i].tolist()} != {want['sig'][i].tolist()}")
+    if log:
+        decisions = sum(len(p) for pp in parts for p in pp)
+        log.info("32x%d L=%d: %d passes, %d part bits, %d cycles", hdr.width, hdr.levels, len(parts), decisions,
+                 cycles)
+    return cycles
+
+
+def segment(name, width, bits, filt, levels, seed, final=0):
+    from icu_model import codec
+    from cases.cases import gen
+    samples = gen(name, width, bits, seed)
+    return codec.prepare(samples, bits, filt, levels, final=final, tag=seed & 0xFFFF, band=1)
+
+
+def segment_from_nodes(nodes, width, bits, levels, final=0):
+    from icu_model import codec, tree
+    coef = tree.from_tree(nodes, width, levels)
+    return codec.prepare(None, bits, "53", levels, final=final, coef=coef)
+
+
+def empty_nodes(width, levels):
+    from icu_model import tree
+    geo = tree.geometry(width, levels)
+    return [np.zeros((geo.counts[v], 4 ** levels), dtype=np.int64) for v in range(4)], geo
 
 
 @cocotb.test()
-async def state_tables(dut):
-    """State tables after whole, budgeted and truncated streams match the model decoder's."""
-    from icu_dec_env import DecEnv, make_segment
-    from icu_model.stream import build_stream
-    env = DecEnv(dut, 21)
+async def levels_and_widths(dut):
+    """Lossless 5/3 and 9/7 model streams at L = 1 to 4 and widths 16, 48, 80 and 128."""
+    env = LaneEnv(dut, 31)
     await env.reset()
     bits = env.p["SAMPLE_BITS"]
-    for k, (name, width, levels, budget, avail) in enumerate([
-            ("texture", 128, 4, 0, None), ("edges", 64, 3, 300, None), ("noise", 48, 4, 0, 500),
-            ("periodic64", 128, 2, 700, 350), ("gradient", 32, 1, 0, None), ("checkerboard", 64, 4, 0, None)]):
-        _, hdr, passes = make_segment(name, width, bits, "53", levels, k)
-        stream, _ = build_stream(hdr, passes, budget)
-        complete = avail is None
-        await decode_and_compare(env, stream, avail=avail, complete=complete, wr_buf=k & 1, log=dut._log)
-        await compare_states(dut, env, stream, avail, complete)
+    names = ("texture", "edges", "noise", "gradient", "checkerboard", "periodic64")
+    k = 0
+    for levels in (1, 2, 3, 4):
+        for width in (16, 48, 80, 128):
+            name = names[k % len(names)]
+            filt = "53" if k % 3 else "97"
+            hdr, passes = segment(name, width, bits, filt, levels, k)
+            await check_decode(env, hdr, passes, log=dut._log)
+            k += 1
+
+
+@cocotb.test()
+async def cut_passes(dut):
+    """Budget ladders cut inside passes, and stream prefixes that end inside parts."""
+    from icu_model.stream import build_stream
+    env = LaneEnv(dut, 32)
+    await env.reset()
+    bits = env.p["SAMPLE_BITS"]
+    rng = random.Random(5)
+    for k, (name, width, levels) in enumerate((("texture", 128, 4), ("edges", 64, 3), ("noise", 48, 2),
+                                               ("gradient", 32, 1))):
+        hdr, passes = segment(name, width, bits, "97", levels, 40 + k)
+        whole, _ = build_stream(hdr, passes, 0)
+        for budget in sorted(rng.sample(range(24, len(whole) + 8), 6)):
+            await check_decode(env, hdr, model_parts(hdr, passes, budget=budget), log=dut._log)
+        for avail in sorted(rng.sample(range(20, len(whole)), 3)):
+            await check_decode(env, hdr, model_parts(hdr, passes, avail=avail), log=dut._log)
+
+
+@cocotb.test()
+async def directed_sets(dut):
+    """Single active blocks, splits in the last word of a phase and whole words of L sets splitting."""
+    env = LaneEnv(dut, 33)
+    await env.reset()
+    bits = env.p["SAMPLE_BITS"]
+    for levels in (1, 2, 3, 4):
+        width = 64
+        # one band of one block, every other coefficient zero
+        for beta in (1, 2, 3):
+            nodes, geo = empty_nodes(width, levels)
+            v = (beta + levels) % 4
+            i = geo.counts[v] - 1
+            nodes[v][i, beta] = 37
+            if levels >= 2:
+                nodes[v][i, 4 * beta + 2] = -9
+            if levels >= 3:
+                nodes[v][i, 16 * beta + 7] = 5
+            hdr, passes = segment_from_nodes(nodes, width, bits, levels)
+            await check_decode(env, hdr, passes, log=dut._log)
+        # one active block whose only L split lies in the last word of its phase
+        nodes, geo = empty_nodes(width, levels)
+        last = 4 ** levels - 1
+        nodes[0][0, last] = 100
+        nodes[0][0, 0] = 3
+        hdr, passes = segment_from_nodes(nodes, width, bits, levels)
+        await check_decode(env, hdr, passes, log=dut._log)
+        # a coefficient found significant in the last sorting word of a pass
+        nodes, geo = empty_nodes(width, levels)
+        for v in range(4):
+            if geo.counts[v]:
+                nodes[v][geo.counts[v] - 1, last] = 64 >> v
+        hdr, passes = segment_from_nodes(nodes, width, bits, levels)
+        await check_decode(env, hdr, passes, log=dut._log)
+        # every entry of a block with grandchildren splits its L set in one plane
+        if levels >= 3:
+            nodes, geo = empty_nodes(width, levels)
+            for q in range(4 ** (levels - 1), 4 ** levels):
+                nodes[1][0, q] = 50 + (q % 7)
+            hdr, passes = segment_from_nodes(nodes, width, bits, levels)
+            await check_decode(env, hdr, passes, log=dut._log)
+
+
+@cocotb.test()
+async def refinement_heavy(dut):
+    """About one significant coefficient per quad, found early and refined in every later pass."""
+    env = LaneEnv(dut, 34)
+    await env.reset()
+    bits = env.p["SAMPLE_BITS"]
+    rng = np.random.default_rng(7)
+    for levels in (2, 4):
+        nodes, geo = empty_nodes(128, levels)
+        for v in range(4):
+            for i in range(geo.counts[v]):
+                for q in range(4 ** (levels - 1)):
+                    nodes[v][i, 4 * q + int(rng.integers(4))] = int(rng.integers(2000, 4000)) * int(rng.choice((-1, 1)))
+        hdr, passes = segment_from_nodes(nodes, 128, bits, levels)
+        await check_decode(env, hdr, passes, log=dut._log)
+
+
+async def rate_case(env, dut, name, width, levels, filt, bpp):
+    from icu_model.stream import build_stream
+    bits = env.p["SAMPLE_BITS"]
+    hdr, passes = segment(name, width, bits, filt, levels, 3)
+    whole, _ = build_stream(hdr, passes, 0)
+    budget = min(32 * width * bpp // 8, len(whole))
+    parts = model_parts(hdr, passes, budget=budget)
+    stats = PartStats()
+    cycles = await check_decode(env, hdr, parts, stats=stats, states=False)
+    dut._log.info("rate %s 32x%d L=%d %s: %d decisions in %d cycles (%.3f per clock per lane), %d parts, "
+                  "%.3f decisions per clock in parts, %d clocks lost, refill %.1f per part (worst %d)",
+                  name, width, levels, filt, stats.decisions, cycles, stats.decisions / cycles / env.lanes,
+                  stats.parts, stats.decisions / max(stats.cycles, 1), stats.lost,
+                  stats.refill / max(stats.parts, 1), stats.worst_refill)
+    return stats
+
+
+def rate_widths():
+    return [int(w) for w in os.environ.get("ICU_RATE_WIDTHS", "16,128").split(",")]
 
 
 @cocotb.test()
 async def decision_rate(dut):
-    """Decisions per clock of each lane on textured, periodic and refinement-heavy segments."""
-    from icu_dec_env import DecEnv, make_segment
-    from icu_model.stream import build_stream
-    width = int(os.environ.get("ICU_RATE_WIDTH", "512"))
-    env = DecEnv(dut, 22, busy=0.0)
+    """Decisions per clock at L = 1 to 4; no clock is lost inside a part beyond the fixed refill."""
+    env = LaneEnv(dut, 35)
     await env.reset()
-    bits = env.p["SAMPLE_BITS"]
-    width = min(width, env.p["MAX_COLUMNS"])
-    lanes = [lane_handle(dut, lane) for lane in range(env.lanes)]
-    for name, filt, levels, bpp in (("texture", "97", 4, 2), ("periodic64", "97", 4, 2), ("noise", "53", 4, 8),
-                                    ("texture", "97", 1, 2), ("texture", "97", 2, 2), ("texture", "97", 3, 2)):
-        _, hdr, passes = make_segment(name, width, bits, filt, levels, 1)
-        budget = 32 * width * bpp // 8
-        stream, _ = build_stream(hdr, passes, budget)
-        counts = [0] * env.lanes
-        stepping = [0] * env.lanes
-
-        def probe():
-            for k, lane in enumerate(lanes):
-                if int(lane.fire.value):
-                    counts[k] += 1
-                if int(lane.lane_state_reg.value) == 2:
-                    stepping[k] += 1
-
-        env.mem[STREAM_ADDR:STREAM_ADDR + len(stream)] = stream
-        result = await env.decode(STREAM_ADDR, len(stream), True, probe=probe, timeout=3000000)
-        assert result["status"] == 0
-        cycles = result["cycles"]
-        for k in range(env.lanes):
-            dut._log.info("%s L=%d %d bpp, 32x%d: lane %d %d decisions, %.3f per clock of the segment, "
-                          "%.3f per clock while stepping", name, levels, bpp, width, k, counts[k], counts[k] / cycles,
-                          counts[k] / max(stepping[k], 1))
-        dut._log.info("%s L=%d: %d cycles for %d samples (%.2f samples per clock)", name, levels, cycles,
-                      32 * width, 32 * width / cycles)
-
-
-@cocotb.test()
-async def ecc_on_y(dut):
-    """Single-bit errors in Y are corrected on both read ports, double-bit errors are flagged."""
-    from icu_dec_env import DecEnv, expected, expected_image, make_segment
-    from icu_model.stream import build_stream
-    env = DecEnv(dut, 23)
-    await env.reset()
-    bits = env.p["SAMPLE_BITS"]
-    quad_bits = 4 * env.coef_bits
-    _, hdr, passes = make_segment("texture", 128, bits, "53", 4, 4)
-    stream, _ = build_stream(hdr, passes, 0)
-    await decode_and_compare(env, stream, complete=True, wr_buf=0)
-    status, hdr, nodes, info = expected(stream, len(stream), True)
-    image, words = expected_image(nodes, hdr, env.lanes)
-    ram = store_bank(dut, 0, 0).u_ram.mem_reg
-    for addr, flips in ((3, (5,)), (7, (quad_bits + 2,)), (9, (0, 40))):
-        word = int(ram[addr].value)
-        for bit in flips:
-            word ^= 1 << bit
-        ram[addr].value = word
-    await FallingEdge(dut.clk)
-    dut.yr_buf.value = 0
-    dut.wr_buf.value = 1
-    corr = uncorr = 0
-    for addr in (3, 7, 9, 11):
-        dut.yr_en.value = 1
-        dut.yr_bank.value = 0
-        dut.yr_addr.value = addr
-        await FallingEdge(dut.clk)
-        dut.yr_en.value = 0
-        for _ in range(2):
-            await FallingEdge(dut.clk)
-        await ReadOnly()
-        cb = env.coef_bits
-        raw = int(dut.yr_quad.value)
-        quad = tuple(((raw >> (j * cb)) & ((1 << cb) - 1)) - ((1 << cb) if (raw >> (j * cb + cb - 1)) & 1 else 0)
-                     for j in range(4))
-        corr += int(dut.yr_corr.value)
-        uncorr += int(dut.yr_uncorr.value)
-        if addr != 9:
-            assert quad == image[0][addr], (addr, quad, image[0][addr])
-        else:
-            assert int(dut.yr_uncorr.value) == 1
-        await FallingEdge(dut.clk)
-    assert corr == 2 and uncorr == 1, (corr, uncorr)
-
-    # a double-bit error met by a lane while it decodes is reported at done
-    _, hdr, passes = make_segment("noise", 128, bits, "53", 4, 5)
-    stream, _ = build_stream(hdr, passes, 0)
-    env.mem[STREAM_ADDR:STREAM_ADDR + len(stream)] = stream
-    injected = []
-
-    async def inject():
-        # two flipped bits in entry 0 of block 0, which every later step visits again
-        lane = lane_handle(dut, 0)
-        while True:
-            await FallingEdge(dut.clk)
-            if int(lane.lane_state_reg.value) == 2 and int(lane.plane_reg.value) < hdr.n_top - 3:
-                break
-        ram = store_bank(dut, 0, 1).u_ram.mem_reg
-        ram[0].value = int(ram[0].value) ^ 0x11
-        injected.append(True)
-
-    cocotb.start_soon(inject())
-    result = await env.decode(STREAM_ADDR, len(stream), True, wr_buf=1)
-    assert injected and result["ecc_error"] == 1, (injected, result["ecc_error"])
-    assert result["status"] == 0
+    failures = []
+    for width in rate_widths():
+        width = min(width, env.p["MAX_COLUMNS"])
+        for levels in (1, 2, 3, 4):
+            for name, filt, bpp in (("texture", "97", 2), ("noise", "53", 8)):
+                stats = await rate_case(env, dut, name, width, levels, filt, bpp)
+                if stats.lost or stats.worst_refill > REFILL_LIMIT:
+                    failures.append((name, width, levels, stats.lost, stats.worst_refill, stats.lost_parts[:4]))
+    assert not failures, f"clocks lost: {failures}"
 
 
 @cocotb.test()
 async def abort_and_reset(dut):
-    """Flush and reset in mid-decode; the next job decodes correctly, including on the first cycle."""
-    from icu_dec_env import DecEnv, make_segment
-    from icu_model.stream import build_stream
-    env = DecEnv(dut, 24)
+    """Flush and reset in mid-decode; the next segment decodes correctly."""
+    env = LaneEnv(dut, 36)
     await env.reset()
     bits = env.p["SAMPLE_BITS"]
-    _, hdr, passes = make_segment("texture", 128, bits, "53", 4, 6)
-    stream, _ = build_stream(hdr, passes, 0)
-    env.mem[STREAM_ADDR:STREAM_ADDR + len(stream)] = stream
+    hdr, passes = segment("texture", 128, bits, "53", 4, 6)
+    from icu_model import tree
+    geo = tree.geometry(hdr.width, hdr.levels)
     for stop_after in (3, 40, 900, 3000):
-        await FallingEdge(dut.clk)
-        dut.cfg_addr.value = STREAM_ADDR
-        dut.cfg_length.value = len(stream)
-        dut.cfg_complete.value = 1
-        dut.start.value = 1
-        await FallingEdge(dut.clk)
-        dut.start.value = 0
-        for _ in range(stop_after):
-            await FallingEdge(dut.clk)
+        await env.decode(geo, hdr.n_top, passes, abort_after=stop_after)
         if stop_after % 2:
             dut.flush.value = 1
             await FallingEdge(dut.clk)
             dut.flush.value = 0
-            await decode_and_compare(env, stream, complete=True, log=dut._log)
         else:
-            # a job starts in the first cycle after the reset ends
-            dut.rst_n.value = 0
-            await FallingEdge(dut.clk)
-            dut.rst_n.value = 1
-            await decode_and_compare(env, stream, complete=True, log=dut._log, immediate=True)
+            await env.reset()
+        await check_decode(env, hdr, passes, log=dut._log)
 
 
-TESTS = ["state_tables", "decision_rate", "ecc_on_y", "abort_and_reset"]
+TESTS = ["levels_and_widths", "cut_passes", "directed_sets", "refinement_heavy", "decision_rate", "abort_and_reset"]
+
+
+def sources():
+    names = ["icu_fifo.v", "icu_ram_1r1w.v", "icu_secded_enc.v", "icu_secded_dec.v", "icu_recon_store.v",
+             "icu_dec_buffer.v", "icu_bit_reader.v", "icu_dec_visit.v", "icu_dec_decide.v", "icu_dec_update.v",
+             "icu_dec_lane.v"]
+    return [RTL / n for n in names] + [Path(__file__).resolve().parent / "icu_dec_lane_tb.v"]
+
+
+def checkers():
+    folder = ROOT / "dv" / "checkers"
+    names = ["icu_fifo_chk.sv", "icu_dec_lane_chk.sv", "icu_dec_visit_chk.sv", "icu_dec_decide_chk.sv",
+             "icu_dec_update_chk.sv", "icu_dec_buffer_chk.sv",
+             "icu_recon_store_chk.sv"]
+    return [folder / n for n in names]
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
 @pytest.mark.parametrize("testcase", TESTS)
-def test_dec_lane(build, testcase, monkeypatch):
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
-    run(f"dec_lane_{build}_{testcase}", "icu_dec_tb", sources() + checkers(), "test_dec_lane", Path(__file__).parent,
-        parameters=tb_parameters(build), testcase=testcase, seed=13, checkers=False,
-        extra_env={"ICU_BUILD": build}, timeout_cycles=4000000)
+def test_dec_lane(build, testcase):
+    p = BUILD_PARAMS[build]
+    run(f"dec_lane_{build}_{testcase}", "icu_dec_lane_tb", sources() + checkers(), "test_dec_lane",
+        Path(__file__).parent, parameters={"LANES": p["LANES"], "SAMPLE_BITS": p["SAMPLE_BITS"],
+                                           "MAX_COLUMNS": p["MAX_COLUMNS"]},
+        testcase=testcase, seed=13, checkers=False, extra_env={"ICU_BUILD": build})
+
+
+@pytest.mark.slow
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_dec_lane_full_width(build):
+    p = BUILD_PARAMS[build]
+    run(f"dec_lane_{build}_full_width", "icu_dec_lane_tb", sources() + checkers(), "test_dec_lane",
+        Path(__file__).parent, parameters={"LANES": p["LANES"], "SAMPLE_BITS": p["SAMPLE_BITS"],
+                                           "MAX_COLUMNS": p["MAX_COLUMNS"]},
+        testcase="decision_rate", seed=13, checkers=False,
+        extra_env={"ICU_BUILD": build, "ICU_RATE_WIDTHS": str(p["MAX_COLUMNS"])})

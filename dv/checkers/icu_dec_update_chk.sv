@@ -1,0 +1,23 @@
+module icu_dec_update_chk #(
+    parameter ADDR_BITS = 12
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire flush,
+    input wire yl_rd_en,
+    input wire [3:0] valid_reg,
+    input wire yl_wr_en,
+    input wire busy,
+    input wire op_valid
+);
+
+  // every update reads once and writes once, four clocks apart
+  assert property (@(posedge clk) disable iff (!rst_n || flush) valid_reg[0] |-> ##4 yl_wr_en);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) yl_rd_en |-> valid_reg[0]);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) op_valid |=> busy);
+
+endmodule
+
+bind icu_dec_update icu_dec_update_chk #(
+    .ADDR_BITS(ADDR_BITS)
+) u_dec_update_chk (.*);

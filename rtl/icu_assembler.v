@@ -51,29 +51,35 @@ module icu_assembler #(
   localparam LANE_BITS = (LANES > 1) ? $clog2(LANES) : 1;
   localparam ENTRY_COUNT_BITS = $clog2(2 * MAX_COLUMNS) + 1;
   localparam PLANE_BITS = `ICU_PLANE_BITS;
-  localparam [3:0] SETUP_CYCLES = 4'd5;
+  localparam WIDTH_CODE_BITS = 5;
+  localparam MAX_FIELD_WIDTH = 16;
+  localparam [3:0] SETUP_CYCLES = 4'd6;
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_SETUP = 4'd1;
-  localparam [3:0] ST_COLLECT = 4'd2;
-  localparam [3:0] ST_FIELDS = 4'd3;
-  localparam [3:0] ST_PARTS = 4'd4;
-  localparam [3:0] ST_PAD = 4'd5;
-  localparam [3:0] ST_DRAIN = 4'd6;
-  localparam [3:0] ST_CRC_BYTES = 4'd7;
-  localparam [3:0] ST_CRC_APPEND = 4'd8;
-  localparam [3:0] ST_FLUSH = 4'd9;
-  localparam [3:0] ST_PASS_START = 4'd10;
+  localparam [3:0] ST_PASS_START = 4'd2;
+  localparam [3:0] ST_PASS_WIDTH = 4'd3;
+  localparam [3:0] ST_PASS_ROOM = 4'd4;
+  localparam [3:0] ST_COLLECT = 4'd5;
+  localparam [3:0] ST_CODE = 4'd6;
+  localparam [3:0] ST_FIELDS = 4'd7;
+  localparam [3:0] ST_PARTS = 4'd8;
+  localparam [3:0] ST_FILL = 4'd9;
+  localparam [3:0] ST_PAD = 4'd10;
+  localparam [3:0] ST_DRAIN = 4'd11;
+  localparam [3:0] ST_CRC_BYTES = 4'd12;
+  localparam [3:0] ST_CRC_APPEND = 4'd13;
+  localparam [3:0] ST_FLUSH = 4'd14;
 
-  // field width from the geometry
+  // geometry bound w
   wire [2:0] unused_quad_shift;
   wire [ENTRY_COUNT_BITS-1:0] unused_stride;
   wire [4*ENTRY_COUNT_BITS-1:0] unused_limit;
-  wire [4:0] field_width;
+  wire [WIDTH_CODE_BITS-1:0] field_width;
 
   icu_enc_geometry #(
       .ENTRY_COUNT_BITS(ENTRY_COUNT_BITS),
-      .FIELD_WIDTH_BITS(5)
+      .FIELD_WIDTH_BITS(WIDTH_CODE_BITS)
   ) u_geometry (
       .clk(clk),
       .rst_n(rst_n),
@@ -89,11 +95,18 @@ module icu_assembler #(
   reg [3:0] setup_count_reg;
   reg [PLANE_BITS-1:0] plane_reg;
   reg [1:0] sub_reg;
+  reg [2:0] field_index_reg;
   reg limited_reg;
+  reg [WIDTH_CODE_BITS-1:0] width_bound_reg;
+  reg [2:0] code_bits_reg;
   reg [ROOM_BITS-1:0] room_left_reg;
   reg [ROOM_BITS-1:0] body_bits_reg;
-  reg [ROOM_BITS-1:0] remaining_reg;
+  reg [ROOM_BITS:0] pass_room_reg;
+  reg [WIDTH_CODE_BITS-1:0] cut_width_reg;
+  reg [ROOM_BITS:0] remaining_reg;
   reg [LENGTH_BITS-1:0] length_reg[0:3];
+  reg [LENGTH_BITS-1:0] length_or_reg;
+  reg [WIDTH_CODE_BITS-1:0] code_reg;
   reg [LENGTH_BITS:0] left_reg;
   reg cut_reg;
   reg [2:0] cut_sub_reg;
@@ -134,17 +147,44 @@ module icu_assembler #(
   wire current_valid = lane_part_valid[sub_lane];
   wire [LENGTH_BITS-1:0] current_length = lane_part_bits[sub_lane*LENGTH_BITS+:LENGTH_BITS];
   wire [POINTER_BITS-1:0] current_progress = lane_part_progress[sub_lane*POINTER_BITS+:POINTER_BITS];
-  wire [ROOM_BITS-1:0] current_length_wide = {{(ROOM_BITS - LENGTH_BITS) {1'b0}}, current_length};
-  wire [ROOM_BITS-1:0] progress_bits = {
-    {(ROOM_BITS - POINTER_BITS - 6) {1'b0}}, current_progress, 6'd0
+  wire [ROOM_BITS:0] current_length_wide = {{(ROOM_BITS + 1 - LENGTH_BITS) {1'b0}}, current_length};
+  wire [ROOM_BITS:0] progress_bits = {
+    {(ROOM_BITS + 1 - POINTER_BITS - 6) {1'b0}}, current_progress, 6'd0
   };
-  wire [ROOM_BITS-1:0] fields_bits = {{(ROOM_BITS - 7) {1'b0}}, field_width, 2'b00};
-  wire fields_cut = limited_reg && (room_left_reg[ROOM_BITS-1:7] == {(ROOM_BITS - 7) {1'b0}}) &&
-      (room_left_reg[6:0] < {field_width, 2'b00});
+
+  // cut-pass width: w_c counts the widths k below w with room - c - 4k >= 2^k
+  reg [WIDTH_CODE_BITS-1:0] cut_width;
+  integer k;
+  always @(*) begin
+    cut_width = {WIDTH_CODE_BITS{1'b0}};
+    for (k = 0; k < MAX_FIELD_WIDTH; k = k + 1) begin
+      if (!pass_room_reg[ROOM_BITS] && (pass_room_reg >= (37'd1 << k) + 37'd4 * k) && (k < width_bound_reg))
+        cut_width = k[WIDTH_CODE_BITS-1:0] + 1'b1;
+    end
+  end
+
+  // whole-pass width: bit length of the longest part
+  reg [WIDTH_CODE_BITS-1:0] whole_width;
+  integer b;
+  always @(*) begin
+    whole_width = {WIDTH_CODE_BITS{1'b0}};
+    for (b = 0; b < LENGTH_BITS; b = b + 1) begin
+      if (length_or_reg[b]) whole_width = b[WIDTH_CODE_BITS-1:0] + 1'b1;
+    end
+  end
+
+  reg [2:0] code_bits;
+  always @(*) begin
+    code_bits = 3'd0;
+    for (b = 0; b < WIDTH_CODE_BITS; b = b + 1) begin
+      if (width_bound_reg[b]) code_bits = b[2:0] + 1'b1;
+    end
+  end
 
   wire collect_take = (state_reg == ST_COLLECT) && current_valid;
   wire collect_cut_length = limited_reg && (current_length_wide > remaining_reg);
-  wire collect_cut_progress = (state_reg == ST_COLLECT) && !current_valid && limited_reg && (progress_bits > remaining_reg);
+  wire collect_cut_progress = (state_reg == ST_COLLECT) && !current_valid && limited_reg &&
+      (progress_bits > remaining_reg);
 
   // chunk to append
   reg append_valid;
@@ -153,12 +193,16 @@ module icu_assembler #(
   wire room_for_chunk = (count_reg <= 9'd192);
   wire [63:0] read_word = lane_read_data[read_lane_reg*64+:64];
   wire [63:0] read_mask = ~({64{1'b1}} >> read_length_reg);
-  wire [63:0] field_value = {{(64 - LENGTH_BITS) {1'b0}}, length_reg[sub_reg]};
-  wire [6:0] field_shift = 7'd64 - {2'b00, field_width};
+  wire [LENGTH_BITS-1:0] field_length = length_reg[field_index_reg[1:0]-1'b1];
+  wire [63:0] field_value = {{(64 - LENGTH_BITS) {1'b0}}, field_length};
+  wire [63:0] code_value = {{(64 - WIDTH_CODE_BITS) {1'b0}}, code_reg};
+  wire [6:0] field_shift = 7'd64 - {2'b00, code_reg};
+  wire [6:0] code_shift = 7'd64 - {4'b0000, code_bits_reg};
   wire [2:0] pad_bits = 3'd0 - body_bits_reg[2:0];
-  wire [6:0] cut_field_bits = room_left_reg[6:0];
+  wire fill_last = (room_left_reg <= 36'd64);
 
-  wire part_read = (state_reg == ST_PARTS) && !read_pending_reg && (count_reg <= 9'd128) && (left_reg != {(LENGTH_BITS + 1) {1'b0}});
+  wire part_read = (state_reg == ST_PARTS) && !read_pending_reg && (count_reg <= 9'd128) &&
+      (left_reg != {(LENGTH_BITS + 1) {1'b0}});
   wire part_read_last = (left_reg <= {{(LENGTH_BITS - 6) {1'b0}}, 7'd64});
 
   always @(*) begin
@@ -170,12 +214,17 @@ module icu_assembler #(
       append_data   = read_word & read_mask;
       append_length = read_length_reg;
     end else if ((state_reg == ST_FIELDS) && room_for_chunk) begin
+      append_valid = 1'b1;
+      if (field_index_reg == 3'd0) begin
+        append_data   = code_value << code_shift;
+        append_length = {4'b0000, code_bits_reg};
+      end else begin
+        append_data   = field_value << field_shift;
+        append_length = {2'b00, code_reg};
+      end
+    end else if ((state_reg == ST_FILL) && room_for_chunk) begin
       append_valid  = 1'b1;
-      append_data   = field_value << field_shift;
-      append_length = {2'b00, field_width};
-    end else if ((state_reg == ST_PASS_START) && room_for_chunk && fields_cut) begin
-      append_valid  = 1'b1;
-      append_length = cut_field_bits;
+      append_length = fill_last ? room_left_reg[6:0] : 7'd64;
     end else if ((state_reg == ST_PAD) && room_for_chunk) begin
       append_valid  = 1'b1;
       append_length = {4'd0, pad_bits};
@@ -254,6 +303,9 @@ module icu_assembler #(
   // control
   wire [ROOM_BITS-1:0] budget_room = {1'b0, cfg_budget, 3'b000} - (`ICU_HDR_BYTES + `ICU_CRC_BYTES) * 8;
   wire pass_last = (plane_reg == cfg_final);
+  wire [ROOM_BITS:0] cut_fields_bits = {
+    {(ROOM_BITS + 1 - WIDTH_CODE_BITS - 2) {1'b0}}, cut_width_reg, 2'b00
+  };
   integer l;
 
   always @(posedge clk) begin
@@ -262,10 +314,17 @@ module icu_assembler #(
       setup_count_reg <= 4'd0;
       plane_reg <= {PLANE_BITS{1'b0}};
       sub_reg <= 2'd0;
+      field_index_reg <= 3'd0;
       limited_reg <= 1'b0;
+      width_bound_reg <= {WIDTH_CODE_BITS{1'b0}};
+      code_bits_reg <= 3'd0;
       room_left_reg <= {ROOM_BITS{1'b0}};
       body_bits_reg <= {ROOM_BITS{1'b0}};
-      remaining_reg <= {ROOM_BITS{1'b0}};
+      pass_room_reg <= {(ROOM_BITS + 1) {1'b0}};
+      cut_width_reg <= {WIDTH_CODE_BITS{1'b0}};
+      remaining_reg <= {(ROOM_BITS + 1) {1'b0}};
+      length_or_reg <= {LENGTH_BITS{1'b0}};
+      code_reg <= {WIDTH_CODE_BITS{1'b0}};
       left_reg <= {(LENGTH_BITS + 1) {1'b0}};
       cut_reg <= 1'b0;
       cut_sub_reg <= `ICU_CUT_NONE;
@@ -310,39 +369,49 @@ module icu_assembler #(
           end
         end
 
+        // field bound and width-code size, once per segment
         ST_SETUP: begin
           setup_count_reg <= setup_count_reg + 1'b1;
+          width_bound_reg <= field_width;
+          code_bits_reg   <= code_bits;
           if (setup_count_reg == SETUP_CYCLES)
             state_reg <= (cfg_n_top > cfg_final) ? ST_PASS_START : ST_PAD;
         end
 
-        // room check before the fields of a pass
+        // room after the width code, then w_c, then R
         ST_PASS_START: begin
           sub_reg <= 2'd0;
-          if (fields_cut) begin
-            if (room_for_chunk) begin
-              cut_reg <= 1'b1;
-              cut_sub_reg <= `ICU_CUT_IN_FIELDS;
-              stop_reg <= 1'b1;
-              state_reg <= ST_PAD;
-            end
+          length_or_reg <= {LENGTH_BITS{1'b0}};
+          pass_room_reg <= {1'b0, room_left_reg} - {{(ROOM_BITS - 2) {1'b0}}, code_bits_reg};
+          state_reg <= ST_PASS_WIDTH;
+        end
+
+        ST_PASS_WIDTH: begin
+          cut_width_reg <= cut_width;
+          state_reg <= ST_PASS_ROOM;
+        end
+
+        ST_PASS_ROOM: begin
+          remaining_reg <= pass_room_reg - cut_fields_bits;
+          if (limited_reg && (pass_room_reg[ROOM_BITS] || (pass_room_reg < cut_fields_bits))) begin
+            cut_reg <= 1'b1;
+            cut_sub_reg <= `ICU_CUT_IN_FIELDS;
+            stop_reg <= 1'b1;
+            state_reg <= ST_FILL;
           end else begin
-            remaining_reg <= room_left_reg - fields_bits;
             state_reg <= ST_COLLECT;
           end
         end
 
-        // part lengths, cut where the room ends
+        // part lengths in sub-stream order, cut where the room ends
         ST_COLLECT: begin
           if (collect_take || collect_cut_progress) begin
             if (collect_take && !collect_cut_length) begin
               length_reg[sub_reg] <= current_length;
+              length_or_reg <= length_or_reg | current_length;
               remaining_reg <= remaining_reg - current_length_wide;
               sub_reg <= sub_reg + 1'b1;
-              if (sub_reg == 2'd3) begin
-                sub_reg   <= 2'd0;
-                state_reg <= ST_FIELDS;
-              end
+              if (sub_reg == 2'd3) state_reg <= ST_CODE;
             end else begin
               length_reg[sub_reg] <= remaining_reg[LENGTH_BITS-1:0];
               for (l = 0; l < 4; l = l + 1) begin
@@ -351,16 +420,21 @@ module icu_assembler #(
               cut_reg <= 1'b1;
               cut_sub_reg <= {1'b0, sub_reg};
               stop_reg <= 1'b1;
-              sub_reg <= 2'd0;
-              state_reg <= ST_FIELDS;
+              state_reg <= ST_CODE;
             end
           end
         end
 
+        ST_CODE: begin
+          code_reg <= cut_reg ? cut_width_reg : whole_width;
+          field_index_reg <= 3'd0;
+          state_reg <= ST_FIELDS;
+        end
+
         ST_FIELDS: begin
           if (room_for_chunk) begin
-            sub_reg <= sub_reg + 1'b1;
-            if (sub_reg == 2'd3) begin
+            field_index_reg <= field_index_reg + 1'b1;
+            if (field_index_reg == 3'd4) begin
               sub_reg <= 2'd0;
               last_plane_reg <= plane_reg;
               left_reg <= {1'b0, length_reg[0]};
@@ -389,6 +463,11 @@ module icu_assembler #(
               left_reg <= {1'b0, length_reg[sub_reg+1'b1]};
             end
           end
+        end
+
+        // zero bits to the end of the room for a pass whose fields do not fit
+        ST_FILL: begin
+          if (room_for_chunk && fill_last) state_reg <= ST_PAD;
         end
 
         ST_PAD: begin

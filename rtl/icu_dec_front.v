@@ -79,24 +79,28 @@ module icu_dec_front #(
   localparam CHUNK_BYTES = 32768;
   localparam LANE_BITS = (LANES > 1) ? $clog2(LANES) : 1;
 
-  localparam [3:0] FR_IDLE = 4'd0;
-  localparam [3:0] FR_HEADER = 4'd1;
-  localparam [3:0] FR_CHECK = 4'd2;
-  localparam [3:0] FR_PASS = 4'd3;
-  localparam [3:0] FR_FIELD = 4'd4;
-  localparam [3:0] FR_PART = 4'd5;
-  localparam [3:0] FR_WORDS = 4'd6;
-  localparam [3:0] FR_END = 4'd7;
-  localparam [3:0] FR_CRC_WORDS = 4'd8;
-  localparam [3:0] FR_CRC_BYTES = 4'd9;
-  localparam [3:0] FR_CRC_READ = 4'd10;
-  localparam [3:0] FR_LANE_END = 4'd11;
-  localparam [3:0] FR_LANE_WAIT = 4'd12;
-  localparam [3:0] FR_FINISH = 4'd13;
-  localparam [3:0] FR_DONE = 4'd14;
-  localparam [3:0] FR_DECIDE = 4'd15;
+  localparam STATE_BITS = 5;
+  localparam [STATE_BITS-1:0] FR_IDLE = 5'd0;
+  localparam [STATE_BITS-1:0] FR_HEADER = 5'd1;
+  localparam [STATE_BITS-1:0] FR_CHECK = 5'd2;
+  localparam [STATE_BITS-1:0] FR_PASS = 5'd3;
+  localparam [STATE_BITS-1:0] FR_FIELD = 5'd4;
+  localparam [STATE_BITS-1:0] FR_PART = 5'd5;
+  localparam [STATE_BITS-1:0] FR_WORDS = 5'd6;
+  localparam [STATE_BITS-1:0] FR_END = 5'd7;
+  localparam [STATE_BITS-1:0] FR_CRC_WORDS = 5'd8;
+  localparam [STATE_BITS-1:0] FR_CRC_BYTES = 5'd9;
+  localparam [STATE_BITS-1:0] FR_CRC_READ = 5'd10;
+  localparam [STATE_BITS-1:0] FR_LANE_END = 5'd11;
+  localparam [STATE_BITS-1:0] FR_LANE_WAIT = 5'd12;
+  localparam [STATE_BITS-1:0] FR_FINISH = 5'd13;
+  localparam [STATE_BITS-1:0] FR_DONE = 5'd14;
+  localparam [STATE_BITS-1:0] FR_DECIDE = 5'd15;
+  localparam [STATE_BITS-1:0] FR_PASS_WIDTH = 5'd16;
+  localparam [STATE_BITS-1:0] FR_PASS_ROOM = 5'd17;
+  localparam [STATE_BITS-1:0] FR_CODE = 5'd18;
 
-  reg [3:0] state_reg;
+  reg [STATE_BITS-1:0] state_reg;
   reg [7:0] status_reg;
   reg read_error_reg;
 
@@ -221,6 +225,8 @@ module icu_dec_front #(
   wire [4*BLOCK_BITS-1:0] geo_blocks;
   wire [4*LENGTH_BITS-1:0] geo_part_max;
   wire [4:0] geo_field_bits;
+  wire [2:0] geo_code_bits;
+  wire [POS_BITS-1:0] geo_room;
   wire [POS_BITS-1:0] geo_limit;
   wire geo_limit_is_budget;
 
@@ -255,6 +261,8 @@ module icu_dec_front #(
       .blocks          (geo_blocks),
       .part_max        (geo_part_max),
       .field_bits      (geo_field_bits),
+      .code_bits       (geo_code_bits),
+      .room_bits       (geo_room),
       .limit_bits      (geo_limit),
       .limit_is_budget (geo_limit_is_budget)
   );
@@ -272,17 +280,39 @@ module icu_dec_front #(
   reg [3:0] tail_bytes_reg;
   reg [3:0] byte_count_reg;
 
-  wire [POS_BITS-1:0] room = geo_limit - pos_reg;
-  wire fields_fit = (room >= {{(POS_BITS - 7) {1'b0}}, geo_field_bits, 2'b00});
+  reg budget_set_reg;
+  reg [POS_BITS:0] pass_room_reg;
+  reg [4:0] cut_width_reg;
+  reg [4:0] code_reg;
 
-  // length field at the position
+  wire [POS_BITS-1:0] room = geo_limit - pos_reg;
+  wire code_fits = (room >= {{(POS_BITS - 3) {1'b0}}, geo_code_bits});
+
+  // cut-pass width from the budget room, as the encoder chose it
+  reg [4:0] cut_width;
+  integer k;
+  always @(*) begin
+    cut_width = 5'd0;
+    for (k = 0; k < LENGTH_BITS; k = k + 1) begin
+      if (!pass_room_reg[POS_BITS] && ({{(32 - POS_BITS - 1) {1'b0}}, pass_room_reg} >= (32'd1 << k) + 32'd4 * k) && (k < geo_field_bits))
+        cut_width = k[4:0] + 5'd1;
+    end
+  end
+  wire [POS_BITS:0] cut_fields_bits = {{(POS_BITS - 6) {1'b0}}, cut_width_reg, 2'b00};
+  wire pass_ignored = budget_set_reg && (pass_room_reg[POS_BITS] || (pass_room_reg < cut_fields_bits));
+
+  // width code or length field at the position
+  wire [4:0] read_width = (state_reg == FR_CODE) ? {2'b00, geo_code_bits} : code_reg;
   wire [255:0] window = {swap_bytes(word_reg), swap_bytes(head_data)};
   wire [7:0] field_top = 8'd255 - {1'b0, pos_offset};
   wire [15:0] field_raw = window[field_top-:16];
-  wire [15:0] field_value = field_raw >> (5'd16 - geo_field_bits);
-  wire field_spans = ({1'b0, pos_offset} + {3'd0, geo_field_bits}) > 8'd128;
+  wire [15:0] field_value = field_raw >> (5'd16 - read_width);
+  wire field_spans = ({1'b0, pos_offset} + {3'd0, read_width}) > 8'd128;
   wire [LENGTH_BITS-1:0] sub_part_max = geo_part_max[sub_reg*LENGTH_BITS+:LENGTH_BITS];
-  wire field_ok = aligned && (!field_spans || head_valid);
+  wire field_ok = (read_width == 5'd0) || (aligned && (!field_spans || head_valid));
+  wire [8:0] pass_head_bits = {6'd0, geo_code_bits} + {field_value[6:0], 2'b00};
+  wire code_too_wide = (field_value > {11'd0, geo_field_bits});
+  wire fields_fit = (room >= {{(POS_BITS - 9) {1'b0}}, pass_head_bits});
 
   // part length cut at the body limit
   wire [LENGTH_BITS-1:0] sub_length = length_reg[sub_reg];
@@ -398,7 +428,7 @@ module icu_dec_front #(
   always @(*) begin
     advance = 1'b0;
     case (state_reg)
-      FR_FIELD: advance = !aligned && head_valid;
+      FR_CODE, FR_FIELD: advance = (read_width != 5'd0) && !aligned && head_valid;
       FR_PART: advance = !aligned && head_valid && (cut_length != {LENGTH_BITS{1'b0}});
       FR_WORDS: advance = word_push && more_words;
       FR_CRC_WORDS: advance = (word_index_reg != crc_end_word) && head_valid;
@@ -411,7 +441,7 @@ module icu_dec_front #(
     crc_word_en = 1'b0;
     case (state_reg)
       FR_HEADER: head_pop = head_valid;
-      FR_FIELD, FR_PART, FR_WORDS, FR_CRC_WORDS: begin
+      FR_CODE, FR_FIELD, FR_PART, FR_WORDS, FR_CRC_WORDS: begin
         head_pop = advance;
         crc_word_en = advance;
       end
@@ -463,9 +493,29 @@ module icu_dec_front #(
             end
           end
         end
-        FR_PASS: begin
-          state_reg <= fields_fit ? FR_FIELD : FR_END;
-          if (!fields_fit) cut_sub_reg <= `ICU_CUT_IN_FIELDS;
+        // a pass is ignored when the budget leaves it less than its code and fields, or the body ends first
+        FR_PASS: state_reg <= FR_PASS_WIDTH;
+        FR_PASS_WIDTH: state_reg <= FR_PASS_ROOM;
+        FR_PASS_ROOM: begin
+          if (pass_ignored || !code_fits) begin
+            state_reg   <= FR_END;
+            cut_sub_reg <= `ICU_CUT_IN_FIELDS;
+          end else begin
+            state_reg <= FR_CODE;
+          end
+        end
+        FR_CODE: begin
+          if (field_ok) begin
+            if (code_too_wide) begin
+              status_reg <= `ICU_ST_STREAM_ERROR;
+              state_reg  <= FR_FINISH;
+            end else if (!fields_fit) begin
+              state_reg   <= FR_END;
+              cut_sub_reg <= `ICU_CUT_IN_FIELDS;
+            end else begin
+              state_reg <= FR_FIELD;
+            end
+          end
         end
         FR_FIELD: begin
           if (field_ok) begin
@@ -552,14 +602,25 @@ module icu_dec_front #(
         body_bytes_reg <= {(POS_BITS - 3) {1'b0}};
       end
       FR_CHECK: begin
+        budget_set_reg <= (hdr_budget != 32'd0);
         plane_reg <= hdr_n_top - 5'd1;
         last_plane_reg <= hdr_n_top;
         final_end_reg <= (hdr_final >= hdr_n_top);
       end
+      FR_PASS: begin
+        pass_room_reg <= {1'b0, geo_room} - {1'b0, pos_reg} - {{(POS_BITS - 2) {1'b0}}, geo_code_bits};
+      end
+      FR_PASS_WIDTH: cut_width_reg <= cut_width;
+      FR_CODE: begin
+        if (field_ok) begin
+          code_reg <= field_value[4:0];
+          pos_reg  <= pos_reg + {{(POS_BITS - 3) {1'b0}}, geo_code_bits};
+        end
+      end
       FR_FIELD: begin
         if (field_ok) begin
           length_reg[sub_reg] <= field_value;
-          pos_reg <= pos_reg + {{(POS_BITS - 5) {1'b0}}, geo_field_bits};
+          pos_reg <= pos_reg + {{(POS_BITS - 5) {1'b0}}, code_reg};
           sub_reg <= sub_reg + 2'd1;
           if (sub_reg == 2'd3) last_plane_reg <= plane_reg;
         end

@@ -13,9 +13,8 @@ module icu_desc_check #(
     output wire                         out_bad
 );
 
-  localparam STAGES = 8;
+  localparam STAGES = 10;
   localparam WIDTH_BITS = `ICU_WIDTH_BITS;
-  localparam PART_BITS = 17;
   localparam SUM_BITS = 18;
   localparam FIELD_BITS = 19;
   localparam TOTAL_BITS = 24;
@@ -65,9 +64,8 @@ module icu_desc_check #(
     endcase
   end
 
-  // 72 W bits of coefficients and D sets, plus 2 W of L sets from two levels up
   wire [SUM_BITS-1:0] width_ext = {{(SUM_BITS - WIDTH_BITS) {1'b0}}, width};
-  wire [SUM_BITS-1:0] part_sum = (width_ext << 6) + (width_ext << 3) + ((levels >= 3'd2) ? (width_ext << 1) : {SUM_BITS{1'b0}});
+  wire [SUM_BITS-1:0] blocks = (width_ext << 5) >> {levels, 1'b0};
 
   reg valid_reg[0:STAGES-1];
   reg ok1_reg;
@@ -76,7 +74,7 @@ module icu_desc_check #(
   reg [2:0] levels1_reg;
   reg [WIDTH_BITS:0] row_bytes1_reg;
   reg [WIDTH_BITS:0] substream1_reg;
-  reg [SUM_BITS-1:0] part_sum1_reg;
+  reg [SUM_BITS-1:0] blocks1_reg;
   reg [31:0] stride1_reg;
   reg [31:0] budget1_reg;
 
@@ -88,123 +86,191 @@ module icu_desc_check #(
     levels1_reg <= levels;
     row_bytes1_reg <= row_bytes;
     substream1_reg <= blocks_per_substream;
-    part_sum1_reg <= part_sum;
+    blocks1_reg <= blocks;
     stride1_reg <= word3;
     budget1_reg <= word4;
   end
 
-  // stage 2: largest part P = S * (2*4^L + 4^(L-1) + 4^(L-2)) by shifts
-  wire [PART_BITS-1:0] s_ext = {{(PART_BITS - WIDTH_BITS - 1) {1'b0}}, substream1_reg};
-  reg  [PART_BITS-1:0] largest_part;
-  always @(*) begin
-    case (levels1_reg)
-      3'd1: largest_part = (s_ext << 3) + s_ext;
-      3'd2: largest_part = (s_ext << 5) + (s_ext << 2) + s_ext;
-      3'd3: largest_part = (s_ext << 7) + (s_ext << 4) + (s_ext << 2);
-      default: largest_part = (s_ext << 9) + (s_ext << 6) + (s_ext << 4);
-    endcase
-  end
+  // stage 2: terms of n * T(L) + ceil(n / 4) * U(L), for the largest part (n = S) and for all parts
+  function [3*SUM_BITS-1:0] part_terms;
+    input [SUM_BITS-1:0] count;
+    input [SUM_BITS-1:0] groups;
+    input [2:0] level_count;
+    reg [SUM_BITS-1:0] high;
+    reg [SUM_BITS-1:0] low;
+    reg [SUM_BITS-1:0] group_part;
+    begin
+      low = {SUM_BITS{1'b0}};
+      case (level_count)
+        3'd1: high = count << 3;
+        3'd2: begin
+          high = count << 5;
+          low  = (count << 1) + count;
+        end
+        3'd3: begin
+          high = (count << 7) + (count << 4);
+          low  = count << 1;
+        end
+        default: begin
+          high = (count << 9) + (count << 6) + (count << 3);
+          low  = (count << 2) + (count << 1);
+        end
+      endcase
+      if (level_count == 3'd1) group_part = (groups << 1) + groups;
+      else group_part = (groups << 2) + (groups << 1);
+      part_terms = {high, low, group_part};
+    end
+  endfunction
 
-  reg                 ok2_reg;
-  reg                 decode2_reg;
-  reg                 bits16_2_reg;
-  reg [PART_BITS-1:0] largest_part2_reg;
-  reg [ SUM_BITS-1:0] part_sum2_reg;
-  reg [         31:0] budget2_reg;
+  // sub-streams own q or q + 1 blocks, so their groups add up to 4 ceil(q / 4), plus r when q is a multiple of 4
+  wire [SUM_BITS-1:0] s_ext = {{(SUM_BITS - WIDTH_BITS - 1) {1'b0}}, substream1_reg};
+  wire [SUM_BITS-1:0] s_groups = (s_ext + {{(SUM_BITS - 2) {1'b0}}, 2'd3}) >> 2;
+  wire [SUM_BITS-1:0] q_blocks = blocks1_reg >> 2;
+  wire [SUM_BITS-1:0] q_groups = ((q_blocks + {{(SUM_BITS - 2) {1'b0}}, 2'd3}) >> 2) << 2;
+  wire [SUM_BITS-1:0] all_groups = q_groups + ((q_blocks[1:0] == 2'd0) ? {{(SUM_BITS - 2) {1'b0}}, blocks1_reg[1:0]} :
+      {SUM_BITS{1'b0}});
+
+  reg ok2_reg;
+  reg decode2_reg;
+  reg bits16_2_reg;
+  reg [3*SUM_BITS-1:0] largest_terms2_reg;
+  reg [3*SUM_BITS-1:0] sum_terms2_reg;
+  reg [31:0] budget2_reg;
 
   always @(posedge clk) begin
     ok2_reg <= ok1_reg && (decode1_reg || (stride1_reg >= {{(31 - WIDTH_BITS) {1'b0}}, row_bytes1_reg}));
     decode2_reg <= decode1_reg;
     bits16_2_reg <= bits16_1_reg;
-    largest_part2_reg <= largest_part;
-    part_sum2_reg <= part_sum1_reg;
+    largest_terms2_reg <= part_terms(s_ext, s_groups, levels1_reg);
+    sum_terms2_reg <= part_terms(blocks1_reg, all_groups, levels1_reg);
     budget2_reg <= budget1_reg;
   end
 
-  // stage 3: field width w = bitlen(P), bits per pass = 4w + sum of part_max
-  reg [4:0] field_width;
-  integer bit_index;
-  always @(*) begin
-    field_width = 5'd0;
-    for (bit_index = 0; bit_index < PART_BITS; bit_index = bit_index + 1) begin
-      if (largest_part2_reg[bit_index]) field_width = bit_index[4:0] + 5'd1;
-    end
-  end
-
-  reg                  ok3_reg;
-  reg                  decode3_reg;
-  reg                  bits16_3_reg;
-  reg [FIELD_BITS-1:0] pass_bits3_reg;
-  reg [          31:0] budget3_reg;
+  // stage 3: largest part P and the sum of the four
+  reg                ok3_reg;
+  reg                decode3_reg;
+  reg                bits16_3_reg;
+  reg [SUM_BITS-1:0] largest_part3_reg;
+  reg [SUM_BITS-1:0] part_sum3_reg;
+  reg [        31:0] budget3_reg;
 
   always @(posedge clk) begin
     ok3_reg <= ok2_reg;
     decode3_reg <= decode2_reg;
     bits16_3_reg <= bits16_2_reg;
-    pass_bits3_reg <= {{(FIELD_BITS - SUM_BITS) {1'b0}}, part_sum2_reg} + {{(FIELD_BITS - 7) {1'b0}}, field_width, 2'b00};
+    largest_part3_reg <= largest_terms2_reg[3*SUM_BITS-1:2*SUM_BITS] + largest_terms2_reg[2*SUM_BITS-1:SUM_BITS] +
+        largest_terms2_reg[SUM_BITS-1:0];
+    part_sum3_reg <= sum_terms2_reg[3*SUM_BITS-1:2*SUM_BITS] + sum_terms2_reg[2*SUM_BITS-1:SUM_BITS] +
+        sum_terms2_reg[SUM_BITS-1:0];
     budget3_reg <= budget2_reg;
   end
 
-  // stage 4 and 5: times mag_bits (17 = 16 + 1, 21 = 16 + 4 + 1)
-  wire [TOTAL_BITS-1:0] pass_bits_ext = {{(TOTAL_BITS - FIELD_BITS) {1'b0}}, pass_bits3_reg};
+  // stage 4: field bound w = bitlen(P) and code size c = bitlen(w)
+  reg [4:0] field_width;
+  reg [2:0] code_width;
+  integer bit_index;
+  always @(*) begin
+    field_width = 5'd0;
+    for (bit_index = 0; bit_index < SUM_BITS; bit_index = bit_index + 1) begin
+      if (largest_part3_reg[bit_index]) field_width = bit_index[4:0] + 5'd1;
+    end
+    code_width = 3'd0;
+    for (bit_index = 0; bit_index < 5; bit_index = bit_index + 1) begin
+      if (field_width[bit_index]) code_width = bit_index[2:0] + 3'd1;
+    end
+  end
 
-  reg                   ok4_reg;
-  reg                   decode4_reg;
-  reg  [TOTAL_BITS-1:0] partial4_reg;
-  reg  [TOTAL_BITS-1:0] extra4_reg;
-  reg  [          31:0] budget4_reg;
+  reg                ok4_reg;
+  reg                decode4_reg;
+  reg                bits16_4_reg;
+  reg [SUM_BITS-1:0] part_sum4_reg;
+  reg [         6:0] head_bits4_reg;
+  reg [        31:0] budget4_reg;
 
   always @(posedge clk) begin
     ok4_reg <= ok3_reg;
     decode4_reg <= decode3_reg;
-    partial4_reg <= (pass_bits_ext << 4) + pass_bits_ext;
-    extra4_reg <= bits16_3_reg ? (pass_bits_ext << 2) : {TOTAL_BITS{1'b0}};
+    bits16_4_reg <= bits16_3_reg;
+    part_sum4_reg <= part_sum3_reg;
+    head_bits4_reg <= {field_width, 2'b00} + {4'd0, code_width};
     budget4_reg <= budget3_reg;
   end
 
+  // stage 5: bits of one pass, code and fields included
   reg                  ok5_reg;
   reg                  decode5_reg;
-  reg [TOTAL_BITS-1:0] total_bits5_reg;
+  reg                  bits16_5_reg;
+  reg [FIELD_BITS-1:0] pass_bits5_reg;
   reg [          31:0] budget5_reg;
 
   always @(posedge clk) begin
     ok5_reg <= ok4_reg;
     decode5_reg <= decode4_reg;
-    total_bits5_reg <= partial4_reg + extra4_reg;
+    bits16_5_reg <= bits16_4_reg;
+    pass_bits5_reg <= {{(FIELD_BITS - SUM_BITS) {1'b0}}, part_sum4_reg} + {{(FIELD_BITS - 7) {1'b0}}, head_bits4_reg};
     budget5_reg <= budget4_reg;
   end
 
-  // stage 6: bytes and the budget case, both rounded to 16 and plus the reserve
-  reg                  ok6_reg;
-  reg                  decode6_reg;
-  reg [TOTAL_BITS-1:0] body_bytes6_reg;
-  reg [          32:0] budget_need6_reg;
-  reg                  budget_zero6_reg;
+  // stage 6 and 7: times mag_bits (17 = 16 + 1, 21 = 16 + 4 + 1)
+  wire [TOTAL_BITS-1:0] pass_bits_ext = {{(TOTAL_BITS - FIELD_BITS) {1'b0}}, pass_bits5_reg};
+
+  reg                   ok6_reg;
+  reg                   decode6_reg;
+  reg  [TOTAL_BITS-1:0] partial6_reg;
+  reg  [TOTAL_BITS-1:0] extra6_reg;
+  reg  [          31:0] budget6_reg;
 
   always @(posedge clk) begin
     ok6_reg <= ok5_reg;
     decode6_reg <= decode5_reg;
-    body_bytes6_reg <= (total_bits5_reg + 24'd7) >> 3;
-    budget_need6_reg <= ({1'b0, budget5_reg} + 33'd31) & ~33'd15;
-    budget_zero6_reg <= (budget5_reg == 32'd0);
+    partial6_reg <= (pass_bits_ext << 4) + pass_bits_ext;
+    extra6_reg <= bits16_5_reg ? (pass_bits_ext << 2) : {TOTAL_BITS{1'b0}};
+    budget6_reg <= budget5_reg;
   end
 
-  // stage 7: need of an unbudgeted stream
-  reg        ok7_reg;
-  reg        decode7_reg;
-  reg [32:0] need7_reg;
+  reg                  ok7_reg;
+  reg                  decode7_reg;
+  reg [TOTAL_BITS-1:0] total_bits7_reg;
+  reg [          31:0] budget7_reg;
 
   always @(posedge clk) begin
     ok7_reg <= ok6_reg;
     decode7_reg <= decode6_reg;
-    need7_reg <= budget_zero6_reg ? {9'd0, (body_bytes6_reg + FIT_OFFSET) & ~24'd15} : budget_need6_reg;
+    total_bits7_reg <= partial6_reg + extra6_reg;
+    budget7_reg <= budget6_reg;
   end
 
-  // stage 8: ring fit
-  reg ok8_reg;
+  // stage 8: bytes and the budget case, both rounded to 16 and plus the reserve
+  reg                  ok8_reg;
+  reg                  decode8_reg;
+  reg [TOTAL_BITS-1:0] body_bytes8_reg;
+  reg [          32:0] budget_need8_reg;
+  reg                  budget_zero8_reg;
 
   always @(posedge clk) begin
-    ok8_reg <= ok7_reg && (decode7_reg || (need7_reg <= {1'b0, out_size}));
+    ok8_reg <= ok7_reg;
+    decode8_reg <= decode7_reg;
+    body_bytes8_reg <= (total_bits7_reg + 24'd7) >> 3;
+    budget_need8_reg <= ({1'b0, budget7_reg} + 33'd31) & ~33'd15;
+    budget_zero8_reg <= (budget7_reg == 32'd0);
+  end
+
+  // stage 9: need of an unbudgeted stream
+  reg        ok9_reg;
+  reg        decode9_reg;
+  reg [32:0] need9_reg;
+
+  always @(posedge clk) begin
+    ok9_reg <= ok8_reg;
+    decode9_reg <= decode8_reg;
+    need9_reg <= budget_zero8_reg ? {9'd0, (body_bytes8_reg + FIT_OFFSET) & ~24'd15} : budget_need8_reg;
+  end
+
+  // stage 10: ring fit
+  reg ok10_reg;
+
+  always @(posedge clk) begin
+    ok10_reg <= ok9_reg && (decode9_reg || (need9_reg <= {1'b0, out_size}));
   end
 
   // valid shift
@@ -219,7 +285,7 @@ module icu_desc_check #(
   end
 
   assign out_valid = valid_reg[STAGES-1];
-  assign out_bad   = !ok8_reg;
+  assign out_bad   = !ok10_reg;
 
   wire unused_desc = &{1'b0, word0, word1, word2, word3, word4, word5, in_desc};
 

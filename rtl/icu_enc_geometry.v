@@ -57,14 +57,39 @@ module icu_enc_geometry #(
   reg [4*ENTRY_COUNT_BITS-1:0] entry_limit_reg;
   reg [ENTRY_COUNT_BITS-1:0] stride_entries_reg;
   reg [2:0] quad_shift_reg;
+  reg [PART_BITS-1:0] block_high_reg;
+  reg [PART_BITS-1:0] block_low_reg;
+  reg [PART_BITS-1:0] group_part_reg;
   reg [PART_BITS-1:0] part_max_reg;
   reg [FIELD_WIDTH_BITS-1:0] field_width_reg;
 
+  // largest part: S blocks of T(L) bits and ceil(S / 4) groups of U(L) bits
   wire [PART_BITS-1:0] stride_wide = {{(PART_BITS - BLOCK_BITS) {1'b0}}, stride_blocks};
-  wire [PART_BITS-1:0] stride_x37 = (stride_wide << 5) + (stride_wide << 2) + stride_wide;
-  wire [PART_BITS-1:0] stride_x9 = (stride_wide << 3) + stride_wide;
-  wire [3:0] part_shift = {levels_reg, 1'b0} - 4'd4;
-  wire [PART_BITS-1:0] part_max = (levels_reg == 3'd1) ? stride_x9 : (stride_x37 << part_shift);
+  wire [PART_BITS-1:0] group_count = (stride_wide + {{(PART_BITS - 2) {1'b0}}, 2'd3}) >> 2;
+  reg [PART_BITS-1:0] block_high;
+  reg [PART_BITS-1:0] block_low;
+  reg [PART_BITS-1:0] group_part;
+
+  always @(*) begin
+    block_low = {PART_BITS{1'b0}};
+    case (levels_reg)
+      3'd1: block_high = stride_wide << 3;
+      3'd2: begin
+        block_high = stride_wide << 5;
+        block_low  = (stride_wide << 1) + stride_wide;
+      end
+      3'd3: begin
+        block_high = (stride_wide << 7) + (stride_wide << 4);
+        block_low  = stride_wide << 1;
+      end
+      default: begin
+        block_high = (stride_wide << 9) + (stride_wide << 6) + (stride_wide << 3);
+        block_low  = (stride_wide << 2) + (stride_wide << 1);
+      end
+    endcase
+    if (levels_reg == 3'd1) group_part = (group_count << 1) + group_count;
+    else group_part = (group_count << 2) + (group_count << 1);
+  end
 
   genvar v;
   generate
@@ -93,15 +118,21 @@ module icu_enc_geometry #(
     if (!rst_n) begin
       stride_entries_reg <= {ENTRY_COUNT_BITS{1'b0}};
       quad_shift_reg <= 3'd0;
+      block_high_reg <= {PART_BITS{1'b0}};
+      block_low_reg <= {PART_BITS{1'b0}};
+      group_part_reg <= {PART_BITS{1'b0}};
       part_max_reg <= {PART_BITS{1'b0}};
     end else begin
       stride_entries_reg <= stride_all[ENTRY_COUNT_BITS-1:0];
       quad_shift_reg <= shift_q;
-      part_max_reg <= part_max;
+      block_high_reg <= block_high;
+      block_low_reg <= block_low;
+      group_part_reg <= group_part;
+      part_max_reg <= block_high_reg + block_low_reg + group_part_reg;
     end
   end
 
-  // stage 3: length-field width = bit length of the largest part
+  // field bound w, a cycle after the largest part
   reg [FIELD_WIDTH_BITS-1:0] bit_length;
   integer b;
   always @(*) begin

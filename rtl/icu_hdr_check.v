@@ -1,7 +1,5 @@
 `include "icu_defs.vh"
 
-// Header fields, their checks and the geometry derived from them, three
-// cycles after start.
 module icu_hdr_check #(
     parameter SAMPLE_BITS = 16,
     parameter MAX_COLUMNS = 2048,
@@ -35,19 +33,23 @@ module icu_hdr_check #(
     output wire [ 4*BLOCK_BITS-1:0] blocks,
     output wire [4*LENGTH_BITS-1:0] part_max,
     output wire [              4:0] field_bits,
+    output wire [              2:0] code_bits,
+    output wire [     POS_BITS-1:0] room_bits,
     output wire [     POS_BITS-1:0] limit_bits,
     output wire                     limit_is_budget
 );
 
   localparam WIDE_BITS = 24;
 
-  reg [2:0] valid_reg;
+  localparam STAGES = 6;
+
+  reg [STAGES-1:0] valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_reg <= 3'b000;
+      valid_reg <= {STAGES{1'b0}};
     end else begin
-      valid_reg <= {valid_reg[1:0], start};
+      valid_reg <= {valid_reg[STAGES-2:0], start};
     end
   end
 
@@ -126,22 +128,23 @@ module icu_hdr_check #(
     end
   endgenerate
 
-  // body limit, clamped to the position counter
+  // body limit and budget room, clamped to the position counter
   localparam [33:0] LIMIT_MAX = (34'd1 << (POS_BITS - 3)) - 34'd1;
   wire [33:0] limit_bytes = budget_first ? budget_bytes : avail_bytes;
-  // the clamp leaves the upper bits zero
+  wire [33:0] room_bytes = (budget_reg == 32'd0) ? LIMIT_MAX : budget_bytes;
+  // the clamps leave the upper bits zero
   /* verilator lint_off UNUSEDSIGNAL */
   wire [33:0] limit_clamped = (limit_bytes > LIMIT_MAX) ? LIMIT_MAX : limit_bytes;
+  wire [33:0] room_clamped = (room_bytes > LIMIT_MAX) ? LIMIT_MAX : room_bytes;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [BLOCK_BITS-1:0] stride_reg;
   reg [4*BLOCK_BITS-1:0] blocks_reg;
-  reg [9:0] set_bits_reg;
   reg limit_error_reg;
   reg [POS_BITS-1:0] limit_bits_reg;
+  reg [POS_BITS-1:0] room_bits_reg;
   reg limit_is_budget_reg;
   integer block_sub;
-  integer part_sub;
 
   always @(posedge clk) begin
     if (valid_reg[0]) begin
@@ -150,47 +153,112 @@ module icu_hdr_check #(
         blocks_reg[block_sub*BLOCK_BITS+:BLOCK_BITS] <= groups[BLOCK_BITS-1:0] +
             {{(BLOCK_BITS - 1) {1'b0}}, extra_block[block_sub]};
       end
-      case (levels_reg)
-        3'd1: set_bits_reg <= 10'd9;
-        3'd2: set_bits_reg <= 10'd37;
-        3'd3: set_bits_reg <= 10'd148;
-        default: set_bits_reg <= 10'd592;
-      endcase
       limit_error_reg <= avail_bytes[33];
       limit_is_budget_reg <= budget_first;
       limit_bits_reg <= {limit_clamped[POS_BITS-4:0], 3'd0};
+      room_bits_reg <= {room_clamped[POS_BITS-4:0], 3'd0};
     end
   end
 
-  // stage 3: largest parts and field width
+  // largest part n * T(L) + ceil(n / 4) * U(L), by shifts, for each sub-stream and for S
+  function [3*WIDE_BITS-1:0] part_terms;
+    input [BLOCK_BITS-1:0] count;
+    input [2:0] level_count;
+    reg [WIDE_BITS-1:0] n;
+    reg [WIDE_BITS-1:0] group_count;
+    reg [WIDE_BITS-1:0] high;
+    reg [WIDE_BITS-1:0] low;
+    reg [WIDE_BITS-1:0] group_part;
+    begin
+      n = {{(WIDE_BITS - BLOCK_BITS) {1'b0}}, count};
+      group_count = (n + {{(WIDE_BITS - 2) {1'b0}}, 2'd3}) >> 2;
+      low = {WIDE_BITS{1'b0}};
+      case (level_count)
+        3'd1: high = n << 3;
+        3'd2: begin
+          high = n << 5;
+          low  = (n << 1) + n;
+        end
+        3'd3: begin
+          high = (n << 7) + (n << 4);
+          low  = n << 1;
+        end
+        default: begin
+          high = (n << 9) + (n << 6) + (n << 3);
+          low  = (n << 2) + (n << 1);
+        end
+      endcase
+      if (level_count == 3'd1) group_part = (group_count << 1) + group_count;
+      else group_part = (group_count << 2) + (group_count << 1);
+      part_terms = {high, low, group_part};
+    end
+  endfunction
+
+  reg [3*WIDE_BITS-1:0] terms_reg[0:4];
+  integer term;
+
+  always @(posedge clk) begin
+    if (valid_reg[1]) begin
+      for (term = 0; term < 4; term = term + 1) begin
+        terms_reg[term] <= part_terms(blocks_reg[term*BLOCK_BITS+:BLOCK_BITS], levels_reg);
+      end
+      terms_reg[4] <= part_terms(stride_reg, levels_reg);
+    end
+  end
+
   reg [4*LENGTH_BITS-1:0] part_max_reg;
-  wire [WIDE_BITS-1:0] part_product[0:3];
+  reg [WIDE_BITS-1:0] worst_part_reg;
+  wire [WIDE_BITS-1:0] part_sum[0:4];
+  genvar sum_index;
   generate
-    for (sub = 0; sub < 4; sub = sub + 1) begin : g_product
-      assign part_product[sub] = blocks_reg[sub*BLOCK_BITS+:BLOCK_BITS] * set_bits_reg;
+    for (sum_index = 0; sum_index < 5; sum_index = sum_index + 1) begin : g_sum
+      assign part_sum[sum_index] = terms_reg[sum_index][3*WIDE_BITS-1:2*WIDE_BITS] +
+          terms_reg[sum_index][2*WIDE_BITS-1:WIDE_BITS] + terms_reg[sum_index][WIDE_BITS-1:0];
     end
   endgenerate
-  reg [4:0] field_bits_reg;
-  wire [WIDE_BITS-1:0] worst_part = stride_reg * set_bits_reg;
+
+  // every part fits LENGTH_BITS at the build's widest segment
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WIDE_BITS-1:0] part_sum_unused = part_sum[0] | part_sum[1] | part_sum[2] | part_sum[3];
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer part_sub;
+
+  always @(posedge clk) begin
+    if (valid_reg[2]) begin
+      for (part_sub = 0; part_sub < 4; part_sub = part_sub + 1) begin
+        part_max_reg[part_sub*LENGTH_BITS+:LENGTH_BITS] <= part_sum[part_sub][LENGTH_BITS-1:0];
+      end
+      worst_part_reg <= part_sum[4];
+    end
+  end
+
+  // field bound w and width-code size c = bitlen(w)
   reg [4:0] worst_bits;
   integer position;
   always @(*) begin
     worst_bits = 5'd0;
     for (position = 0; position < WIDE_BITS; position = position + 1) begin
-      if (worst_part[position]) worst_bits = position[4:0] + 5'd1;
+      if (worst_part_reg[position]) worst_bits = position[4:0] + 5'd1;
+    end
+  end
+
+  reg [4:0] field_bits_reg;
+  reg [2:0] code_bits_reg;
+  reg [2:0] code_size;
+  integer code_position;
+  always @(*) begin
+    code_size = 3'd0;
+    for (code_position = 0; code_position < 5; code_position = code_position + 1) begin
+      if (field_bits_reg[code_position]) code_size = code_position[2:0] + 3'd1;
     end
   end
 
   always @(posedge clk) begin
-    if (valid_reg[1]) begin
-      for (part_sub = 0; part_sub < 4; part_sub = part_sub + 1) begin
-        part_max_reg[part_sub*LENGTH_BITS+:LENGTH_BITS] <= part_product[part_sub][LENGTH_BITS-1:0];
-      end
-      field_bits_reg <= worst_bits;
-    end
+    if (valid_reg[3]) field_bits_reg <= worst_bits;
+    if (valid_reg[4]) code_bits_reg <= code_size;
   end
 
-  assign done = valid_reg[2];
+  assign done = valid_reg[STAGES-1];
   assign header_error = error_reg;
   assign limit_error = limit_error_reg;
   assign width = width_reg;
@@ -206,6 +274,8 @@ module icu_hdr_check #(
   assign blocks = blocks_reg;
   assign part_max = part_max_reg;
   assign field_bits = field_bits_reg;
+  assign code_bits = code_bits_reg;
+  assign room_bits = room_bits_reg;
   assign limit_bits = limit_bits_reg;
   assign limit_is_budget = limit_is_budget_reg;
 

@@ -1,7 +1,8 @@
 module icu_assembler_chk #(
     parameter LANES = 4,
     parameter ROOM_BITS = 36,
-    parameter COUNT_BITS = 9
+    parameter COUNT_BITS = 9,
+    parameter WIDTH_CODE_BITS = 5
 ) (
     input wire                  clk,
     input wire                  rst_n,
@@ -23,8 +24,17 @@ module icu_assembler_chk #(
     input wire [COUNT_BITS-1:0] count_reg,
     input wire                  read_pending_reg,
     input wire                  limited_reg,
-    input wire [ROOM_BITS-1:0]  room_left_reg
+    input wire [ROOM_BITS-1:0]  room_left_reg,
+    input wire [3:0]            state_reg,
+    input wire                  lane_stop,
+    input wire [2:0]            field_index_reg,
+    input wire [WIDTH_CODE_BITS-1:0] code_reg,
+    input wire [WIDTH_CODE_BITS-1:0] width_bound_reg,
+    input wire [WIDTH_CODE_BITS-1:0] cut_width_reg,
+    input wire                  cut_reg
 );
+
+  localparam [3:0] ST_FIELDS = 4'd7;
 
   // stream port handshake
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -46,10 +56,19 @@ module icu_assembler_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) done && cfg_budget != 0 |-> result_bytes <= cfg_budget);
   assert property (@(posedge clk) disable iff (!rst_n) done && result_cut |-> result_bytes == cfg_budget);
 
+  // width codes and cuts
+  assert property (@(posedge clk) disable iff (!rst_n) state_reg == ST_FIELDS |-> code_reg <= width_bound_reg);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_reg == ST_FIELDS && cut_reg |-> code_reg == cut_width_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) state_reg == ST_FIELDS |-> field_index_reg <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) lane_stop |-> limited_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) done && !limited_reg |-> !result_cut);
+
 endmodule
 
 bind icu_assembler icu_assembler_chk #(
     .LANES(LANES),
     .ROOM_BITS(ROOM_BITS),
-    .COUNT_BITS(COUNT_BITS)
+    .COUNT_BITS(COUNT_BITS),
+    .WIDTH_CODE_BITS(WIDTH_CODE_BITS)
 ) u_assembler_chk (.*);

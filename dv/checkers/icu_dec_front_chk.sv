@@ -12,7 +12,7 @@ module icu_dec_front_chk (
     input wire [15:0] strm_cmd_bytes,
     input wire        strm_data_valid,
     input wire        strm_data_ready,
-    input wire [ 3:0] state_reg,
+    input wire [ 4:0] state_reg,
     input wire        head_pop,
     input wire        head_valid,
     input wire        advance,
@@ -41,7 +41,7 @@ module icu_dec_front_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) part_push |-> cut_length <= sub_part_max);
 
   // a job starts idle and ends with one of the decoder's status codes
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) start |-> state_reg == 4'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) start |-> state_reg == 5'd0);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    done |-> status == 8'h00 || status == 8'h01 || status == 8'h11 || status == 8'h13 || status == 8'h14);
 

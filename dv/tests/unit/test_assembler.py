@@ -1,4 +1,4 @@
-"""Encoder lanes and stream assembler against the reference stream builder, with budgets and backpressure."""
+"""Encoder lanes and stream assembler against the model's stream writer, with budgets and backpressure."""
 
 import os
 import random
@@ -13,11 +13,11 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
-from test_enc_lane import (LANE_SOURCES, LEVELS, WIDTHS, Build, CoefStore, cases, run_unit,  # noqa: E402
-                           segment)
-from icu_sim import BUILD_PARAMS, CHECKERS, RTL  # noqa: E402
-from icu_model import coder, tree  # noqa: E402
-from icu_model.stream import Header, build_stream  # noqa: E402
+from test_enc_lane import LANE_SOURCES, LEVELS, WIDTHS, Build, CoefStore, cases, segment  # noqa: E402
+from icu_sim import BUILD_PARAMS, CHECKERS, RTL, run  # noqa: E402
+from icu_model import coder  # noqa: E402
+from icu_model.spec import CUT_IN_FIELDS, CUT_NONE  # noqa: E402
+from icu_model.stream import Header, build_stream, parse_stream  # noqa: E402
 
 STAGE_SOURCES = LANE_SOURCES + ["icu_crc32.v", "icu_assembler.v"]
 STAGE_CHECKERS = ["icu_fifo_chk.sv", "icu_enc_lane_chk.sv", "icu_assembler_chk.sv"]
@@ -65,6 +65,16 @@ class StreamSink:
                     self.lasts += 1
 
 
+def body_parts(stream):
+    """Concatenated part bits of a stream, with the header, width codes, length fields, fill and CRC set aside."""
+    _, _, _, info = parse_stream(stream, complete=True, decode=False)
+    bits = []
+    for parts in info.passes:
+        for part in parts:
+            bits += part
+    return bits
+
+
 class StageBench:
     def __init__(self, dut, seed):
         self.dut = dut
@@ -74,6 +84,7 @@ class StageBench:
         self.sink = StreamSink(dut, self.rng)
         self.watchdog = int(os.environ.get("ICU_WATCHDOG_CYCLES", "400000"))
         self.runs = 0
+        self.cut_subs = set()
 
     async def setup(self):
         dut = self.dut
@@ -145,31 +156,65 @@ class StageBench:
         assert result == {"bytes": info.length, "crc": info.crc, "last_plane": info.last_plane,
                           "cut": int(info.cut), "cut_sub": info.cut_sub, "n_top": hdr.n_top}, \
             f"{where}: result {result}, model {info}"
+        if budget:
+            assert info.length <= budget
+        if info.cut:
+            assert info.length == budget and info.cut_sub != CUT_NONE
         for _ in range(20):
             await RisingEdge(dut.clk)
         assert int(dut.lanes_busy.value) == 0, f"{where}: lanes still busy after done"
         self.runs += 1
-        return info, cycles
+        self.cut_subs.add(info.cut_sub)
+        return got[:info.length], info, cycles
 
 
-def prepare(name, width, levels, bits, seed, rng):
+def prepare(name, width, levels, bits, seed, rng, final=None):
     nodes, n_top = segment(name, width, levels, bits, seed)
-    final = rng.choice((0, 0, 0, 2))
+    if final is None:
+        final = rng.choice((0, 0, 0, 2))
     hdr = Header(filter=0, levels=levels, bits=bits, width=width, band=rng.randrange(1 << 16),
                  tag=rng.randrange(1 << 16), n_top=n_top, final=final)
     passes = coder.encode_passes(nodes, levels, n_top, final)
     return nodes, hdr, passes
 
 
+def pass_bounds(hdr, passes):
+    """Body bit offset where each pass starts in the unbudgeted stream, and where the body ends."""
+    full, info = build_stream(hdr, passes, 0)
+    return list(info.pass_starts) + [info.body_bits], len(full)
+
+
 def ladder(hdr, passes):
-    """Budgets from inside the header's fields up to past the unbudgeted length."""
-    full, _ = build_stream(hdr, passes, 0)
-    length = len(full)
-    w = tree.geometry(hdr.width, hdr.levels).w
-    first = 20 + (-(-(4 * w + sum(len(p) for p in passes[0])) // 8) if passes else 0)
-    values = {20, 21, 20 + w // 8, 20 + (4 * w) // 8, first - 1, first, first + 1, length // 3, length // 2,
-              (3 * length) // 4, length - 1, length, length + 1, length + 1000}
+    """Budgets from the smallest allowed up to past the unbudgeted length, with every pass boundary."""
+    starts, length = pass_bounds(hdr, passes)
+    values = {20, 21, 22, length // 3, length // 2, (3 * length) // 4, length - 1, length, length + 1,
+              length + 1000}
+    for start in starts[:6]:
+        # the room at the pass start is then a few bits, less than its width code and fields
+        edge = 20 + start // 8
+        values.update({edge, edge + 1, edge + 2, edge + 3})
     return sorted(v for v in values if v >= 20)
+
+
+def inside_pass(hdr, passes, count):
+    """Budgets spread over the largest pass that starts before the unbudgeted end."""
+    starts, _ = pass_bounds(hdr, passes)
+    spans = [(starts[k + 1] - starts[k], k) for k in range(len(starts) - 1)]
+    _, k = max(spans)
+    first = 20 + starts[k] // 8
+    last = 20 + -(-starts[k + 1] // 8)
+    step = max(1, (last - first) // count)
+    return list(range(first, last + 1, step))
+
+
+def check_prefixes(streams, where):
+    """Every stream's parts are a bit prefix of those of every larger budget; header bytes 0 to 11 agree."""
+    ordered = sorted(streams.items(), key=lambda item: (item[0] == 0, item[0]))
+    bits = [(budget, body_parts(stream), stream[:12]) for budget, stream in ordered]
+    for (small, small_bits, small_head), (large, large_bits, large_head) in zip(bits, bits[1:]):
+        assert small_head == large_head, f"{where}: header differs between budgets {small} and {large}"
+        assert large_bits[:len(small_bits)] == small_bits, \
+            f"{where}: parts at budget {small} are not a prefix of those at budget {large}"
 
 
 @cocotb.test()
@@ -194,26 +239,62 @@ async def stage_cases(dut):
 
 @cocotb.test()
 async def stage_ladder(dut):
-    """Full budget ladders on a few segments, including budgets inside the first pass's fields."""
+    """Budget ladders with every pass boundary, prefix property across each ladder."""
     bench = StageBench(dut, 505)
     await bench.setup()
     bench.sink.watch([dut.g_lane[lane].u_lane.buffer_room for lane in range(bench.build.lanes)])
     bits = bench.build.sample_bits
     segments = [("texture", 128, 4), ("edges", 48, 3), ("noise", 80, 2), ("gradient", 16, 1),
-                ("checkerboard", 128, 4)]
+                ("checkerboard", 128, 4), ("edges", 16, 4)]
     if os.environ.get("ICU_SLOW_SINK"):
         # enough bits per lane to outrun a small buffer
-        segments.append(("noise", 128, 1))
+        segments = segments[:3] + [("noise", 128, 1)]
     for name, width, levels in segments:
         nodes, hdr, passes = prepare(name, width, levels, bits, 3, bench.rng)
-        for budget in ladder(hdr, passes):
+        streams = {}
+        for budget in ladder(hdr, passes) + [0]:
             # a single lane makes about one bit per clock, so the sink must be slower still to fill its buffer
             slow = (0.02, 0.01) if bench.build.lanes > 1 else (0.005, 0.002)
             bench.sink.ready_rate = bench.rng.choice(slow if os.environ.get("ICU_SLOW_SINK") else (1.0, 0.7, 0.2))
-            await bench.encode(nodes, hdr, passes, budget)
+            streams[budget], _, _ = await bench.encode(nodes, hdr, passes, budget)
+        check_prefixes(streams, f"{name} width {width} L {levels}")
     dut._log.info("%d streams match the model, clocks with a full lane buffer %s", bench.runs, bench.sink.full)
+    assert CUT_IN_FIELDS in bench.cut_subs, "no ladder budget gave an ignored pass"
     if os.environ.get("ICU_SLOW_SINK"):
         assert all(count > 0 for count in bench.sink.full), "a lane buffer never filled"
+
+
+@cocotb.test()
+async def stage_inside_pass(dut):
+    """Many budgets inside one pass, each cutting a different sub-stream or inside the fields."""
+    bench = StageBench(dut, 707)
+    await bench.setup()
+    bits = bench.build.sample_bits
+    for name, width, levels, count in (("texture", 128, 4, 40), ("noise", 48, 2, 24), ("edges", 80, 1, 24)):
+        nodes, hdr, passes = prepare(name, width, levels, bits, 5, bench.rng, final=0)
+        streams = {}
+        for budget in inside_pass(hdr, passes, count) + [0]:
+            bench.sink.ready_rate = bench.rng.choice((1.0, 0.5))
+            streams[budget], _, _ = await bench.encode(nodes, hdr, passes, budget)
+        check_prefixes(streams, f"{name} width {width} L {levels}")
+    dut._log.info("%d streams match the model, cut sub-streams seen %s", bench.runs, sorted(bench.cut_subs))
+    assert {0, 1, 2, 3} <= bench.cut_subs, f"cut sub-streams seen {sorted(bench.cut_subs)}"
+
+
+@cocotb.test()
+async def stage_small_budgets(dut):
+    """Every budget from 20 bytes up to past the third pass: the header alone, ignored passes and cut passes."""
+    bench = StageBench(dut, 808)
+    await bench.setup()
+    bits = bench.build.sample_bits
+    for name, width, levels in (("texture", 64, 4), ("checkerboard", 16, 2)):
+        nodes, hdr, passes = prepare(name, width, levels, bits, 7, bench.rng, final=0)
+        starts, _ = pass_bounds(hdr, passes)
+        streams = {}
+        for budget in range(20, 20 + starts[min(3, len(starts) - 1)] // 8 + 3):
+            streams[budget], info, _ = await bench.encode(nodes, hdr, passes, budget)
+        check_prefixes(streams, f"{name} width {width} L {levels}")
+    assert CUT_IN_FIELDS in bench.cut_subs
 
 
 @cocotb.test()
@@ -239,9 +320,7 @@ async def stage_flush_and_reset(dut):
         if action == "flush":
             for _ in range(5):
                 await RisingEdge(dut.clk)
-            assert int(dut.busy.value) == 0 and int(dut.lanes_busy.value) == 0
-        else:
-            assert int(dut.busy.value) == 0 and int(dut.lanes_busy.value) == 0
+        assert int(dut.busy.value) == 0 and int(dut.lanes_busy.value) == 0
         nodes, hdr, passes = prepare("edges", 80, 3, bits, 2, bench.rng)
         await bench.encode(nodes, hdr, passes, 0, immediate=(action == "reset"))
 
@@ -253,7 +332,7 @@ STAGE_BUILDS = [("large", None), ("small", None), ("large", 128), ("small", 256)
                          [pytest.param(*case, marks=pytest.mark.slow) if case == ("small", 256) else case
                           for case in STAGE_BUILDS],
                          ids=[b + (f"_buffer{w}" if w else "") for b, w in STAGE_BUILDS])
-def test_assembler(monkeypatch, build, buffer_words):
+def test_assembler(build, buffer_words):
     """Small lane buffers (still one worst-case pass at width 128) with a slow sink make the lanes stall."""
     params = BUILD_PARAMS[build]
     stage_params = {"LANES": params["LANES"], "MAX_COLUMNS": params["MAX_COLUMNS"],
@@ -267,8 +346,7 @@ def test_assembler(monkeypatch, build, buffer_words):
         env["ICU_SLOW_SINK"] = "1"
         name += f"_buffer{buffer_words}"
         testcase = "stage_ladder"
-    run_unit(monkeypatch, name, "icu_enc_stage_tb",
-             [RTL / f for f in STAGE_SOURCES] + [HERE / "icu_enc_stage_tb.v"] +
-             [CHECKERS / f for f in STAGE_CHECKERS], "test_assembler", HERE,
-             parameters=stage_params, checkers=False, extra_env=env, testcase=testcase,
-             timeout_cycles=400000)
+    run(name, "icu_enc_stage_tb",
+        [RTL / f for f in STAGE_SOURCES] + [HERE / "icu_enc_stage_tb.v"] + [CHECKERS / f for f in STAGE_CHECKERS],
+        "test_assembler", HERE, parameters=stage_params, checkers=False, extra_env=env, testcase=testcase,
+        timeout_cycles=400000)

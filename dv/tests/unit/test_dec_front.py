@@ -14,6 +14,48 @@ from icu_sim import BUILD_PARAMS, ROOT, RTL, run  # noqa: E402
 STREAM_ADDR = 0x1000
 
 
+def bit_field(value, width):
+    return [(value >> (width - 1 - k)) & 1 for k in range(width)]
+
+
+def restream(hdr, passes, code_of, field_of=None):
+    """Unbudgeted stream with the width code of each pass chosen by code_of(k, lengths), and optionally its
+    field values by field_of(k, v, length). The CRC is recomputed, so only the decoder's checks can reject it."""
+    import zlib
+    from icu_model.stream import Header
+    from icu_model.tree import geometry
+    w = geometry(hdr.width, hdr.levels).w
+    body = []
+    for k, parts in enumerate(passes):
+        lengths = [len(part) for part in parts]
+        code = code_of(k, lengths)
+        body += bit_field(code, w.bit_length())
+        for v in range(4):
+            body += bit_field(field_of(k, v, lengths[v]) if field_of else lengths[v], code)
+        for part in parts:
+            body += list(part)
+    body += [0] * (-len(body) % 8)
+    data = Header(**{**hdr.__dict__, "budget": 0}).pack()
+    data += bytes(int("".join(map(str, body[k:k + 8])), 2) for k in range(0, len(body), 8))
+    return data + zlib.crc32(data).to_bytes(4, "little")
+
+
+def cut_points(info, code_bits):
+    """Available lengths whose body ends inside a width code, inside length fields and inside parts."""
+    starts = list(info.pass_starts) + [info.body_bits]
+    inside_code, inside_fields, inside_parts = [], [], []
+    for k, start in enumerate(starts[:-1]):
+        boundary = (start // 8 + 1) * 8
+        if boundary < start + code_bits:
+            inside_code.append(16 + boundary // 8)
+        elif boundary < starts[k + 1]:
+            inside_fields.append(16 + boundary // 8)
+        middle = (start + starts[k + 1]) // 16
+        if 8 * middle > start + 80:
+            inside_parts.append(16 + middle)
+    return inside_code, inside_fields, inside_parts
+
+
 def check_result(result, status, hdr, info):
     from icu_model.spec import ST_HEADER_ERROR, ST_OK, ST_TRUNCATED
     assert result["status"] == status, f"status {result['status']:#x}, model {status:#x} ({info.reason})"
@@ -136,10 +178,18 @@ async def prefixes(dut):
                       len(stream)})
     for avail in lengths:
         await decode_and_compare(env, stream, avail=avail, complete=False, log=dut._log)
-    full, _ = build_stream(hdr, passes, 0)
+    full, full_info = build_stream(hdr, passes, 0)
     for avail in (len(full) // 3, len(full) - 4, len(full) - 1):
         await decode_and_compare(env, full, avail=avail, complete=False)
         await decode_and_compare(env, full, avail=avail, complete=True)
+    from icu_model.tree import geometry
+    code_bits = geometry(hdr.width, hdr.levels).w.bit_length()
+    inside_code, inside_fields, inside_parts = cut_points(full_info, code_bits)
+    assert inside_code and inside_parts, "no prefix ends inside a width code or a part"
+    for avail in inside_code[:4] + inside_fields[:4] + inside_parts[:4]:
+        await decode_and_compare(env, full, avail=avail, complete=False, log=dut._log)
+    for avail in (len(full) - 3, len(full) - 2, len(full) - 1):
+        await decode_and_compare(env, full, avail=avail, complete=False)
 
 
 @cocotb.test()
@@ -152,7 +202,7 @@ async def corrupted_headers(dut):
     bits = env.p["SAMPLE_BITS"]
     _, hdr, passes = make_segment("edges", 64, bits, "53", 4, 3)
     stream, _ = build_stream(hdr, passes, 0)
-    patches = [(0, 0x1D), (1, 0x5B), (2, 2), (3, stream[3] | 0x20), (3, stream[3] & ~0x0E),
+    patches = [(0, 0x1D), (1, 0x5B), (2, stream[2] - 1), (2, stream[2] + 1), (3, stream[3] | 0x20), (3, stream[3] & ~0x0E),
                (3, (stream[3] & ~0x0E) | (5 << 1)), (4, 0x48), (5, 0x08), (4, 0), (5, 0),
                (10, 30), (10, 0x80 | stream[10]), (11, 25), (12, 5), (13, 0)]
     if env.p["SAMPLE_BITS"] == 12:
@@ -168,31 +218,39 @@ async def corrupted_headers(dut):
 
 @cocotb.test()
 async def stream_errors(dut):
-    """Oversized length fields, flipped bits with the complete flag, and a body that ends early."""
+    """Width codes at and above the bound, fields above the largest part, flipped bits with the complete flag,
+    and a body that ends early."""
     from icu_dec_env import DecEnv, make_segment
     from icu_model.stream import build_stream
     from icu_model.tree import geometry
     env = DecEnv(dut, 6)
     await env.reset()
     bits = env.p["SAMPLE_BITS"]
+    for name, width, levels in (("texture", 128, 4), ("noise", 16, 4), ("edges", 64, 1)):
+        _, hdr, passes = make_segment(name, width, bits, "53", levels, 9)
+        geo = geometry(hdr.width, hdr.levels)
+        w = geo.w
+        # every pass at the bound, then one pass above it
+        stream = restream(hdr, passes, lambda k, lengths: w)
+        result, status, _ = await decode_and_compare(env, stream, complete=True, log=dut._log)
+        assert status == 0
+        for late in (0, len(passes) // 2):
+            stream = restream(hdr, passes, lambda k, lengths: w + 1 if k == late else w)
+            result, status, _ = await decode_and_compare(env, stream, complete=True, log=dut._log)
+            assert status == 0x14
+        # a field one above its sub-stream's largest part, in the first and in a later pass
+        for late in (0, len(passes) // 2):
+            for v in range(4):
+                stream = restream(hdr, passes, lambda k, lengths: w,
+                                  lambda k, u, length: geo.part_max(u) + 1 if (k, u) == (late, v) else length)
+                result, status, _ = await decode_and_compare(env, stream, complete=True, log=dut._log)
+                assert status == 0x14
+        # a field exactly at the largest part is accepted by the check, and the body then runs short
+        stream = restream(hdr, passes, lambda k, lengths: w,
+                          lambda k, u, length: geo.part_max(u) if (k, u) == (len(passes) - 1, 3) else length)
+        await decode_and_compare(env, stream, complete=False, log=dut._log)
     _, hdr, passes = make_segment("texture", 128, bits, "53", 4, 9)
     stream, info = build_stream(hdr, passes, 0)
-    geo = geometry(hdr.width, hdr.levels)
-    w = geo.w
-    # oversized field in the first and in a later pass
-    for start in (info.pass_starts[0], info.pass_starts[2]):
-        for v in range(4):
-            body = bytearray(stream[16:-4])
-            value = geo.part_max(v) + 1
-            for k in range(w):
-                bit = start + v * w + k
-                mask = 0x80 >> (bit % 8)
-                if (value >> (w - 1 - k)) & 1:
-                    body[bit // 8] |= mask
-                else:
-                    body[bit // 8] &= ~mask
-            bad = stream[:16] + bytes(body) + stream[-4:]
-            await decode_and_compare(env, bad, complete=True, log=dut._log)
     # flipped bits
     for bit in (128, 135, 228, 905, 8 * (len(stream) - 5) + 3, 8 * (len(stream) - 2)):
         bad = bytearray(stream)
@@ -201,6 +259,32 @@ async def stream_errors(dut):
     # stream shorter or longer than its body with the flag
     await decode_and_compare(env, stream + b"\0" * 16, complete=True)
     await decode_and_compare(env, stream + b"\0" * 16, complete=False)
+
+
+@cocotb.test()
+async def budget_passes(dut):
+    """Budgets at every pass boundary (ignored passes), budgets whose cut pass uses the full width code, L = 1 and
+    a segment whose sub-streams 2 and 3 own no block."""
+    from icu_dec_env import DecEnv, make_segment
+    from icu_model.spec import CUT_IN_FIELDS
+    from icu_model.stream import build_stream
+    env = DecEnv(dut, 10)
+    await env.reset()
+    bits = env.p["SAMPLE_BITS"]
+    ignored = 0
+    for name, width, levels in (("texture", 128, 4), ("noise", 16, 4), ("edges", 64, 1), ("gradient", 48, 2)):
+        _, hdr, passes = make_segment(name, width, bits, "53", levels, 4)
+        full, full_info = build_stream(hdr, passes, 0)
+        budgets = set()
+        for start in full_info.pass_starts[:8]:
+            budgets.update(20 + start // 8 + step for step in range(3))
+        budgets.update((len(full) // 2, len(full) - 1, 21))
+        for budget in sorted(b for b in budgets if b >= 20):
+            stream, info = build_stream(hdr, passes, budget)
+            ignored += info.cut_sub == CUT_IN_FIELDS
+            await decode_and_compare(env, stream, complete=True, log=dut._log)
+            await decode_and_compare(env, stream, avail=len(stream) - 2, complete=False)
+    assert ignored, "no budget gave an ignored pass"
 
 
 @cocotb.test()
@@ -276,7 +360,7 @@ def tb_parameters(build):
 
 
 TESTS = ["lossless_round_trip", "budget_ladder", "final_planes", "prefixes", "corrupted_headers", "stream_errors",
-         "ring_wrap_and_read_error", "full_width", "buffer_reuse"]
+         "budget_passes", "ring_wrap_and_read_error", "full_width", "buffer_reuse"]
 
 
 SLOW_CASES = {("budget_ladder", "large"), ("full_width", "large")}
@@ -285,9 +369,7 @@ SLOW_CASES = {("budget_ladder", "large"), ("full_width", "large")}
 @pytest.mark.parametrize("testcase,build",
                          [pytest.param(t, b, marks=pytest.mark.slow) if (t, b) in SLOW_CASES else (t, b)
                           for t in TESTS for b in ("large", "small")])
-def test_dec_front(build, testcase, monkeypatch):
-    # the runner refuses the relative results file while it sees pytest's marker variable
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+def test_dec_front(build, testcase):
     run(f"dec_front_{build}_{testcase}", "icu_dec_tb", sources() + checkers(), "test_dec_front", Path(__file__).parent,
         parameters=tb_parameters(build), testcase=testcase, seed=11, checkers=False,
         extra_env={"ICU_BUILD": build}, timeout_cycles=3000000)

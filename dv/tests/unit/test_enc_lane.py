@@ -9,7 +9,7 @@ import cocotb
 import numpy as np
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, First, RisingEdge, Timer
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parent))
@@ -33,7 +33,7 @@ REFILL_CLOCKS = 10
 
 LANE_SOURCES = ["icu_fifo.v", "icu_ram_1r1w.v", "icu_enc_geometry.v", "icu_enc_search.v", "icu_bit_packer.v",
                 "icu_lane_buffer.v", "icu_enc_lane.v"]
-LANE_CHECKERS = ["icu_fifo_chk.sv"]
+LANE_CHECKERS = ["icu_fifo_chk.sv", "icu_formal_rules_chk.sv", "icu_enc_lane_chk.sv"]
 
 GROUP_STATE = 16
 
@@ -78,148 +78,31 @@ def pack_quad(values, coef_bits):
     return word
 
 
-class CoefStore:
-    """Coefficient store read port: cr_en/cr_addr in, quad and max planes CR_LATENCY cycles later."""
-
-    def __init__(self, dut, build, bank, rng):
-        self.dut = dut
-        self.build = build
-        self.bank = bank
-        self.rng = rng
-        self.words = {}
-        self.bad_reads = []
-        self.reads = 0
-
-    def load(self, nodes, levels, width):
-        geo = tree.geometry(width, levels)
-        dmax, gmax = tree.maxplanes(nodes, levels)
-        self.words = {}
-        self.bad_reads = []
-        self.reads = 0
-        for v in range(4):
-            for i in range(geo.counts[v]):
-                for q in range(geo.Q):
-                    bank, addr = geo.address(v, i, q, self.build.lanes)
-                    if bank == self.bank:
-                        quad = pack_quad(nodes[v][i, 4 * q:4 * q + 4], self.build.coef_bits)
-                        self.words[addr] = (quad, int(dmax[v][i, q]), int(gmax[v][i, q]))
-
-    async def serve(self):
-        dut = self.dut
-        quad_bits = 4 * self.build.coef_bits
-        pending = {}
-        cycle = 0
-        while True:
-            await FallingEdge(dut.clk)
-            cycle += 1
-            if int(dut.cr_en.value):
-                addr = int(dut.cr_addr.value)
-                entry = self.words.get(addr)
-                self.reads += 1
-                if entry is None:
-                    self.bad_reads.append(addr)
-                pending[cycle + CR_LATENCY] = entry
-            entry = pending.pop(cycle, None)
-            if entry is None:
-                entry = (self.rng.getrandbits(quad_bits), self.rng.getrandbits(5), self.rng.getrandbits(5))
-            dut.cr_quad.value = entry[0]
-            dut.cr_dmax.value = entry[1]
-            dut.cr_gmax.value = entry[2]
-            dut.cr_corr.value = 0
-            dut.cr_uncorr.value = 0
+def load_store(dut, build, lane, nodes, levels, width, generation):
+    """Writes the lane's bank of the coefficient store: quad, dmax and gmax per address."""
+    geo = tree.geometry(width, levels)
+    dmax, gmax = tree.maxplanes(nodes, levels)
+    for v in range(lane, 4, build.lanes):
+        for i in range(geo.counts[v]):
+            for q in range(geo.Q):
+                _, addr = geo.address(v, i, q, build.lanes)
+                dut.coef_quad_mem[addr].value = pack_quad(nodes[v][i, 4 * q:4 * q + 4], build.coef_bits)
+                dut.coef_planes_mem[addr].value = (int(dmax[v][i, q]) << 5) | int(gmax[v][i, q])
+                dut.coef_tag_mem[addr].value = generation
 
 
-def words_to_bits(words, length):
-    bits = []
-    for word in words:
-        bits += [(word >> (WORD_BITS - 1 - k)) & 1 for k in range(WORD_BITS)]
-    return bits[:length]
-
-
-class PartReader:
-    """Stands in for the assembler: pops part lengths and reads each part out of the lane buffer."""
-
-    def __init__(self, dut, build, rng):
-        self.dut = dut
-        self.build = build
-        self.rng = rng
-        self.parts = []
-        self.pointer = 0
-        self.slowness = 0.0
-        self.generation = 0
-
-    def reset(self):
-        self.parts = []
-        self.pointer = 0
-        self.generation += 1
-
-    async def run(self):
-        dut = self.dut
-        words_total = self.build.buffer_words
-        dut.part_ready.value = 0
-        dut.buffer_read_enable.value = 0
-        dut.buffer_read_address.value = 0
-        dut.buffer_release.value = 0
-        while True:
-            await FallingEdge(dut.clk)
-            dut.part_ready.value = 0
-            dut.buffer_read_enable.value = 0
-            if self.rng.random() < self.slowness:
-                continue
-            if int(dut.part_valid.value) != 1:
-                continue
-            generation = self.generation
-            length = int(dut.part_bits.value)
-            dut.part_ready.value = 1
-            await FallingEdge(dut.clk)
-            dut.part_ready.value = 0
-            words = []
-            for _ in range(-(-length // WORD_BITS)):
-                while self.rng.random() < self.slowness:
-                    await FallingEdge(dut.clk)
-                if generation != self.generation:
-                    break
-                dut.buffer_read_enable.value = 1
-                dut.buffer_read_address.value = self.pointer % words_total
-                await FallingEdge(dut.clk)
-                dut.buffer_read_enable.value = 0
-                if generation != self.generation:
-                    break
-                words.append(int(dut.buffer_read_data.value))
-                self.pointer += 1
-                dut.buffer_release.value = self.pointer % (2 * words_total)
-            if generation == self.generation:
-                self.parts.append(words_to_bits(words, length))
-
-
-class Clocks:
-    """Counts, per segment, the clocks of the coding passes, the decisions and the buffer-full stalls."""
-
-    RUN_STATES = (4, 5, 6)
-
-    def __init__(self, dut):
-        self.dut = dut
-        self.clear()
-
-    def clear(self):
-        self.passes = 0
-        self.decisions = 0
-        self.stalls = 0
-        self.prescan = 0
-
-    async def run(self):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            state = int(dut.state_reg.value)
-            if state in self.RUN_STATES:
-                self.passes += 1
-                if int(dut.emit.value):
-                    self.decisions += 1
-                elif int(dut.dec_valid_reg.value) and int(dut.stall.value):
-                    self.stalls += 1
-            elif state in (2, 3):
-                self.prescan += 1
+def read_parts(dut):
+    parts = []
+    word = 0
+    for p in range(int(dut.capture_parts.value)):
+        length = int(dut.length_mem[p].value)
+        bits = []
+        for _ in range(-(-length // WORD_BITS)):
+            value = int(dut.capture_mem[word].value)
+            bits += [(value >> (WORD_BITS - 1 - k)) & 1 for k in range(WORD_BITS)]
+            word += 1
+        parts.append(bits[:length])
+    return parts
 
 
 def decisions_of(encoder, v):
@@ -230,10 +113,11 @@ def decisions_of(encoder, v):
 def read_state_tables(dut, build, lane, geo):
     """Set states, sig bits and group states per sub-stream, read from the lane's RAMs and search maps
     with the lazy-initialisation rules."""
-    group_ram = dut.u_group_ram.mem_reg
-    state_ram = dut.u_state_ram.mem_reg
-    written = int(dut.u_state_search.map_reg[2].value)
-    active = int(dut.u_state_search.map_reg[1].value)
+    lane_dut = dut.u_lane
+    group_ram = lane_dut.u_group_ram.mem_reg
+    state_ram = lane_dut.u_state_ram.mem_reg
+    written = int(lane_dut.u_state_search.map_reg[2].value)
+    active = int(lane_dut.u_state_search.map_reg[1].value)
     tables = {}
     for slot in range(build.subs):
         v = lane + build.lanes * slot
@@ -281,17 +165,14 @@ async def start_segment(dut, width, levels, n_top, final):
     dut.cfg_n_top.value = n_top
     dut.cfg_final.value = final
     dut.start.value = 1
-    dut.buffer_release.value = 0
     await FallingEdge(dut.clk)
     dut.start.value = 0
 
 
 async def wait_done(dut, limit):
-    for _ in range(limit):
-        await RisingEdge(dut.clk)
-        if int(dut.done.value):
-            return
-    raise AssertionError("lane did not finish within the watchdog")
+    finished = await First(RisingEdge(dut.done), Timer(limit * CLOCK_NS, unit="ns"))
+    assert isinstance(finished, RisingEdge), "lane did not finish within the watchdog"
+    await RisingEdge(dut.clk)
 
 
 class Bench:
@@ -300,32 +181,38 @@ class Bench:
         self.build = Build(os.environ["ICU_BUILD"])
         self.lane = int(os.environ.get("ICU_LANE", "0"))
         self.rng = random.Random(seed)
-        self.store = CoefStore(dut, self.build, self.lane, self.rng)
-        self.reader = PartReader(dut, self.build, self.rng)
-        self.clocks = Clocks(dut)
         self.watchdog = int(os.environ.get("ICU_WATCHDOG_CYCLES", "400000"))
+        self.generation = 0
+        self.slowness = 0
         self.lost = []
+        self.stalls = 0
 
     async def setup(self):
-        self.dut.rst_n.value = 0
-        cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start())
-        self.dut.cfg_width.value = 16
-        self.dut.cfg_levels.value = 1
-        self.dut.cfg_n_top.value = 0
-        self.dut.cfg_final.value = 0
-        self.dut.start.value = 0
-        self.dut.flush.value = 0
-        self.dut.stop.value = 0
-        cocotb.start_soon(self.store.serve())
-        cocotb.start_soon(self.reader.run())
-        cocotb.start_soon(self.clocks.run())
+        dut = self.dut
+        dut.rst_n.value = 0
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        dut.cfg_width.value = 16
+        dut.cfg_levels.value = 1
+        dut.cfg_n_top.value = 0
+        dut.cfg_final.value = 0
+        dut.start.value = 0
+        dut.flush.value = 0
+        dut.stop.value = 0
+        dut.coef_generation.value = 0
+        dut.reader_slowness.value = 0
         for _ in range(3):
-            await RisingEdge(self.dut.clk)
-        self.dut.rst_n.value = 1
-        await RisingEdge(self.dut.clk)
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
 
     def slots(self):
         return [self.lane + self.build.lanes * slot for slot in range(self.build.subs)]
+
+    def load(self, nodes, levels, width):
+        self.generation = (self.generation + 1) % 256
+        load_store(self.dut, self.build, self.lane, nodes, levels, width, self.generation)
+        self.dut.coef_generation.value = self.generation
+        self.dut.reader_slowness.value = self.slowness
 
     async def code(self, nodes, n_top, width, levels, final, check_tables=True, label=""):
         """Codes one segment, checks every part and the final tables against the model, and returns
@@ -336,18 +223,16 @@ class Bench:
         passes = [encoder.run_pass(n) for n in range(n_top - 1, final - 1, -1)]
         expect = [parts[v] for parts in passes for v in self.slots()]
         decisions = sum(decisions_of(encoder, v) for v in self.slots())
-        self.store.load(nodes, levels, width)
-        self.reader.reset()
-        self.clocks.clear()
+        self.load(nodes, levels, width)
         await start_segment(dut, width, levels, n_top, final)
         await wait_done(dut, self.watchdog)
-        for _ in range(self.watchdog):
-            if len(self.reader.parts) >= len(expect):
+        for _ in range(self.watchdog // 64):
+            if int(dut.capture_parts.value) >= len(expect) and int(dut.reader_state_reg.value) == 0:
                 break
-            await RisingEdge(dut.clk)
-        got = self.reader.parts
+            await ClockCycles(dut.clk, 64)
+        got = read_parts(dut)
         where = f"{label} width {width} L {levels}"
-        assert not self.store.bad_reads, f"{where}: reads outside the segment: {self.store.bad_reads[:4]}"
+        assert int(dut.bad_reads.value) == 0, f"{where}: {int(dut.bad_reads.value)} reads outside the segment"
         assert len(got) == len(expect), f"{where}: {len(got)} parts, expected {len(expect)}"
         for index, (g, e) in enumerate(zip(got, expect)):
             if g != e:
@@ -355,21 +240,28 @@ class Bench:
                 raise AssertionError(f"{where}: part {index} (pass {index // self.build.subs}): {len(g)} bits, "
                                      f"expected {len(e)}, first difference at bit {first}: "
                                      f"{''.join(map(str, g[first:first + 40]))} for {''.join(map(str, e[first:first + 40]))}")
-        if check_tables:
+        # with no pass the tables are never initialised, as nothing reads them
+        if check_tables and passes:
             model_state = encoder.state
             for v, (sets, sigs, group) in read_state_tables(dut, self.build, self.lane, geo).items():
                 assert np.array_equal(group, model_state[v]["group"]), f"{where}: group states of sub-stream {v}"
                 assert np.array_equal(sets, model_state[v]["set"]), f"{where}: set states of sub-stream {v}"
                 assert np.array_equal(sigs, model_state[v]["sig"]), f"{where}: sig bits of sub-stream {v}"
-        assert self.clocks.decisions == decisions, f"{where}: {self.clocks.decisions} decisions, model {decisions}"
+        counted = int(dut.decision_count.value)
+        assert counted == decisions, f"{where}: {counted} decisions, model {decisions}"
+        clocks = int(dut.pass_clocks.value)
+        stalls = int(dut.stall_clocks.value)
+        self.stalls += stalls
         parts = len(passes) * self.build.subs
-        lost = self.clocks.passes - decisions - self.clocks.stalls - REFILL_CLOCKS * parts
+        lost = clocks - decisions - stalls - REFILL_CLOCKS * parts
+        self.dut._log.debug("%s: %d clocks, %d decisions, %d stalls, %d parts", where, clocks, decisions, stalls, parts)
         if lost > 0:
-            self.lost.append((where, lost))
-        return decisions, self.clocks.passes, self.clocks.prescan, parts
+            self.lost.append((where, lost, clocks - decisions - stalls, parts))
+        return decisions, clocks, int(dut.prescan_clocks.value), parts
 
     def check_rate(self):
-        assert not self.lost, f"clocks lost beyond the refill of each pass and sub-stream: {self.lost[:6]}"
+        worst = sorted(self.lost, key=lambda row: -row[2] / row[3])
+        assert not self.lost, f"clocks lost beyond the refill of each pass and sub-stream: {worst[:12]}"
 
 
 @cocotb.test()
@@ -385,12 +277,12 @@ async def lane_cases(dut):
                 nodes, n_top = segment(name, width, levels, bits, seed=width + levels)
                 final = bench.rng.choice((0, 0, 0, 1, 3))
                 if slow:
-                    bench.reader.slowness = bench.rng.choice((0.9, 0.97))
+                    bench.slowness = bench.rng.choice((230, 248))
                 else:
-                    bench.reader.slowness = bench.rng.choice((0.0, 0.0, 0.3, 0.9))
+                    bench.slowness = bench.rng.choice((0, 0, 77, 230))
                 await bench.code(nodes, n_top, width, levels, final, label=name)
     if slow:
-        assert bench.clocks.stalls or True
+        assert bench.stalls > 0, "the lane buffer never filled"
 
 
 def point_nodes(width, levels, v, i, node, magnitude):
@@ -450,11 +342,10 @@ async def lane_worst_case(dut):
     rng = np.random.default_rng(7)
     nodes = [rng.integers(32, 64, (geo.counts[s], 4 ** levels)) * rng.choice((-1, 1), (geo.counts[s], 4 ** levels))
              for s in range(4)]
-    bench.reader.slowness = 0.0
     await bench.code(nodes, 6, width, levels, 5, check_tables=False, label="worst case")
+    parts = read_parts(dut)
     for slot, v in enumerate(bench.slots()):
-        assert len(bench.reader.parts[slot]) == geo.part_max(v), \
-            f"sub-stream {v}: {len(bench.reader.parts[slot])} bits, P_v {geo.part_max(v)}"
+        assert len(parts[slot]) == geo.part_max(v), f"sub-stream {v}: {len(parts[slot])} bits, P_v {geo.part_max(v)}"
 
 
 async def rate_table(bench, widths):
@@ -463,7 +354,6 @@ async def rate_table(bench, widths):
     for width in widths:
         for levels in LEVELS:
             nodes, n_top = segment("texture", width, levels, bits, seed=5)
-            bench.reader.slowness = 0.0
             decisions, clocks, prescan, parts = await bench.code(nodes, n_top, width, levels, 0,
                                                                  check_tables=False, label="rate")
             rows.append((width, levels, decisions, clocks, prescan, parts))
@@ -501,17 +391,12 @@ async def lane_stop_and_flush(dut):
     bits = bench.build.sample_bits
     for action in ("stop", "flush", "stop"):
         nodes, n_top = segment("texture", 128, 3, bits, seed=9)
-        bench.store.load(nodes, 3, 128)
-        bench.reader.reset()
+        bench.load(nodes, 3, 128)
         await start_segment(dut, 128, 3, n_top, 0)
         for _ in range(bench.rng.randrange(200, 3000)):
             await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
         getattr(dut, action).value = 1
-        if action == "flush":
-            # the assembler drops its read pointers together with the lanes
-            bench.reader.reset()
-            dut.buffer_release.value = 0
         await FallingEdge(dut.clk)
         getattr(dut, action).value = 0
         for _ in range(40):
@@ -542,7 +427,8 @@ def lane_run(build, lane, buffer_words=None, testcase=None, extra=None):
         name += f"_buffer{buffer_words}"
     out_dir = Path(os.environ.get("ICU_BUILD_DIR", RTL.parent / "build")) / "sim" / name
     env["ICU_REPORT"] = str(out_dir / "lane_rate.txt")
-    run(name, "icu_enc_lane", [RTL / f for f in LANE_SOURCES] + [CHECKERS / f for f in LANE_CHECKERS],
+    run(name, "icu_enc_lane_tb",
+        [RTL / f for f in LANE_SOURCES] + [HERE / "icu_enc_lane_tb.v"] + [CHECKERS / f for f in LANE_CHECKERS],
         "test_enc_lane", HERE, parameters=lane_params, checkers=False, extra_env=env, testcase=testcase,
         timeout_cycles=2000000)
 

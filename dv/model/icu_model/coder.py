@@ -46,7 +46,10 @@ def _has_grandchildren(q, levels):
 
 
 class _Coder:
-    """Visit order and set rules shared by the encoder and the decoder."""
+    """Visit order and set rules shared by the encoder and the decoder.
+
+    A set bit of 1 moves its set on before the node tests that follow it, so a decoder whose part ends among
+    those tests keeps the split, as the set bit counts on its own."""
 
     def __init__(self, counts, levels, group_blocks=GROUP_BLOCKS, group_tree=False):
         self.levels = levels
@@ -113,10 +116,10 @@ class _Coder:
                 k = 3 * g + beta - 1
                 state = group[k]
                 if state == SET_TYPE_A and flag(KIND_GROUP, "gd", k):
-                    for i in self._blocks(v, g):
-                        node(i * N + beta, 4 * i * Q + beta)
                     state = SET_TYPE_B if levels >= 2 else SET_DONE
                     group[k] = state
+                    for i in self._blocks(v, g):
+                        node(i * N + beta, 4 * i * Q + beta)
                 if state == SET_TYPE_B and flag(KIND_GROUP, "gg", k):
                     group[k] = SET_DONE
                     for i in self._blocks(v, g):
@@ -131,10 +134,10 @@ class _Coder:
                     if not sig[4 * e + j]:
                         node(i * N + 4 * q + j, 4 * e + j)
             if state == SET_TYPE_A and flag(KIND_DSET, "dmax", e):
-                for j in range(4):
-                    node(i * N + 4 * q + j, 4 * e + j)
                 state = SET_TYPE_B if _has_grandchildren(q, levels) else SET_DONE
                 st[e] = state
+                for j in range(4):
+                    node(i * N + 4 * q + j, 4 * e + j)
             if state == SET_TYPE_B and flag(KIND_LSET, "gmax", e):
                 st[e] = SET_DONE
                 for c in range(4 * q, 4 * q + 4):

@@ -216,3 +216,19 @@ def test_empty_substreams():
     data, info = codec.encode_segment(x, 12, "53", 4)
     status, y, _ = codec.decode_segment(data, complete=True)
     assert status == ST_OK and np.array_equal(y, x)
+
+
+def test_set_bit_counts_on_its_own():
+    # a part that ends after a group or D set bit of 1 keeps the split in the decoder's state
+    levels, width = 3, 16
+    geo = tree.geometry(width, levels)
+    nodes = [np.zeros((geo.counts[v], 4 ** levels), dtype=np.int64) for v in range(4)]
+    nodes[0][0, 4] = -40
+    parts = coder.Encoder(nodes, levels).run_pass(5)
+    dec = coder.Decoder(geo.counts, levels)
+    assert dec.run_pass(5, [parts[0][:3]] + parts[1:]) == [3, 5, 5, 5]
+    assert dec.state[0]["group"][0, 0] == SET_TYPE_B
+    dec = coder.Decoder(geo.counts, levels)
+    assert dec.run_pass(5, [parts[0][:9]] + parts[1:]) == [9, 5, 5, 5]
+    state = dec.state[0]
+    assert state["group"][0, 0] == SET_DONE and state["set"][0, 1] == SET_TYPE_B and not state["sig"].any()

@@ -1,5 +1,6 @@
 import argparse
 import sys
+from functools import partial
 from pathlib import Path
 
 import numpy as np
@@ -126,8 +127,8 @@ def measure(cases=CASES, rates=RATES, sizes=SIZES, bits=12, seed=0, alternatives
         budgets = [budget_of(r, width) for r in rates]
         for name in cases:
             x = gen(name, width, bits, seed)
-            fixed_inverse = lambda c: dwt.inverse(c, bits, "97", LEVELS)  # noqa: E731
-            double_inverse = lambda c: dwt_double.inverse(c, bits, LEVELS)  # noqa: E731
+            fixed_inverse = partial(dwt.inverse, bits=bits, filt="97", levels=LEVELS)
+            double_inverse = partial(dwt_double.inverse, bits=bits, levels=LEVELS)
             double_coef = dwt_double.forward(x, bits, LEVELS)
             runs = {
                 "fixed": tree_coder(dwt.forward(x, bits, "97", LEVELS), bits, budgets, fixed_inverse),

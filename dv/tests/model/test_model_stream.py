@@ -99,6 +99,7 @@ def test_prefix_inside_one_pass():
     index = len(passes) // 2
     first = 20 + info.pass_starts[index] // 8
     last = 20 + info.pass_starts[index + 1] // 8 + 2
+    whole = 20 + -(-info.pass_starts[index + 1] // 8)
     previous = None
     for budget in range(first - 2, last + 1):
         data, cut_info = build_stream(hdr, passes, budget)
@@ -108,7 +109,7 @@ def test_prefix_inside_one_pass():
             assert len(parts) >= len(previous) and parts[:len(previous)] == previous
         previous = parts
         if cut_info.cut and cut_info.cut_sub != CUT_IN_FIELDS:
-            assert cut_info.passes_whole == index or budget <= first or budget >= 20 + -(-info.pass_starts[index + 1] // 8)
+            assert cut_info.passes_whole == index or budget <= first or budget >= whole
 
 
 def test_cut_room_steps():

@@ -64,15 +64,8 @@ module icu_enc_lane #(
   localparam QUEUE_DEPTH = 8;
   localparam QUEUE_COUNT_BITS = $clog2(QUEUE_DEPTH + 1);
   localparam SLOTS = 18;
-  localparam ELEMENT_BITS = 4 * SLOTS;
   localparam GROUP_WORD_BITS = 52;
   localparam STATE_WORD_BITS = 24;
-  localparam PART_QUEUE_DEPTH = 8 * SUBS;
-
-  // group word fields
-  localparam GW_STATE = 16;
-  localparam GW_GD = 22;
-  localparam GW_GG = 37;
 
   // control states
   localparam [2:0] ST_IDLE = 3'd0;
@@ -81,7 +74,6 @@ module icu_enc_lane #(
   localparam [2:0] ST_PRESCAN_WAIT = 3'd3;
   localparam [2:0] ST_RUN = 3'd4;
   localparam [2:0] ST_DRAIN = 3'd5;
-  localparam [2:0] ST_PART_END = 3'd6;
 
   // phases of a step
   localparam [2:0] PH_ROOT = 3'd0;
@@ -89,10 +81,7 @@ module icu_enc_lane #(
   localparam [2:0] PH_LEVEL1 = 3'd2;
 
   // set states
-  localparam [1:0] SET_IDLE = `ICU_SET_IDLE;
   localparam [1:0] SET_TYPE_A = `ICU_SET_TYPE_A;
-  localparam [1:0] SET_TYPE_B = `ICU_SET_TYPE_B;
-  localparam [1:0] SET_DONE = `ICU_SET_DONE;
 
   // geometry
   wire [2:0] quad_shift;
@@ -122,7 +111,6 @@ module icu_enc_lane #(
   reg [2:0] quad_shift_reg;
   reg [2:0] word_shift_reg;
   reg [ENTRY_COUNT_BITS-1:0] blocks_reg[0:SUBS-1];
-  reg [ENTRY_COUNT_BITS-1:0] groups_reg[0:SUBS-1];
   reg [COEF_ADDR_BITS-1:0] coef_base_reg[0:SUBS-1];
   reg [3*CHUNK-1:0] level_masks_reg;
 
@@ -187,8 +175,11 @@ module icu_enc_lane #(
   wire [POSITION_BITS-1:0] group_found_position;
   wire state_found;
   wire [POSITION_BITS-1:0] state_found_position;
-  wire [2:0] group_lookup_bits;
-  wire [2:0] state_lookup_bits;
+  wire state_written;
+  // group words are written by the prescan before they are read, so their written bits go unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_group_written;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire candidate_found = group_phase ? group_found : state_found;
   wire [POSITION_BITS-1:0] candidate = group_phase ? group_found_position : state_found_position;
 
@@ -241,10 +232,10 @@ module icu_enc_lane #(
   reg wb_state_write_reg;
   reg [GROUP_WORD_BITS-1:0] wb_data_reg;
   reg [2:0] wb_bits_reg;
-  reg set_valid_reg;
-  reg [POSITION_BITS-1:0] set_position_reg;
-  reg [3:0] set_mask_reg;
-  reg [2:0] set_shift_reg;
+  wire set_valid;
+  wire [POSITION_BITS-1:0] set_position;
+  wire [3:0] set_mask;
+  wire [2:0] set_shift;
 
   // in-flight words that bound the search, oldest first: write-back, records, S2, S1
   localparam FLIGHT = RECORDS + 3;
@@ -297,7 +288,7 @@ module icu_enc_lane #(
     group_child = {POSITION_BITS{1'b0}};
     level_pending = 1'b0;
     level_child = {POSITION_BITS{1'b0}};
-    for (f = FLIGHT - 1; f >= 0; f = f - 1) begin
+    for (f = FLIGHT - 1; f >= 1; f = f - 1) begin
       if (flight_valid[f] && flight_sort[f]) begin
         if (flight_phase[3*f+:3] == PH_ROOT) begin
           root_pending = 1'b1;
@@ -424,10 +415,7 @@ module icu_enc_lane #(
           end
         end
         ST_DRAIN: begin
-          if (pipeline_empty) state_reg <= ST_PART_END;
-        end
-        ST_PART_END: begin
-          if (part_room) begin
+          if (pipeline_empty && part_room) begin
             sort_reg  <= 1'b0;
             phase_reg <= PH_ROOT;
             if (!last_slot) begin
@@ -448,14 +436,17 @@ module icu_enc_lane #(
     end
   end
 
-  assign part_end = (state_reg == ST_PART_END) && part_room;
+  assign part_end = (state_reg == ST_DRAIN) && pipeline_empty && part_room;
   assign busy = (state_reg != ST_IDLE);
   assign done = done_reg;
 
   function [COEF_ADDR_BITS-1:0] slot_base;
     input [1:0] slot;
     input [ENTRY_COUNT_BITS-1:0] stride;
+    // the product stays inside the bank, so its top bits are always zero
+    /* verilator lint_off UNUSEDSIGNAL */
     reg [ENTRY_COUNT_BITS+1:0] product;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
       product = {2'b00, stride} * slot;
       slot_base = product[COEF_ADDR_BITS-1:0];
@@ -472,8 +463,6 @@ module icu_enc_lane #(
       level_masks_reg <= level_masks_now;
       for (s = 0; s < SUBS; s = s + 1) begin
         blocks_reg[s] <= entry_limit[(LANE+LANES*s)*ENTRY_COUNT_BITS+:ENTRY_COUNT_BITS] >> quad_shift;
-        groups_reg[s] <= ((entry_limit[(LANE+LANES*s)*ENTRY_COUNT_BITS+:ENTRY_COUNT_BITS] >> quad_shift) +
-            3'd3) >> 2;
         coef_base_reg[s] <= slot_base(s[1:0], stride_entries);
       end
     end
@@ -481,8 +470,6 @@ module icu_enc_lane #(
 
   // search maps: group words (root refinement, root sorting, group sorting) and state words
   // (refinement, sorting, written)
-  wire [SLOT_BITS-1:0] table_slot = (state_reg == ST_PRESCAN || state_reg == ST_PRESCAN_WAIT) ?
-      wb_slot_reg : slot_reg;
 
   icu_enc_search #(
       .SLOTS(SUBS),
@@ -502,7 +489,7 @@ module icu_enc_lane #(
       .found_position(group_found_position),
       .lookup_slot(slot_reg),
       .lookup_position(s1_position_reg),
-      .lookup_bits(group_lookup_bits),
+      .lookup_written(unused_group_written),
       .write_valid(wb_group_write_reg),
       .write_slot(wb_slot_reg),
       .write_position(wb_position_reg),
@@ -532,30 +519,33 @@ module icu_enc_lane #(
       .found_position(state_found_position),
       .lookup_slot(slot_reg),
       .lookup_position(s1_position_reg),
-      .lookup_bits(state_lookup_bits),
+      .lookup_written(state_written),
       .write_valid(wb_state_write_reg),
       .write_slot(wb_slot_reg),
       .write_position(wb_position_reg),
       .write_bits(wb_bits_reg),
-      .set_valid(set_valid_reg),
+      .set_valid(set_valid),
       .set_slot(slot_reg),
-      .set_position(set_position_reg),
-      .set_mask(set_mask_reg),
-      .set_shift(set_shift_reg)
+      .set_position(set_position),
+      .set_mask(set_mask),
+      .set_shift(set_shift)
   );
 
   // stage S1
   wire [POSITION_BITS-1:0] word_mask = ~({POSITION_BITS{1'b1}} << word_shift_reg);
   wire [POSITION_BITS-1:0] candidate_u = candidate & word_mask;
   wire [POSITION_BITS-1:0] candidate_block_base = candidate & ~word_mask;
-  wire [POSITION_BITS+1:0] candidate_group_child = {2'b00, candidate} << (word_shift_reg + 3'd2);
+  wire [POSITION_BITS-1:0] candidate_group_child = candidate << (word_shift_reg + 3'd2);
   wire [POSITION_BITS-1:0] candidate_group = (candidate >> word_shift_reg) >> 2;
   wire candidate_grandchildren = (levels_reg >= 3'd3) && ((candidate_u >> (word_shift_reg - 3'd2)) == 0);
 
   function [TABLE_BITS-1:0] table_address;
     input [SLOT_BITS-1:0] slot;
     input [POSITION_BITS-1:0] position;
+    // the slot bit is absent when the lane codes one sub-stream
+    /* verilator lint_off UNUSEDSIGNAL */
     reg [SLOT_BITS+POSITION_BITS-1:0] joined;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
       joined = {slot, position};
       table_address = joined[TABLE_BITS-1:0];
@@ -571,7 +561,7 @@ module icu_enc_lane #(
     s1_sort_reg <= sort_reg;
     s1_phase_reg <= phase_reg;
     s1_position_reg <= candidate;
-    s1_child_reg <= group_phase ? candidate_group_child[POSITION_BITS-1:0] :
+    s1_child_reg <= group_phase ? candidate_group_child :
         (candidate_block_base | (candidate_u << 2));
     s1_grandchildren_reg <= candidate_grandchildren;
     s1_group_address_reg <= table_address(slot_reg, group_phase ? candidate : candidate_group);
@@ -590,7 +580,7 @@ module icu_enc_lane #(
     s2_position_reg <= s1_position_reg;
     s2_child_reg <= s1_child_reg;
     s2_grandchildren_reg <= s1_grandchildren_reg;
-    s2_word_valid_reg <= state_lookup_bits[2];
+    s2_word_valid_reg <= state_written;
   end
 
   wire group_read = s1_valid_reg && (s1_phase_reg <= PH_LEVEL1);
@@ -627,98 +617,40 @@ module icu_enc_lane #(
   );
 
   // word decode
-  wire [ENTRY_BITS-1:0] s2_first_block = {s2_position_reg, 2'b00};
-  reg [3:0] s2_exists;
-  reg [3:0] s2_elements;
-  reg [GROUP_WORD_BITS-1:0] s2_data;
-  reg [11:0] s2_bands;
-  reg [3:0] root_reached;
-  reg [1:0] band_state;
-  reg band_a_valid;
-  reg band_a_test;
-  reg [1:0] band_after_a;
-  reg band_b_valid;
-  reg band_b_test;
-  reg [1:0] entry_state;
-  reg [3:0] entry_sig;
-  reg [3:0] entry_reached;
-  reg [2:0] band_done;
-  reg any_group_read;
-  integer b;
-  integer j;
-  always @(*) begin
-    s2_data = group_read_word;
-    s2_bands = 12'd0;
-    s2_elements = 4'd0;
-    any_group_read = 1'b0;
-    for (b = 0; b < 4; b = b + 1) begin
-      s2_exists[b] = ({1'b0, s2_first_block} + b[ENTRY_COUNT_BITS-1:0] < slot_blocks);
-    end
-    for (b = 1; b < 4; b = b + 1) begin
-      root_reached[b] = (group_read_word[GW_STATE+2*(b-1)+:2] != SET_TYPE_A);
-      band_done[b-1]  = (group_read_word[GW_STATE+2*(b-1)+:2] == SET_DONE);
-    end
-    root_reached[0] = 1'b1;
+  wire [3:0] s2_exists;
+  wire [3:0] s2_elements;
+  wire [GROUP_WORD_BITS-1:0] s2_data;
+  wire [11:0] s2_bands;
 
-    if (s2_phase_reg == PH_ROOT) begin
-      for (b = 0; b < 4; b = b + 1) begin
-        if (s2_sort_reg) s2_elements[b] = s2_exists[b] && ((root_reached & ~group_read_word[4*b+:4]) != 4'd0);
-        else s2_elements[b] = s2_exists[b] && (group_read_word[4*b+:4] != 4'd0);
-      end
-    end else if (s2_phase_reg == PH_GROUP) begin
-      // band moves are known from gd and gg alone, before any coefficient arrives
-      for (b = 1; b < 4; b = b + 1) begin
-        band_state = group_read_word[GW_STATE+2*(b-1)+:2];
-        band_a_valid = (band_state == SET_TYPE_A);
-        band_a_test = (group_read_word[GW_GD+5*(b-1)+:5] > plane_reg);
-        band_after_a = !band_a_valid ? band_state : (!band_a_test ? SET_TYPE_A :
-            ((levels_reg >= 3'd2) ? SET_TYPE_B : SET_DONE));
-        band_b_valid = (band_after_a == SET_TYPE_B);
-        band_b_test = (group_read_word[GW_GG+5*(b-1)+:5] > plane_reg);
-        s2_data[GW_STATE+2*(b-1)+:2] = (band_b_valid && band_b_test) ? SET_DONE : band_after_a;
-        s2_bands[4*(b-1)+:4] = {band_b_test, band_b_valid, band_a_test, band_a_valid};
-        if (band_a_valid && band_a_test) any_group_read = 1'b1;
-      end
-      s2_elements = any_group_read ? s2_exists : 4'd0;
-    end else begin
-      s2_data = {GROUP_WORD_BITS{1'b0}};
-      for (j = 0; j < 4; j = j + 1) begin
-        if (s2_word_valid_reg) begin
-          entry_state = state_read_word[6*j+4+:2];
-          entry_sig   = state_read_word[6*j+:4];
-        end else begin
-          entry_state = (s2_phase_reg == PH_LEVEL1) ? SET_IDLE : SET_TYPE_A;
-          entry_sig   = 4'd0;
-        end
-        // a band split leaves entries 1 to 3 of word 0 unwritten; they read as TYPE_A once their band is done
-        if (s2_phase_reg == PH_LEVEL1) begin
-          if (j == 0) begin
-            entry_state = SET_IDLE;
-            entry_sig   = 4'd0;
-          end else if (entry_state == SET_IDLE && band_done[j-1]) begin
-            entry_state = SET_TYPE_A;
-          end
-        end
-        entry_reached = {4{(entry_state == SET_TYPE_B) || (entry_state == SET_DONE)}};
-        s2_data[6*j+:6] = {entry_state, entry_sig};
-        if (s2_sort_reg)
-          s2_elements[j] = (entry_state == SET_TYPE_A) || (entry_state == SET_TYPE_B) ||
-              ((entry_reached & ~entry_sig) != 4'd0);
-        else s2_elements[j] = (entry_sig != 4'd0);
-      end
-    end
-  end
+  icu_enc_decode #(
+      .ENTRY_BITS(ENTRY_BITS),
+      .GROUP_WORD_BITS(GROUP_WORD_BITS),
+      .STATE_WORD_BITS(STATE_WORD_BITS)
+  ) u_decode (
+      .plane(plane_reg),
+      .levels(levels_reg),
+      .blocks(slot_blocks),
+      .sort(s2_sort_reg),
+      .phase(s2_phase_reg),
+      .position(s2_position_reg),
+      .word_valid(s2_word_valid_reg),
+      .group_read_word(group_read_word),
+      .state_read_word(state_read_word),
+      .exists(s2_exists),
+      .elements(s2_elements),
+      .data(s2_data),
+      .bands(s2_bands)
+  );
 
-  wire [COEF_ADDR_BITS+1:0] s2_group_offset = {{(COEF_ADDR_BITS + 2 - POSITION_BITS) {1'b0}}, s2_position_reg} <<
-      (quad_shift_reg + 3'd2);
-  wire [COEF_ADDR_BITS+1:0] s2_level_offset = {{(COEF_ADDR_BITS + 2 - POSITION_BITS) {1'b0}}, s2_position_reg} << 2;
-  wire [COEF_ADDR_BITS-1:0] s2_base = slot_coef_base + ((s2_phase_reg <= PH_GROUP) ?
-      s2_group_offset[COEF_ADDR_BITS-1:0] : s2_level_offset[COEF_ADDR_BITS-1:0]);
+  wire [COEF_ADDR_BITS-1:0] s2_position_wide = {{(COEF_ADDR_BITS - POSITION_BITS) {1'b0}}, s2_position_reg};
+  wire [COEF_ADDR_BITS-1:0] s2_group_offset = s2_position_wide << (quad_shift_reg + 3'd2);
+  wire [COEF_ADDR_BITS-1:0] s2_level_offset = s2_position_wide << 2;
+  wire [COEF_ADDR_BITS-1:0] s2_base = slot_coef_base + ((s2_phase_reg <= PH_GROUP) ? s2_group_offset : s2_level_offset);
 
   // issue: one coefficient read per clock from the record at the issue pointer
   reg [QUEUE_COUNT_BITS-1:0] credit_count_reg;
   reg [3:0] issued_reg;
-  wire queue_pop;
+  wire dec_load;
   reg [RECORD_BITS:0] unissued_count_reg;
   wire issue_ready = (unissued_count_reg != {(RECORD_BITS + 1) {1'b0}});
   wire [3:0] issue_pending = rec_elements_reg[rec_issue_ptr_reg] & ~issued_reg;
@@ -800,7 +732,7 @@ module icu_enc_lane #(
     if (clear_pipeline) credit_count_reg <= {QUEUE_COUNT_BITS{1'b0}};
     else
       credit_count_reg <= credit_count_reg + {{(QUEUE_COUNT_BITS - 1) {1'b0}}, issue && issue_makes_element} -
-          {{(QUEUE_COUNT_BITS - 1) {1'b0}}, queue_pop};
+          {{(QUEUE_COUNT_BITS - 1) {1'b0}}, dec_load};
   end
 
   // arrival
@@ -829,24 +761,6 @@ module icu_enc_lane #(
   assign ecc_corrected = ecc_corrected_reg;
   assign ecc_uncorrectable = ecc_uncorrectable_reg;
 
-  // coefficient tests of the arriving quad
-  reg [3:0] coef_sig;
-  reg [3:0] coef_refine;
-  reg [3:0] coef_sign;
-  reg [4:0] coef_bitlen[0:3];
-  integer n;
-  always @(*) begin
-    for (j = 0; j < 4; j = j + 1) begin
-      coef_sig[j] = ((cr_quad[j*COEF_BITS+:MAG_BITS] >> plane_reg) != {MAG_BITS{1'b0}});
-      coef_refine[j] = cr_quad[j*COEF_BITS+{27'd0, plane_reg}];
-      coef_sign[j] = cr_quad[j*COEF_BITS+COEF_BITS-1];
-      coef_bitlen[j] = 5'd0;
-      for (n = 0; n < MAG_BITS; n = n + 1) begin
-        if (cr_quad[j*COEF_BITS+n]) coef_bitlen[j] = n[4:0] + 5'd1;
-      end
-    end
-  end
-
   // prescan: gd and gg of each band, gathered over the blocks of a group
   reg [14:0] scan_gd_reg;
   reg [14:0] scan_gg_reg;
@@ -857,7 +771,7 @@ module icu_enc_lane #(
     scan_gg_next = arrive_first ? 15'd0 : scan_gg_reg;
     for (b = 1; b < 4; b = b + 1) begin
       if (arrive_element == 2'd0) begin
-        if (coef_bitlen[b] > scan_gd_next[5*(b-1)+:5]) scan_gd_next[5*(b-1)+:5] = coef_bitlen[b];
+        if (root_bitlen[5*(b-1)+:5] > scan_gd_next[5*(b-1)+:5]) scan_gd_next[5*(b-1)+:5] = root_bitlen[5*(b-1)+:5];
       end else if (arrive_element == b[1:0]) begin
         if (cr_dmax > scan_gd_next[5*(b-1)+:5]) scan_gd_next[5*(b-1)+:5] = cr_dmax;
         if (cr_dmax > scan_gg_next[5*(b-1)+:5]) scan_gg_next[5*(b-1)+:5] = cr_dmax;
@@ -881,145 +795,56 @@ module icu_enc_lane #(
   wire [11:0] head_bands = rec_bands_reg[head];
   wire [23:0] head_tests = rec_tests_reg[head];
   wire head_grandchildren = rec_grandchildren_reg[head];
+  wire [GROUP_WORD_BITS-1:0] visit_data;
+  wire [23:0] visit_tests;
+  wire visit_element;
+  wire [SLOTS-1:0] visit_slots;
+  wire [SLOTS-1:0] visit_bits;
+  wire [SLOTS-1:0] visit_pairs;
+  wire [SLOTS-1:0] visit_signs;
+  wire visit_split;
+  wire [3:0] visit_band_split;
+  wire [2:0] visit_word_bits;
+  wire [14:0] root_bitlen;
 
-  reg [GROUP_WORD_BITS-1:0] visit_data;
-  reg [23:0] visit_tests;
-  reg visit_element;
-  reg [SLOTS-1:0] visit_slots;
-  reg [SLOTS-1:0] visit_bits;
-  reg [SLOTS-1:0] visit_pairs;
-  reg [SLOTS-1:0] visit_signs;
-  reg visit_split;
-  reg [3:0] visit_band_split;
-  reg [3:0] old_sig;
-  reg [3:0] tested;
-  reg [1:0] old_state;
-  reg is_type_a;
-  reg set_test;
-  reg [3:0] children;
-  reg [1:0] after_a;
-  reg level_test_valid;
-  reg level_test;
-  reg [1:0] state_new;
-  reg [3:0] reached_before;
-  reg [3:0] group_reached;
-  always @(*) begin
-    visit_data = head_data;
-    visit_tests = head_tests;
-    visit_element = 1'b0;
-    visit_slots = {SLOTS{1'b0}};
-    visit_bits = {SLOTS{1'b0}};
-    visit_pairs = {SLOTS{1'b0}};
-    visit_signs = {SLOTS{1'b0}};
-    visit_split = 1'b0;
-    visit_band_split = 4'd0;
-    old_sig = 4'd0;
-    tested = 4'd0;
-    old_state = SET_IDLE;
-    is_type_a = 1'b0;
-    set_test = 1'b0;
-    children = 4'd0;
-    after_a = SET_IDLE;
-    level_test_valid = 1'b0;
-    level_test = 1'b0;
-    state_new = SET_IDLE;
-    reached_before = 4'd0;
-    for (b = 1; b < 4; b = b + 1) group_reached[b] = (head_data[GW_STATE+2*(b-1)+:2] != SET_TYPE_A);
-    group_reached[0] = 1'b1;
-
-    if (head_phase == PH_ROOT) begin
-      old_sig = head_data[4*arrive_element+:4];
-      visit_element = arrive_read;
-      if (!head_sort) begin
-        visit_slots[3:0] = old_sig;
-        visit_bits[3:0]  = coef_refine;
-      end else begin
-        tested = group_reached & ~old_sig;
-        visit_slots[3:0] = tested;
-        visit_bits[3:0] = coef_sig;
-        visit_pairs[3:0] = tested & coef_sig;
-        visit_signs[3:0] = coef_sign;
-        visit_data[4*arrive_element+:4] = old_sig | (tested & coef_sig);
-      end
-    end else if (head_phase == PH_GROUP) begin
-      if (arrive_read) visit_tests[6*arrive_element+:6] = {coef_sign[3:1], coef_sig[3:1]};
-      visit_element = arrive_last;
-      for (b = 1; b < 4; b = b + 1) begin
-        visit_slots[6*(b-1)] = head_bands[4*(b-1)];
-        visit_bits[6*(b-1)] = head_bands[4*(b-1)+1];
-        for (j = 0; j < 4; j = j + 1) begin
-          visit_slots[6*(b-1)+1+j] = head_bands[4*(b-1)] && head_bands[4*(b-1)+1] && head_exists[j];
-          visit_bits[6*(b-1)+1+j] = visit_tests[6*j+b-1];
-          visit_pairs[6*(b-1)+1+j] = visit_slots[6*(b-1)+1+j] && visit_tests[6*j+b-1];
-          visit_signs[6*(b-1)+1+j] = visit_tests[6*j+3+b-1];
-          if (visit_pairs[6*(b-1)+1+j]) visit_data[4*j+b] = 1'b1;
-        end
-        visit_slots[6*(b-1)+5] = head_bands[4*(b-1)+2];
-        visit_bits[6*(b-1)+5] = head_bands[4*(b-1)+3];
-        visit_band_split[b] = head_bands[4*(b-1)+2] && head_bands[4*(b-1)+3];
-      end
-    end else begin
-      old_state = head_data[6*arrive_element+4+:2];
-      old_sig = head_data[6*arrive_element+:4];
-      visit_element = arrive_read;
-      if (!head_sort) begin
-        visit_slots[3:0] = old_sig;
-        visit_bits[3:0]  = coef_refine;
-      end else begin
-        reached_before = {4{(old_state == SET_TYPE_B) || (old_state == SET_DONE)}};
-        tested = reached_before & ~old_sig;
-        is_type_a = (old_state == SET_TYPE_A);
-        set_test = (cr_dmax > plane_reg);
-        children = (is_type_a && set_test) ? 4'b1111 : 4'b0000;
-        after_a = !is_type_a ? old_state : (!set_test ? SET_TYPE_A :
-            (head_grandchildren ? SET_TYPE_B : SET_DONE));
-        level_test_valid = (after_a == SET_TYPE_B);
-        level_test = (cr_gmax > plane_reg);
-        visit_split = level_test_valid && level_test;
-        state_new = visit_split ? SET_DONE : after_a;
-        visit_slots[9:0] = {level_test_valid, children, is_type_a, tested};
-        visit_bits[9:0] = {level_test, coef_sig, set_test, coef_sig};
-        visit_pairs[9:0] = {1'b0, children & coef_sig, 1'b0, tested & coef_sig};
-        visit_signs[9:0] = {1'b0, coef_sign, 1'b0, coef_sign};
-        visit_data[6*arrive_element+:6] = {state_new, old_sig | ((tested | children) & coef_sig)};
-      end
-    end
-  end
-
-  // search bits of the word as it will be written
-  reg [2:0] visit_word_bits;
-  reg [3:0] word_reached;
-  reg [1:0] word_state;
-  always @(*) begin
-    visit_word_bits = 3'd0;
-    word_reached = 4'd0;
-    word_state = SET_IDLE;
-    if (head_phase <= PH_GROUP) begin
-      for (b = 1; b < 4; b = b + 1) begin
-        word_reached[b] = (visit_data[GW_STATE+2*(b-1)+:2] != SET_TYPE_A);
-        if (visit_data[GW_STATE+2*(b-1)+:2] != SET_DONE) visit_word_bits[2] = 1'b1;
-      end
-      word_reached[0] = 1'b1;
-      for (b = 0; b < 4; b = b + 1) begin
-        if (head_exists[b] && visit_data[4*b+:4] != 4'd0) visit_word_bits[0] = 1'b1;
-        if (head_exists[b] && ((word_reached & ~visit_data[4*b+:4]) != 4'd0)) visit_word_bits[1] = 1'b1;
-      end
-    end else begin
-      visit_word_bits[2] = 1'b1;
-      for (j = 0; j < 4; j = j + 1) begin
-        word_state = visit_data[6*j+4+:2];
-        word_reached = {4{(word_state == SET_TYPE_B) || (word_state == SET_DONE)}};
-        if (visit_data[6*j+:4] != 4'd0) visit_word_bits[0] = 1'b1;
-        if (word_state == SET_TYPE_A || word_state == SET_TYPE_B || ((word_reached & ~visit_data[6*j+:4]) != 4'd0))
-          visit_word_bits[1] = 1'b1;
-      end
-    end
-  end
+  icu_enc_visit #(
+      .MAG_BITS(MAG_BITS),
+      .COEF_BITS(COEF_BITS),
+      .QUAD_BITS(QUAD_BITS),
+      .GROUP_WORD_BITS(GROUP_WORD_BITS),
+      .SLOTS(SLOTS)
+  ) u_visit (
+      .plane(plane_reg),
+      .head_sort(head_sort),
+      .head_phase(head_phase),
+      .head_data(head_data),
+      .head_exists(head_exists),
+      .head_bands(head_bands),
+      .head_tests(head_tests),
+      .head_grandchildren(head_grandchildren),
+      .arrive_read(arrive_read),
+      .arrive_last(arrive_last),
+      .arrive_element(arrive_element),
+      .cr_quad(cr_quad),
+      .cr_dmax(cr_dmax),
+      .cr_gmax(cr_gmax),
+      .visit_data(visit_data),
+      .visit_tests(visit_tests),
+      .visit_element(visit_element),
+      .visit_slots(visit_slots),
+      .visit_bits(visit_bits),
+      .visit_pairs(visit_pairs),
+      .visit_signs(visit_signs),
+      .visit_split(visit_split),
+      .visit_band_split(visit_band_split),
+      .visit_word_bits(visit_word_bits),
+      .root_bitlen(root_bitlen)
+  );
 
   // records: push at S2, patch at arrival, retire with the last element
   wire record_push = s2_valid_reg;
   wire record_retire = arrive_run && arrive_last;
-  integer r;
+  integer b;
   always @(posedge clk) begin
     if (clear_pipeline) begin
       rec_write_ptr_reg <= {RECORD_BITS{1'b0}};
@@ -1057,23 +882,27 @@ module icu_enc_lane #(
   wire [GROUP_WORD_BITS-1:0] scan_word = {
     scan_gg_next, scan_gd_next, {3{SET_TYPE_A}}, 16'd0
   };
-  wire [POSITION_BITS+3:0] split_child = {4'd0, rec_child_reg[head]} + {{POSITION_BITS{1'b0}}, 2'b00, arrive_element};
-  wire [POSITION_BITS+3:0] band_child = {4'd0, rec_position_reg[head]} << (word_shift_reg + 3'd2);
+  wire [POSITION_BITS-1:0] split_child = rec_child_reg[head] + {{(POSITION_BITS - 2) {1'b0}}, arrive_element};
+  wire [POSITION_BITS-1:0] band_child = rec_position_reg[head] << (word_shift_reg + 3'd2);
 
   always @(posedge clk) begin
     if (clear_pipeline) begin
       wb_valid_reg <= 1'b0;
       wb_group_write_reg <= 1'b0;
       wb_state_write_reg <= 1'b0;
-      set_valid_reg <= 1'b0;
     end else begin
       wb_valid_reg <= record_retire;
       wb_group_write_reg <= (arrive_scan && arrive_last) || (record_retire && head_sort && head_phase <= PH_GROUP);
       wb_state_write_reg <= record_retire && head_sort && head_phase >= PH_LEVEL1;
-      set_valid_reg <= arrive_run && head_sort && (visit_split || (visit_element && visit_band_split != 4'd0 &&
-          levels_reg >= 3'd2 && head_phase == PH_GROUP));
     end
   end
+
+  // a split sets its child word's search bit in the clock it is decided
+  assign set_valid = arrive_run && head_sort && (visit_split || (head_phase == PH_GROUP && visit_element &&
+      visit_band_split != 4'd0 && levels_reg >= 3'd2));
+  assign set_position = (head_phase == PH_GROUP) ? band_child : split_child;
+  assign set_mask = (head_phase == PH_GROUP) ? head_exists : 4'b0001;
+  assign set_shift = (head_phase == PH_GROUP) ? word_shift_reg : 3'd0;
 
   always @(posedge clk) begin
     wb_sort_reg <= head_sort;
@@ -1090,146 +919,47 @@ module icu_enc_lane #(
       wb_data_reg <= visit_data;
       wb_bits_reg <= visit_word_bits;
     end
-    if (head_phase == PH_GROUP) begin
-      set_position_reg <= band_child[POSITION_BITS-1:0];
-      set_mask_reg <= head_exists;
-      set_shift_reg <= word_shift_reg;
-    end else begin
-      set_position_reg <= split_child[POSITION_BITS-1:0];
-      set_mask_reg <= 4'b0001;
-      set_shift_reg <= 3'd0;
-    end
   end
 
-  // decision queue, sized by the credits so the fixed-latency reads always land
-  // read by the bound checker: the credits keep the queue from overflowing
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire queue_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire queue_out_valid;
-  wire [ELEMENT_BITS-1:0] queue_out_data;
-  wire [QUEUE_COUNT_BITS-1:0] unused_queue_count;
+  // decisions, bit packing and the lane buffer
   wire queue_push = arrive_run && visit_element;
+  wire dec_busy;
 
-  icu_fifo #(
-      .WIDTH(ELEMENT_BITS),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_queue (
+  icu_enc_emit #(
+      .SLOTS(SLOTS),
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .SUBS(SUBS),
+      .LENGTH_BITS(LENGTH_BITS),
+      .BUFFER_WORDS(BUFFER_WORDS),
+      .BUFFER_ADDR_BITS(BUFFER_ADDR_BITS)
+  ) u_emit (
       .clk(clk),
       .rst_n(rst_n),
-      .flush(flush || stop || start),
-      .in_valid(queue_push),
-      .in_ready(queue_in_ready),
-      .in_data({visit_signs, visit_pairs, visit_bits, visit_slots}),
-      .out_valid(queue_out_valid),
-      .out_ready(queue_pop),
-      .out_data(queue_out_data),
-      .count(unused_queue_count)
+      .clear(flush || stop || start),
+      .flush(flush),
+      .start(start),
+      .queue_push(queue_push),
+      .visit_slots(visit_slots),
+      .visit_bits(visit_bits),
+      .visit_pairs(visit_pairs),
+      .visit_signs(visit_signs),
+      .dec_load(dec_load),
+      .dec_busy(dec_busy),
+      .part_end(part_end),
+      .part_room(part_room),
+      .part_valid(part_valid),
+      .part_ready(part_ready),
+      .part_bits(part_bits),
+      .part_progress(part_progress),
+      .buffer_read_enable(buffer_read_enable),
+      .buffer_read_address(buffer_read_address),
+      .buffer_read_data(buffer_read_data),
+      .buffer_release(buffer_release)
   );
-
-  // decision stage
-  reg dec_valid_reg;
-  reg [SLOTS-1:0] dec_slots_reg;
-  reg [SLOTS-1:0] dec_bit_reg;
-  reg [SLOTS-1:0] dec_pair_reg;
-  reg [SLOTS-1:0] dec_sign_reg;
-
-  wire stall;
-  wire [SLOTS-1:0] emit_slot = dec_slots_reg & (~dec_slots_reg + 1'b1);
-  wire [SLOTS-1:0] remaining_slots = dec_slots_reg & ~emit_slot;
-  wire emit = dec_valid_reg && !stall && (dec_slots_reg != {SLOTS{1'b0}});
-  wire retire = dec_valid_reg && !stall && (remaining_slots == {SLOTS{1'b0}});
-  assign queue_pop = queue_out_valid && (!dec_valid_reg || retire);
-
-  always @(posedge clk) begin
-    if (clear_pipeline) dec_valid_reg <= 1'b0;
-    else if (queue_pop) dec_valid_reg <= 1'b1;
-    else if (retire) dec_valid_reg <= 1'b0;
-  end
-
-  always @(posedge clk) begin
-    if (queue_pop) begin
-      {dec_sign_reg, dec_pair_reg, dec_bit_reg, dec_slots_reg} <= queue_out_data;
-    end else if (emit) begin
-      dec_slots_reg <= remaining_slots;
-    end
-  end
 
   assign pipeline_empty = !s1_valid_reg && !s2_valid_reg && (rec_count_reg == {(RECORD_BITS + 1) {1'b0}}) &&
       !wb_valid_reg && !wb_group_write_reg && (delay_valid_reg == {DELAY{1'b0}}) &&
-      (credit_count_reg == {QUEUE_COUNT_BITS{1'b0}}) && !dec_valid_reg;
+      (credit_count_reg == {QUEUE_COUNT_BITS{1'b0}}) && !dec_busy;
 
-  // bit packing
-  wire emit_bit = |(emit_slot & dec_bit_reg);
-  wire emit_pair = |(emit_slot & dec_pair_reg);
-  wire emit_sign = |(emit_slot & dec_sign_reg);
-  wire packer_word_valid;
-  wire [63:0] packer_word;
-  wire length_valid;
-  wire [LENGTH_BITS-1:0] length_bits;
-  wire [BUFFER_ADDR_BITS:0] packer_words;
-  wire buffer_room;
-  // read by the bound checker against the release pointer
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [BUFFER_ADDR_BITS:0] buffer_write_pointer;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire part_queue_ready;
-  wire [$clog2(PART_QUEUE_DEPTH+1)-1:0] unused_part_count;
-
-  assign stall = !buffer_room;
-  assign part_room = buffer_room && part_queue_ready;
-
-  icu_bit_packer #(
-      .LENGTH_BITS(LENGTH_BITS),
-      .WORD_COUNT_BITS(BUFFER_ADDR_BITS + 1)
-  ) u_packer (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(flush || start),
-      .in_valid(emit),
-      .in_pair(emit_pair),
-      .in_bits({emit_bit, emit_sign}),
-      .part_end(part_end),
-      .word_valid(packer_word_valid),
-      .word_data(packer_word),
-      .length_valid(length_valid),
-      .length_bits(length_bits),
-      .part_words(packer_words)
-  );
-
-  icu_lane_buffer #(
-      .WORDS(BUFFER_WORDS)
-  ) u_buffer (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(flush || start),
-      .write_valid(packer_word_valid),
-      .write_data(packer_word),
-      .has_room(buffer_room),
-      .write_pointer(buffer_write_pointer),
-      .read_enable(buffer_read_enable),
-      .read_address(buffer_read_address),
-      .read_data(buffer_read_data),
-      .release_pointer(buffer_release)
-  );
-
-  // lengths of eight passes, so the queue does not hold the lane back before its buffer fills
-  icu_fifo #(
-      .WIDTH(LENGTH_BITS),
-      .DEPTH(PART_QUEUE_DEPTH)
-  ) u_part_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(flush || start),
-      .in_valid(length_valid),
-      .in_ready(part_queue_ready),
-      .in_data(length_bits),
-      .out_valid(part_valid),
-      .out_ready(part_ready),
-      .out_data(part_bits),
-      .count(unused_part_count)
-  );
-
-  assign part_progress = packer_words;
 
 endmodule

@@ -18,7 +18,7 @@ module icu_enc_search #(
     output wire [      POSITION_BITS-1:0] found_position,
     input  wire [          SLOT_BITS-1:0] lookup_slot,
     input  wire [      POSITION_BITS-1:0] lookup_position,
-    output wire [                    2:0] lookup_bits,
+    output wire                           lookup_written,
     input  wire                           write_valid,
     input  wire [          SLOT_BITS-1:0] write_slot,
     input  wire [      POSITION_BITS-1:0] write_position,
@@ -75,7 +75,10 @@ module icu_enc_search #(
   function [ADDRESS_BITS-1:0] address_of;
     input [SLOT_BITS-1:0] slot;
     input [POSITION_BITS-1:0] position;
+    // the slot bit is absent when the table holds one sub-stream
+    /* verilator lint_off UNUSEDSIGNAL */
     reg [SLOT_BITS+POSITION_BITS-1:0] joined;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
       joined = {slot, position};
       address_of = joined[ADDRESS_BITS-1:0];
@@ -84,10 +87,19 @@ module icu_enc_search #(
 
   function [CHUNK_INDEX_BITS-1:0] chunk_of;
     input [ADDRESS_BITS-1:0] address;
-    reg [ADDRESS_BITS+CHUNK_INDEX_BITS-1:0] wide;
+    integer i;
     begin
-      wide = {{CHUNK_INDEX_BITS{1'b0}}, address};
-      chunk_of = wide[CHUNK_BITS+:CHUNK_INDEX_BITS];
+      chunk_of = {CHUNK_INDEX_BITS{1'b0}};
+      for (i = CHUNK_BITS; i < ADDRESS_BITS; i = i + 1) chunk_of[i-CHUNK_BITS] = address[i];
+    end
+  endfunction
+
+  function [POSITION_BITS-1:0] position_of;
+    input [5:0] value;
+    integer i;
+    begin
+      position_of = {POSITION_BITS{1'b0}};
+      for (i = 0; i < 6 && i < POSITION_BITS; i = i + 1) position_of[i] = value[i];
     end
   endfunction
 
@@ -114,13 +126,12 @@ module icu_enc_search #(
   wire [SLOT_CHUNKS-1:0] slot_summary = find_summary[find_slot*SLOT_CHUNKS+:SLOT_CHUNKS];
   wire [POSITION_BITS-1:0] find_chunk_base = (find_position[POSITION_BITS-1:0] >> CHUNK_BITS) << CHUNK_BITS;
   wire [POSITION_BITS:0] find_slot_chunk = {1'b0, find_position[POSITION_BITS-1:0]} >> CHUNK_BITS;
-  wire [SLOT_CHUNKS:0] after_chunk = {{SLOT_CHUNKS{1'b1}}, 1'b0} << find_slot_chunk;
-  wire [SLOT_CHUNKS-1:0] later_chunks = find_end ? {SLOT_CHUNKS{1'b0}} : (slot_summary & after_chunk[SLOT_CHUNKS-1:0]);
+  wire [SLOT_CHUNKS-1:0] after_chunk = {{(SLOT_CHUNKS - 1) {1'b1}}, 1'b0} << find_slot_chunk;
+  wire [SLOT_CHUNKS-1:0] later_chunks = find_end ? {SLOT_CHUNKS{1'b0}} : (slot_summary & after_chunk);
 
   wire [63:0] later_padded = {{(64 - SLOT_CHUNKS) {1'b0}}, later_chunks};
   wire [5:0] next_slot_chunk = first_of_64(later_padded);
-  wire [POSITION_BITS+5:0] next_chunk_wide = {{POSITION_BITS{1'b0}}, next_slot_chunk} << CHUNK_BITS;
-  wire [POSITION_BITS-1:0] next_chunk_base = next_chunk_wide[POSITION_BITS-1:0];
+  wire [POSITION_BITS-1:0] next_chunk_base = position_of(next_slot_chunk) << CHUNK_BITS;
   wire [CHUNK-1:0] next_hits = chunk_bits(find_map, chunk_of(address_of(find_slot, next_chunk_base))) & find_mask_bits;
 
   wire [63:0] current_padded = {{(64 - CHUNK) {1'b0}}, current_hits};
@@ -130,12 +141,13 @@ module icu_enc_search #(
   wire current_found = |current_hits;
 
   assign found = current_found || (|later_chunks);
-  assign found_position = current_found ? (find_chunk_base | {{POSITION_BITS{1'b0}}, current_first[CHUNK_BITS-1:0]}) :
-      (next_chunk_base | {{POSITION_BITS{1'b0}}, next_first[CHUNK_BITS-1:0]});
+  wire [POSITION_BITS-1:0] current_bit = position_of(current_first);
+  wire [POSITION_BITS-1:0] next_bit = position_of(next_first);
+  assign found_position = current_found ? (find_chunk_base | current_bit) : (next_chunk_base | next_bit);
 
-  // bits of one word
+  // written bit of one word
   wire [ADDRESS_BITS-1:0] lookup_address = address_of(lookup_slot, lookup_position);
-  assign lookup_bits = {map_reg[2][lookup_address], map_reg[1][lookup_address], map_reg[0][lookup_address]};
+  assign lookup_written = map_reg[2][lookup_address];
 
   // next state of every map after this clock's write and set
   wire [ADDRESS_BITS-1:0] write_address = address_of(write_slot, write_position);
@@ -150,7 +162,7 @@ module icu_enc_search #(
     end
     if (set_valid) begin
       for (b = 0; b < 4; b = b + 1) begin
-        if (set_mask[b]) map_next[1][set_address+(b<<set_shift)] = 1'b1;
+        if (set_mask[b]) map_next[1][set_address+(b[ADDRESS_BITS-1:0]<<set_shift)] = 1'b1;
       end
     end
   end

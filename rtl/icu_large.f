@@ -15,7 +15,10 @@ icu_dwt_linebuf.v
 icu_dwt_sat.v
 icu_enc_geometry.v
 icu_enc_lane.v
+icu_enc_decode.v
+icu_enc_emit.v
 icu_enc_search.v
+icu_enc_visit.v
 icu_fifo.v
 icu_fifo_ram.v
 icu_fwd53_col.v

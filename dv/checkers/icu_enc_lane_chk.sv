@@ -1,7 +1,4 @@
 module icu_enc_lane_chk #(
-    parameter LENGTH_BITS = 16,
-    parameter BUFFER_WORDS = 1024,
-    parameter BUFFER_ADDR_BITS = 10,
     parameter QUEUE_COUNT_BITS = 4,
     parameter QUEUE_DEPTH = 8,
     parameter RECORDS = 8,
@@ -16,11 +13,6 @@ module icu_enc_lane_chk #(
     input wire                         flush,
     input wire                         stop,
     input wire [2:0]                   levels_reg,
-    input wire                         part_valid,
-    input wire                         part_ready,
-    input wire [LENGTH_BITS-1:0]       part_bits,
-    input wire                         queue_push,
-    input wire                         queue_in_ready,
     input wire [QUEUE_COUNT_BITS-1:0]  credit_count_reg,
     input wire [RECORD_BITS:0]         rec_count_reg,
     input wire                         arrive_run,
@@ -44,7 +36,7 @@ module icu_enc_lane_chk #(
     input wire [GROUP_WORD_BITS-1:0]   s2_data,
     input wire [GROUP_WORD_BITS-1:0]   group_read_word,
     input wire [STATE_WORD_BITS-1:0]   state_read_word,
-    input wire                         set_valid_reg,
+    input wire                         set_valid,
     input wire                         group_read,
     input wire                         state_read,
     input wire                         wb_group_write_reg,
@@ -52,12 +44,6 @@ module icu_enc_lane_chk #(
     input wire [TABLE_BITS-1:0]        s1_group_address_reg,
     input wire [TABLE_BITS-1:0]        s1_state_address_reg,
     input wire [TABLE_BITS-1:0]        group_write_address,
-    input wire                         packer_word_valid,
-    input wire                         buffer_room,
-    input wire [BUFFER_ADDR_BITS:0]    buffer_write_pointer,
-    input wire [BUFFER_ADDR_BITS:0]    buffer_release,
-    input wire                         emit,
-    input wire                         dec_valid_reg,
     input wire                         busy,
     input wire                         done
 );
@@ -70,14 +56,7 @@ module icu_enc_lane_chk #(
   localparam [1:0] SET_DONE = 2'd3;
 
   wire running = rst_n && !flush && !stop && !start;
-  wire [BUFFER_ADDR_BITS:0] buffer_used = buffer_write_pointer - buffer_release;
-
-  // part length handshake
-  assert property (@(posedge clk) disable iff (!rst_n || flush || start)
-                   part_valid && !part_ready |=> part_valid && part_bits == $past(part_bits));
-
-  // fixed-latency reads always find a record and room in the decision queue
-  assert property (@(posedge clk) disable iff (!running) queue_push |-> queue_in_ready);
+  // fixed-latency reads always find a record, and the credits bound the decision queue
   assert property (@(posedge clk) disable iff (!running) credit_count_reg <= QUEUE_DEPTH);
   assert property (@(posedge clk) disable iff (!running) rec_count_reg <= RECORDS);
   assert property (@(posedge clk) disable iff (!running) arrive_run |-> rec_count_reg != 0);
@@ -88,12 +67,7 @@ module icu_enc_lane_chk #(
   assert property (@(posedge clk) disable iff (!running)
                    state_read && wb_state_write_reg |-> s1_state_address_reg != group_write_address);
 
-  // lane buffer never overruns the reader
-  assert property (@(posedge clk) disable iff (!rst_n) packer_word_valid |-> buffer_room);
-  assert property (@(posedge clk) disable iff (!rst_n || start || flush) buffer_used <= BUFFER_WORDS);
-
-  // decisions only from a loaded element, and done only from a running lane
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> dec_valid_reg);
+  // done only from a running lane
   assert property (@(posedge clk) disable iff (!rst_n) done |-> !busy);
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
 
@@ -108,11 +82,8 @@ module icu_enc_lane_chk #(
   endgenerate
 
   // state rules on every visit and every word read
-  reg split_seen_reg;
-  always @(posedge clk) begin
-    split_seen_reg <= arrive_run && head_sort &&
-        (visit_split || (head_phase == PH_GROUP && visit_element && visit_band_split != 4'd0));
-  end
+  wire split_seen = arrive_run && head_sort &&
+      (visit_split || (head_phase == PH_GROUP && visit_element && visit_band_split != 4'd0));
 
   wire [2:0] head_bands;
   wire [2:0] visit_bands;
@@ -156,8 +127,8 @@ module icu_enc_lane_chk #(
           .load_bands_reached(root_load ? read_bands : 3'b000),
           .load_set(root_load ? SET_IDLE : s2_data[6*j+4+:2]),
           .load_sig(root_load ? group_read_word[4*j+:4] : s2_data[6*j+:4]),
-          .activate_valid((j == 0) && set_valid_reg),
-          .activate_allowed(split_seen_reg)
+          .activate_valid((j == 0) && set_valid),
+          .activate_allowed(split_seen)
       );
     end
   endgenerate
@@ -165,9 +136,6 @@ module icu_enc_lane_chk #(
 endmodule
 
 bind icu_enc_lane icu_enc_lane_chk #(
-    .LENGTH_BITS(LENGTH_BITS),
-    .BUFFER_WORDS(BUFFER_WORDS),
-    .BUFFER_ADDR_BITS(BUFFER_ADDR_BITS),
     .QUEUE_COUNT_BITS(QUEUE_COUNT_BITS),
     .QUEUE_DEPTH(QUEUE_DEPTH),
     .RECORDS(RECORDS),

@@ -195,8 +195,8 @@ module icu_enc_lane_tb #(
     end else begin
       if (lane_state >= 3'd4) pass_clocks <= pass_clocks + 32'd1;
       if (lane_state == 3'd2 || lane_state == 3'd3) prescan_clocks <= prescan_clocks + 32'd1;
-      if (u_lane.emit) decision_count <= decision_count + 32'd1;
-      else if (u_lane.dec_valid_reg && u_lane.stall) stall_clocks <= stall_clocks + 32'd1;
+      if (u_lane.u_emit.emit) decision_count <= decision_count + 32'd1;
+      else if (u_lane.u_emit.dec_valid_reg && u_lane.u_emit.stall) stall_clocks <= stall_clocks + 32'd1;
     end
   end
 

@@ -31,9 +31,10 @@ LEVELS = (1, 2, 3, 4)
 # decision) and the part end takes one clock
 REFILL_CLOCKS = 10
 
-LANE_SOURCES = ["icu_fifo.v", "icu_ram_1r1w.v", "icu_enc_geometry.v", "icu_enc_search.v", "icu_bit_packer.v",
+LANE_SOURCES = ["icu_fifo.v", "icu_ram_1r1w.v", "icu_enc_geometry.v", "icu_enc_search.v", "icu_enc_decode.v",
+                "icu_enc_visit.v", "icu_enc_emit.v", "icu_bit_packer.v",
                 "icu_lane_buffer.v", "icu_enc_lane.v"]
-LANE_CHECKERS = ["icu_fifo_chk.sv", "icu_formal_rules_chk.sv", "icu_enc_lane_chk.sv"]
+LANE_CHECKERS = ["icu_fifo_chk.sv", "icu_formal_rules_chk.sv", "icu_enc_lane_chk.sv", "icu_enc_emit_chk.sv"]
 
 GROUP_STATE = 16
 

@@ -844,7 +844,7 @@ Node m is the Morton index of the coefficient's position (y, x) in that arrangem
 Node 0 is the LL coefficient, and nodes 1, 2 and 3 are the coarsest HL, LH and HH coefficients.
 For m of 1 or more, the children of node m are the nodes 4m to 4m+3.
 
-This is the one-dimensional addressing of "Efficient Address Generation Sub System for SPIHT based Memory-Efficient Image Compression Scheme" (Nandi, Banakar and Patnaik), section 1.2, in which the children of a node sit at consecutive addresses reached by a shift and an increment.
+This is the one-dimensional addressing of "Efficient Address Generation Sub System for SPIHT based Memory-Efficient Image Compression Scheme", section 1.2, in which the children of a node sit at consecutive addresses reached by a shift and an increment.
 A quad q is the four nodes 4q to 4q+3, and a block has ``Q = 4^(L-1)`` quads.
 Quad 0 holds the LL node and the three coarsest detail nodes.
 For q of 1 or more, quad q holds the children of node q, which are a 2 by 2 group of one band.

@@ -232,3 +232,20 @@ def test_set_bit_counts_on_its_own():
     assert dec.run_pass(5, [parts[0][:9]] + parts[1:]) == [9, 5, 5, 5]
     state = dec.state[0]
     assert state["group"][0, 0] == SET_DONE and state["set"][0, 1] == SET_TYPE_B and not state["sig"].any()
+
+
+@pytest.mark.parametrize("shape", [{"group_blocks": 1}, {"group_blocks": 16}, {"group_tree": True}])
+def test_measured_group_shapes_round_trip(shape):
+    # the shapes that the PSNR report compares against groups of four decode exactly as well
+    x = gen("edges", 512, 12, seed=6)
+    coef = dwt.forward(x, 12, "53", 4)
+    nodes = tree.to_tree(coef, 4)
+    enc = coder.Encoder(nodes, 4, **shape)
+    dec = coder.Decoder([len(n) for n in nodes], 4, **shape)
+    for n in range(tree.n_top(coef) - 1, -1, -1):
+        parts = enc.run_pass(n)
+        assert dec.run_pass(n, parts) == [len(p) for p in parts]
+        if "group_blocks" in shape:
+            for v in range(4):
+                assert not coder.check_state(enc.state[v], 4, group_blocks=shape["group_blocks"])
+    assert all(np.array_equal(a, b) for a, b in zip(nodes, dec.nodes()))

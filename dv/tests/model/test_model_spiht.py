@@ -55,6 +55,6 @@ def test_report_layout_matches_stream():
         full, _ = build_stream(hdr, passes, 0)
         for budget in range(20, len(full) + 10, 7):
             data, info = build_stream(hdr, passes, budget)
-            _, _, _, parsed = parse_stream(data, complete=True)
+            _, _, _, parsed = parse_stream(data, complete=True, decode=False)
             received, spent = psnr_report.layout(passes, geo.w, (budget - 20) * 8)
             assert received == parsed.passes and spent == info.field_bits

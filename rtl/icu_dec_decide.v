@@ -48,6 +48,8 @@ module icu_dec_decide #(
 
     output wire                 child_en,
     output wire [WORD_BITS-1:0] child_addr,
+    output wire                 open_valid,
+    output wire [WORD_BITS-1:0] open_addr,
     output wire                 members_en,
     output wire [WORD_BITS-1:0] members_addr,
     output wire [          3:0] members_mask,
@@ -242,9 +244,18 @@ module icu_dec_decide #(
 
   // splits activate the child word, or entry beta of each member block
   wire split = fire && (item == ITEM_SET_L) && bit0;
+  wire [WORD_BITS-1:0] children_base = addr_reg + {{(WORD_BITS - 5) {1'b0}}, word_offset, 1'b0} +
+      {{(WORD_BITS - 4) {1'b0}}, word_offset};
   assign child_en = split && !group_reg;
-  assign child_addr = addr_reg + {{(WORD_BITS - 5) {1'b0}}, word_offset, 1'b0} +
-      {{(WORD_BITS - 4) {1'b0}}, word_offset} + {{(WORD_BITS - 2) {1'b0}}, slot};
+  assign child_addr = children_base + {{(WORD_BITS - 2) {1'b0}}, slot};
+
+  // first word that a set still undecided in this visit can activate
+  reg [3:0] slot_open;
+  always @(*) begin
+    for (s = 0; s < 4; s = s + 1) slot_open[s] = ltest_reg[s] || (dtest_reg[s] && grandchildren);
+  end
+  assign open_valid = active_reg && step_reg && (slot_open != 4'd0);
+  assign open_addr = group_reg ? members_addr : (children_base + {{(WORD_BITS - 2) {1'b0}}, lowest(slot_open)});
   wire [3:0] block_shift = (cfg_levels == 3'd4) ? 4'd4 : (cfg_levels == 3'd3) ? 4'd2 : 4'd0;
   assign members_en = split && group_reg;
   /* verilator lint_off WIDTHEXPAND */

@@ -198,8 +198,14 @@ module icu_dec_lane #(
   wire fetch_sorting;
   wire [2:0] fetch_phase;
   wire fetch_credit;
-  reg frontier_valid;
-  reg [BLOCK_BITS-1:0] frontier_block;
+  wire fetch_issue;
+  wire [WORD_BITS:0] fetch_next;
+  wire fetch_next_written;
+  wire open_valid;
+  wire [WORD_BITS-1:0] open_addr;
+  reg limit_valid;
+  reg [WORD_BITS:0] limit;
+  wire child_fast;
   wire f1_valid;
   wire f1_step;
   wire [2:0] f1_phase;
@@ -245,8 +251,12 @@ module icu_dec_lane #(
       .sorting            (fetch_sorting),
       .phase              (fetch_phase),
       .credit             (fetch_credit),
-      .frontier_valid     (frontier_valid),
-      .frontier_block     (frontier_block),
+      .skip               (child_fast),
+      .issue_now          (fetch_issue),
+      .next_word          (fetch_next),
+      .next_written       (fetch_next_written),
+      .limit_valid        (limit_valid),
+      .limit              (limit),
       .issue_valid_reg    (f1_valid),
       .issue_step_reg     (f1_step),
       .issue_phase_reg    (f1_phase),
@@ -401,13 +411,28 @@ module icu_dec_lane #(
     end
   end
 
+  // a child word activated where the search waits is never written yet, so it is
+  // queued at once with every entry TYPE_A instead of being read
   wire dec_active;
   wire visit_done;
-  wire next_valid = (queue_count_reg != 3'd0) || f2_valid_reg;
-  wire [ENTRY_BITS-1:0] next_entry = (queue_count_reg != 3'd0) ? queue_live[0] : f2_live;
+  wire dec_step;
+  wire [2:0] dec_phase;
+  wire [BLOCK_BITS-1:0] dec_block;
+  wire fast_room = fetch_sorting && (fetch_phase == dec_phase + 3'd1) && !fetch_issue && !fetch_next_written &&
+      !f1_valid && !f2_valid_reg && (queue_count_reg != QUEUE_DEPTH);
+  wire member_fast = members_en && fast_room && ({1'b0, members_addr} == fetch_next);
+  assign child_fast = (child_en && fast_room && ({1'b0, child_addr} == fetch_next)) || member_fast;
+  wire [ENTRY_BITS-1:0] child_entry = {
+    1'b1, fetch_phase, fetch_next[WORD_BITS-1:0], dec_addr, dec_block, member_fast, dec_final, 1'b0, {DATA_BITS{1'b0}}
+  };
+  wire in_valid = f2_valid_reg || child_fast;
+  wire [ENTRY_BITS-1:0] in_entry = f2_valid_reg ? f2_live : child_entry;
+
+  wire next_valid = (queue_count_reg != 3'd0) || in_valid;
+  wire [ENTRY_BITS-1:0] next_entry = (queue_count_reg != 3'd0) ? queue_live[0] : in_entry;
   wire load = (lane_state_reg == LANE_RUN) && next_valid && (!dec_active || visit_done) && !stop;
   wire pop = load && (queue_count_reg != 3'd0);
-  wire push = f2_valid_reg && !(load && (queue_count_reg == 3'd0));
+  wire push = in_valid && !(load && (queue_count_reg == 3'd0));
 
   always @(posedge clk) begin
     if (!rst_n || pipe_abort) begin
@@ -424,18 +449,18 @@ module icu_dec_lane #(
       if (pop) queue_reg[k] <= (k == QUEUE_DEPTH - 1) ? queue_live[k] : queue_live[k+1];
       else queue_reg[k] <= queue_live[k];
     end
-    if (push) queue_reg[push_index] <= f2_live;
+    if (push) queue_reg[push_index] <= in_entry;
   end
 
   wire [2:0] in_flight = queue_count_reg + {2'd0, f2_valid_reg} + {2'd0, f1_valid};
   assign fetch_credit = (in_flight < QUEUE_DEPTH);
 
-  // oldest undecided word of the phase before the one searched
-  wire dec_step;
-  wire [2:0] dec_phase;
-  wire [BLOCK_BITS-1:0] dec_block;
+  // first word that an undecided word of the phase before the one searched can
+  // still activate: from its block for words in flight, exactly for the word under decision
   wire hold_search = fetch_sorting && (fetch_phase >= PHASE_LEVEL1);
   wire [2:0] prior_phase = fetch_phase - 3'd1;
+  reg frontier_valid;
+  reg [BLOCK_BITS-1:0] frontier_block;
   always @(*) begin
     frontier_valid = 1'b0;
     frontier_block = {BLOCK_BITS{1'b0}};
@@ -453,11 +478,21 @@ module icu_dec_lane #(
         frontier_block = queue_reg[k][ENTRY_BITS-META_BITS+BLOCK_BITS-1-:BLOCK_BITS];
       end
     end
-    if (dec_active && dec_step && (dec_phase == prior_phase)) begin
-      frontier_valid = 1'b1;
-      frontier_block = dec_block;
-    end
-    if (!hold_search) frontier_valid = 1'b0;
+  end
+
+  localparam WIDE_BITS = WORD_BITS + BLOCK_BITS + 1;
+  // only the low bits of the sum are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WIDE_BITS-1:0] frontier_wide = {{(WIDE_BITS - WORD_BITS) {1'b0}}, state_base_reg} +
+      ({{(WIDE_BITS - BLOCK_BITS) {1'b0}}, frontier_block} << block_shift);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WORD_BITS:0] frontier_limit = frontier_wide[WORD_BITS:0];
+  wire decide_open = dec_active && dec_step && (dec_phase == prior_phase) && open_valid;
+
+  always @(*) begin
+    limit_valid = hold_search && (frontier_valid || decide_open);
+    limit = frontier_limit;
+    if (decide_open && (!frontier_valid || ({1'b0, open_addr} < frontier_limit))) limit = {1'b0, open_addr};
   end
 
   // lazy initialisation: unwritten words, and level-1 entries whose band split
@@ -538,6 +573,8 @@ module icu_dec_lane #(
       .final_band  (dec_band),
       .child_en    (child_en),
       .child_addr  (child_addr),
+      .open_valid  (open_valid),
+      .open_addr   (open_addr),
       .members_en  (members_en),
       .members_addr(members_addr),
       .members_mask(members_mask),

@@ -20,8 +20,12 @@ module icu_dec_visit #(
     output wire [          2:0] phase,
 
     input wire                  credit,
-    input wire                  frontier_valid,
-    input wire [BLOCK_BITS-1:0] frontier_block,
+    input wire                  skip,
+    output wire                 issue_now,
+    output wire [WORD_BITS:0]   next_word,
+    output wire                 next_written,
+    input wire                  limit_valid,
+    input wire [WORD_BITS:0]    limit,
 
     output reg                  issue_valid_reg,
     output reg                  issue_step_reg,
@@ -97,16 +101,39 @@ module icu_dec_visit #(
     endcase
   end
 
-  // search window: from the position to the phase end, or to the first block
-  // whose words an undecided split can still activate
-  wire hold_phase = step_reg && level_phase && frontier_valid;
-  // only the low bits of the wide sums are kept
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [WIDE_BITS-1:0] limit_wide = {{(WIDE_BITS - WORD_BITS) {1'b0}}, state_base} +
-      ({{(WIDE_BITS - BLOCK_BITS) {1'b0}}, frontier_block} << block_shift);
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [WORD_BITS:0] limit = limit_wide[WORD_BITS:0];
-  wire [WORD_BITS:0] range_end = hold_phase ? limit : (level_phase ? state_end : group_end);
+  // past the first word that an undecided split can still activate, words are
+  // taken only while none is skipped, because a skipped word may gain work later
+  wire hold_phase = step_reg && level_phase && limit_valid;
+  wire [WORD_BITS:0] gate_from = (hold_phase && (limit > pos_reg)) ? limit : pos_reg;
+
+  wire [WORD_BITS:0] range_end = level_phase ? state_end : group_end;
+
+  // next word of the level phase at or after the gate
+  wire [WORD_BITS:0] pos_block4 = {gate_from[WORD_BITS:2], 2'b00};
+  wire [WORD_BITS:0] pos_block16 = {gate_from[WORD_BITS:4], 4'b0000};
+  localparam [WORD_BITS:0] STEP4 = 4;
+  localparam [WORD_BITS:0] STEP16 = 16;
+  localparam [WORD_BITS:0] STEP17 = 17;
+  reg [WORD_BITS:0] next_pos;
+  always @(*) begin
+    next_pos = gate_from;
+    if (cfg_levels == 3'd4) begin
+      case (phase_reg)
+        3'd2: if (gate_from[3:0] != 4'd0) next_pos = pos_block16 + STEP16;
+        3'd3: begin
+          if (gate_from[3:0] == 4'd0) next_pos = gate_from + 1'b1;
+          else if (gate_from[3:2] != 2'b00) next_pos = pos_block16 + STEP17;
+        end
+        default: if (gate_from[3:2] == 2'b00) next_pos = pos_block16 + STEP4;
+      endcase
+    end else if (cfg_levels == 3'd3) begin
+      if (phase_reg == 3'd2) begin
+        if (gate_from[1:0] != 2'd0) next_pos = pos_block4 + STEP4;
+      end else if (gate_from[1:0] == 2'd0) begin
+        next_pos = gate_from + 1'b1;
+      end
+    end
+  end
 
   wire [ROW_INDEX_BITS-1:0] pos_row = pos_reg[WORD_BITS:COL_BITS];
   wire [COL_BITS-1:0] pos_col = pos_reg[COL_BITS-1:0];
@@ -152,6 +179,8 @@ module icu_dec_visit #(
   end
 
   wire found = |row_any;
+  // another word with work after the one found
+  wire more = ((row_any & (row_any - 1'b1)) != {ROWS{1'b0}}) || ((row_bits & (row_bits - 1'b1)) != {ROW_BITS{1'b0}});
   /* verilator lint_off WIDTHTRUNC */
   wire [WORD_BITS-1:0] found_addr = {first_row, first_col};
   /* verilator lint_on WIDTHTRUNC */
@@ -190,8 +219,10 @@ module icu_dec_visit #(
   wire next_level = (next_phase >= PHASE_LEVEL1) && (next_phase != PHASE_END);
 
   wire searching = running_reg && (phase_reg != PHASE_END);
-  wire issue = searching && credit && found;
-  wire advance = searching && !found && !hold_phase;
+  // the phase is left with its last word, or at once when it has none
+  wire allowed = !hold_phase || ({1'b0, found_addr} < limit) || ({1'b0, found_addr} == next_pos);
+  wire issue = searching && credit && found && allowed;
+  wire advance = searching && !hold_phase && (!found || (issue && !more));
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -207,12 +238,14 @@ module icu_dec_visit #(
       issue_valid_reg <= 1'b0;
     end else begin
       issue_valid_reg <= issue;
-      if (issue) begin
-        pos_reg <= {1'b0, found_addr} + 1'b1;
+      if (skip) begin
+        pos_reg <= next_pos + 1'b1;
       end else if (advance) begin
         step_reg  <= next_step;
         phase_reg <= next_phase;
         pos_reg   <= next_level ? {1'b0, state_base} : {1'b0, group_base};
+      end else if (issue) begin
+        pos_reg <= {1'b0, found_addr} + 1'b1;
       end
     end
   end
@@ -227,6 +260,9 @@ module icu_dec_visit #(
     end
   end
 
+  assign issue_now = issue;
+  assign next_word = next_pos;
+  assign next_written = state_written_reg[next_pos[WORD_BITS-1:0]];
   assign finished = running_reg && (phase_reg == PHASE_END);
   assign sorting = step_reg;
   assign phase = phase_reg;

@@ -89,7 +89,7 @@ module icu_dec_lane_chk #(
       (load_word[11:10] != SET_IDLE) || (load_word[5:4] != SET_IDLE);
 
   activated_below: assert property (@(posedge clk) disable iff (!rst_n || flush)
-      load && level_word && any_active |-> activated_reg[next_addr]);
+      load && level_word && any_active |-> activated_reg[next_addr] || (child_en && child_addr == next_addr));
   generate
     for (genvar band = 1; band < 4; band++) begin : g_band
       activated_by_band: assert property (@(posedge clk) disable iff (!rst_n || flush)

@@ -167,7 +167,6 @@ class LaneEnv:
                         part_track[k] = None
             assert self.cycle - begin < timeout, "lanes did not finish"
             if abort_after is not None and self.cycle - begin >= abort_after:
-                await FallingEdge(dut.clk)
                 return None
             await FallingEdge(dut.clk)
         dut.part_valid.value = 0
@@ -386,44 +385,29 @@ async def cut_passes(dut):
 
 @cocotb.test()
 async def directed_sets(dut):
-    """Single active blocks, splits in the last word of a phase and whole words of L sets splitting."""
+    """One band of one block, splits and finds in the last table word, and whole words of L sets splitting."""
+    from cases import coder_cases
+    from icu_model import codec
     env = LaneEnv(dut, 33)
     await env.reset()
     bits = env.p["SAMPLE_BITS"]
     for levels in (1, 2, 3, 4):
-        width = 64
-        # one band of one block, every other coefficient zero
-        for beta in (1, 2, 3):
-            nodes, geo = empty_nodes(width, levels)
-            v = (beta + levels) % 4
-            i = geo.counts[v] - 1
-            nodes[v][i, beta] = 37
-            if levels >= 2:
-                nodes[v][i, 4 * beta + 2] = -9
-            if levels >= 3:
-                nodes[v][i, 16 * beta + 7] = 5
-            hdr, passes = segment_from_nodes(nodes, width, bits, levels)
-            await check_decode(env, hdr, passes, log=dut._log)
-        # one active block whose only L split lies in the last word of its phase
-        nodes, geo = empty_nodes(width, levels)
-        last = 4 ** levels - 1
-        nodes[0][0, last] = 100
-        nodes[0][0, 0] = 3
-        hdr, passes = segment_from_nodes(nodes, width, bits, levels)
-        await check_decode(env, hdr, passes, log=dut._log)
-        # a coefficient found significant in the last sorting word of a pass
-        nodes, geo = empty_nodes(width, levels)
-        for v in range(4):
-            if geo.counts[v]:
-                nodes[v][geo.counts[v] - 1, last] = 64 >> v
-        hdr, passes = segment_from_nodes(nodes, width, bits, levels)
-        await check_decode(env, hdr, passes, log=dut._log)
+        for width in (16, 64):
+            for band in (1, 2, 3):
+                v, i = coder_cases.last_block(width, levels)
+                coef, _ = coder_cases.one_band_one_block(width, bits, levels, band, v, i, seed=band)
+                hdr, passes = codec.prepare(None, bits, "53", levels, coef=coef)
+                await check_decode(env, hdr, passes, log=dut._log)
+            for make in (coder_cases.split_in_last_word, coder_cases.found_in_last_entry):
+                coef, _ = make(width, bits, levels)
+                hdr, passes = codec.prepare(None, bits, "53", levels, coef=coef)
+                await check_decode(env, hdr, passes, log=dut._log)
         # every entry of a block with grandchildren splits its L set in one plane
         if levels >= 3:
-            nodes, geo = empty_nodes(width, levels)
+            nodes, geo = empty_nodes(64, levels)
             for q in range(4 ** (levels - 1), 4 ** levels):
                 nodes[1][0, q] = 50 + (q % 7)
-            hdr, passes = segment_from_nodes(nodes, width, bits, levels)
+            hdr, passes = segment_from_nodes(nodes, 64, bits, levels)
             await check_decode(env, hdr, passes, log=dut._log)
 
 
@@ -461,6 +445,11 @@ async def rate_case(env, dut, name, width, levels, filt, bpp):
     return stats
 
 
+def rate_cases():
+    cases = {"texture": ("texture", "97", 2), "noise": ("noise", "53", 8)}
+    return [cases[name] for name in os.environ.get("ICU_RATE_NAMES", "texture,noise").split(",")]
+
+
 def rate_widths():
     return [int(w) for w in os.environ.get("ICU_RATE_WIDTHS", "16,128").split(",")]
 
@@ -474,7 +463,7 @@ async def decision_rate(dut):
     for width in rate_widths():
         width = min(width, env.p["MAX_COLUMNS"])
         for levels in (1, 2, 3, 4):
-            for name, filt, bpp in (("texture", "97", 2), ("noise", "53", 8)):
+            for name, filt, bpp in rate_cases():
                 stats = await rate_case(env, dut, name, width, levels, filt, bpp)
                 if stats.lost or stats.worst_refill > REFILL_LIMIT:
                     failures.append((name, width, levels, stats.lost, stats.worst_refill, stats.lost_parts[:4]))
@@ -492,12 +481,18 @@ async def abort_and_reset(dut):
     geo = tree.geometry(hdr.width, hdr.levels)
     for stop_after in (3, 40, 900, 3000):
         await env.decode(geo, hdr.n_top, passes, abort_after=stop_after)
+        # the part and word valids drop with the flush or the reset
+        await FallingEdge(dut.clk)
+        dut.part_valid.value = 0
+        dut.word_valid.value = 0
         if stop_after % 2:
             dut.flush.value = 1
             await FallingEdge(dut.clk)
             dut.flush.value = 0
         else:
-            await env.reset()
+            dut.rst_n.value = 0
+            await FallingEdge(dut.clk)
+            dut.rst_n.value = 1
         await check_decode(env, hdr, passes, log=dut._log)
 
 
@@ -514,27 +509,24 @@ def sources():
 def checkers():
     folder = ROOT / "dv" / "checkers"
     names = ["icu_fifo_chk.sv", "icu_dec_lane_chk.sv", "icu_dec_visit_chk.sv", "icu_dec_decide_chk.sv",
-             "icu_dec_update_chk.sv", "icu_dec_buffer_chk.sv",
-             "icu_recon_store_chk.sv"]
+             "icu_dec_update_chk.sv", "icu_dec_buffer_chk.sv", "icu_recon_store_chk.sv"]
     return [folder / n for n in names]
 
 
-@pytest.mark.parametrize("build", ["large", "small"])
-@pytest.mark.parametrize("testcase", TESTS)
-def test_dec_lane(build, testcase):
+def run_build(build, name, testcase, extra_env=None):
     p = BUILD_PARAMS[build]
-    run(f"dec_lane_{build}_{testcase}", "icu_dec_lane_tb", sources() + checkers(), "test_dec_lane",
-        Path(__file__).parent, parameters={"LANES": p["LANES"], "SAMPLE_BITS": p["SAMPLE_BITS"],
-                                           "MAX_COLUMNS": p["MAX_COLUMNS"]},
-        testcase=testcase, seed=13, checkers=False, extra_env={"ICU_BUILD": build})
+    run(name, "icu_dec_lane_tb", sources() + checkers(), "test_dec_lane", Path(__file__).parent,
+        parameters={"LANES": p["LANES"], "SAMPLE_BITS": p["SAMPLE_BITS"], "MAX_COLUMNS": p["MAX_COLUMNS"]},
+        testcase=testcase, seed=13, checkers=False, extra_env={"ICU_BUILD": build, **(extra_env or {})})
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_dec_lane(build):
+    run_build(build, f"dec_lane_{build}", TESTS)
 
 
 @pytest.mark.slow
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_dec_lane_full_width(build):
-    p = BUILD_PARAMS[build]
-    run(f"dec_lane_{build}_full_width", "icu_dec_lane_tb", sources() + checkers(), "test_dec_lane",
-        Path(__file__).parent, parameters={"LANES": p["LANES"], "SAMPLE_BITS": p["SAMPLE_BITS"],
-                                           "MAX_COLUMNS": p["MAX_COLUMNS"]},
-        testcase="decision_rate", seed=13, checkers=False,
-        extra_env={"ICU_BUILD": build, "ICU_RATE_WIDTHS": str(p["MAX_COLUMNS"])})
+    run_build(build, f"dec_lane_{build}_full_width", "decision_rate",
+              {"ICU_RATE_WIDTHS": str(BUILD_PARAMS[build]["MAX_COLUMNS"]), "ICU_RATE_NAMES": "texture"})

@@ -55,21 +55,25 @@ module icu_assembler #(
   localparam MAX_FIELD_WIDTH = 16;
   localparam [3:0] SETUP_CYCLES = 4'd6;
 
-  localparam [3:0] ST_IDLE = 4'd0;
-  localparam [3:0] ST_SETUP = 4'd1;
-  localparam [3:0] ST_PASS_START = 4'd2;
-  localparam [3:0] ST_PASS_WIDTH = 4'd3;
-  localparam [3:0] ST_PASS_ROOM = 4'd4;
-  localparam [3:0] ST_COLLECT = 4'd5;
-  localparam [3:0] ST_CODE = 4'd6;
-  localparam [3:0] ST_FIELDS = 4'd7;
-  localparam [3:0] ST_PARTS = 4'd8;
-  localparam [3:0] ST_FILL = 4'd9;
-  localparam [3:0] ST_PAD = 4'd10;
-  localparam [3:0] ST_DRAIN = 4'd11;
-  localparam [3:0] ST_CRC_BYTES = 4'd12;
-  localparam [3:0] ST_CRC_APPEND = 4'd13;
-  localparam [3:0] ST_FLUSH = 4'd14;
+  localparam STATE_BITS = 5;
+  localparam [STATE_BITS-1:0] ST_IDLE = 5'd0;
+  localparam [STATE_BITS-1:0] ST_SETUP = 5'd1;
+  localparam [STATE_BITS-1:0] ST_PASS_START = 5'd2;
+  localparam [STATE_BITS-1:0] ST_PASS_WIDTH = 5'd3;
+  localparam [STATE_BITS-1:0] ST_PASS_ROOM = 5'd4;
+  localparam [STATE_BITS-1:0] ST_COLLECT = 5'd5;
+  localparam [STATE_BITS-1:0] ST_MEASURE = 5'd6;
+  localparam [STATE_BITS-1:0] ST_NEED = 5'd7;
+  localparam [STATE_BITS-1:0] ST_DECIDE = 5'd8;
+  localparam [STATE_BITS-1:0] ST_CUT = 5'd9;
+  localparam [STATE_BITS-1:0] ST_FIELDS = 5'd10;
+  localparam [STATE_BITS-1:0] ST_PARTS = 5'd11;
+  localparam [STATE_BITS-1:0] ST_FILL = 5'd12;
+  localparam [STATE_BITS-1:0] ST_PAD = 5'd13;
+  localparam [STATE_BITS-1:0] ST_DRAIN = 5'd14;
+  localparam [STATE_BITS-1:0] ST_CRC_BYTES = 5'd15;
+  localparam [STATE_BITS-1:0] ST_CRC_APPEND = 5'd16;
+  localparam [STATE_BITS-1:0] ST_FLUSH = 5'd17;
 
   // geometry bound w
   wire [2:0] unused_quad_shift;
@@ -91,7 +95,7 @@ module icu_assembler #(
       .field_width(field_width)
   );
 
-  reg [3:0] state_reg;
+  reg [STATE_BITS-1:0] state_reg;
   reg [3:0] setup_count_reg;
   reg [PLANE_BITS-1:0] plane_reg;
   reg [1:0] sub_reg;
@@ -103,9 +107,17 @@ module icu_assembler #(
   reg [ROOM_BITS-1:0] body_bits_reg;
   reg [ROOM_BITS:0] pass_room_reg;
   reg [WIDTH_CODE_BITS-1:0] cut_width_reg;
+  reg [ROOM_BITS:0] part_room_reg;
   reg [ROOM_BITS:0] remaining_reg;
+  reg [ROOM_BITS:0] cut_left_reg;
+  reg [ROOM_BITS:0] length_sum_reg;
+  reg [ROOM_BITS:0] whole_need_reg;
   reg [LENGTH_BITS-1:0] length_reg[0:3];
+  reg [3:0] known_reg;
   reg [LENGTH_BITS-1:0] length_or_reg;
+  reg [WIDTH_CODE_BITS-1:0] whole_width_reg;
+  reg cut_known_reg;
+  reg cut_found_reg;
   reg [WIDTH_CODE_BITS-1:0] code_reg;
   reg [LENGTH_BITS:0] left_reg;
   reg cut_reg;
@@ -180,6 +192,12 @@ module icu_assembler #(
       if (width_bound_reg[b]) code_bits = b[2:0] + 1'b1;
     end
   end
+
+  // cut-pass lengths in sub-stream order; a part that was not finished counts as longer than the room
+  wire [LENGTH_BITS-1:0] cut_source = length_reg[sub_reg];
+  wire [ROOM_BITS:0] cut_source_wide = {{(ROOM_BITS + 1 - LENGTH_BITS) {1'b0}}, cut_source};
+  wire cut_keeps = known_reg[sub_reg] && (cut_source_wide <= cut_left_reg);
+  wire [LENGTH_BITS-1:0] cut_length = cut_keeps ? cut_source : cut_left_reg[LENGTH_BITS-1:0];
 
   wire collect_take = (state_reg == ST_COLLECT) && current_valid;
   wire collect_cut_length = limited_reg && (current_length_wide > remaining_reg);
@@ -378,10 +396,13 @@ module icu_assembler #(
             state_reg <= (cfg_n_top > cfg_final) ? ST_PASS_START : ST_PAD;
         end
 
-        // room after the width code, then w_c, then R
+        // room after the width code, then w_c and R
         ST_PASS_START: begin
           sub_reg <= 2'd0;
+          known_reg <= 4'd0;
           length_or_reg <= {LENGTH_BITS{1'b0}};
+          length_sum_reg <= {(ROOM_BITS + 1) {1'b0}};
+          cut_known_reg <= 1'b0;
           pass_room_reg <= {1'b0, room_left_reg} - {{(ROOM_BITS - 2) {1'b0}}, code_bits_reg};
           state_reg <= ST_PASS_WIDTH;
         end
@@ -391,44 +412,75 @@ module icu_assembler #(
           state_reg <= ST_PASS_ROOM;
         end
 
+        // the pass cannot be whole once its parts pass the room less four field bits
         ST_PASS_ROOM: begin
-          remaining_reg <= pass_room_reg - cut_fields_bits;
-          if (limited_reg && (pass_room_reg[ROOM_BITS] || (pass_room_reg < cut_fields_bits))) begin
-            cut_reg <= 1'b1;
-            cut_sub_reg <= `ICU_CUT_IN_FIELDS;
-            stop_reg <= 1'b1;
-            state_reg <= ST_FILL;
-          end else begin
-            state_reg <= ST_COLLECT;
-          end
+          part_room_reg <= pass_room_reg - cut_fields_bits;
+          remaining_reg <= (pass_room_reg[ROOM_BITS] || (pass_room_reg < 37'd4)) ? {(ROOM_BITS + 1) {1'b0}} :
+              (pass_room_reg - 37'd4);
+          state_reg <= ST_COLLECT;
         end
 
-        // part lengths in sub-stream order, cut where the room ends
+        // part lengths in sub-stream order until all are known or the pass is known to be cut
         ST_COLLECT: begin
           if (collect_take || collect_cut_progress) begin
+            if (collect_take) length_reg[sub_reg] <= current_length;
             if (collect_take && !collect_cut_length) begin
-              length_reg[sub_reg] <= current_length;
+              known_reg[sub_reg] <= 1'b1;
               length_or_reg <= length_or_reg | current_length;
+              length_sum_reg <= length_sum_reg + current_length_wide;
               remaining_reg <= remaining_reg - current_length_wide;
               sub_reg <= sub_reg + 1'b1;
-              if (sub_reg == 2'd3) state_reg <= ST_CODE;
+              if (sub_reg == 2'd3) state_reg <= ST_MEASURE;
             end else begin
-              length_reg[sub_reg] <= remaining_reg[LENGTH_BITS-1:0];
-              for (l = 0; l < 4; l = l + 1) begin
-                if (l > sub_reg) length_reg[l] <= {LENGTH_BITS{1'b0}};
-              end
-              cut_reg <= 1'b1;
-              cut_sub_reg <= {1'b0, sub_reg};
+              known_reg[sub_reg] <= collect_take;
+              cut_known_reg <= 1'b1;
               stop_reg <= 1'b1;
-              state_reg <= ST_CODE;
+              state_reg <= ST_DECIDE;
             end
           end
         end
 
-        ST_CODE: begin
-          code_reg <= cut_reg ? cut_width_reg : whole_width;
+        ST_MEASURE: begin
+          whole_width_reg <= whole_width;
+          state_reg <= ST_NEED;
+        end
+
+        ST_NEED: begin
+          whole_need_reg <= length_sum_reg + {{(ROOM_BITS - WIDTH_CODE_BITS - 1) {1'b0}}, whole_width_reg, 2'b00};
+          state_reg <= ST_DECIDE;
+        end
+
+        // whole when it fits with its own fields, else ignored when R < 0, else cut
+        ST_DECIDE: begin
+          sub_reg <= 2'd0;
+          cut_left_reg <= part_room_reg;
+          cut_found_reg <= 1'b0;
           field_index_reg <= 3'd0;
-          state_reg <= ST_FIELDS;
+          if (!limited_reg || (!cut_known_reg && !pass_room_reg[ROOM_BITS] && (whole_need_reg <= pass_room_reg))) begin
+            code_reg  <= whole_width_reg;
+            state_reg <= ST_FIELDS;
+          end else begin
+            cut_reg  <= 1'b1;
+            stop_reg <= 1'b1;
+            code_reg <= cut_width_reg;
+            if (part_room_reg[ROOM_BITS]) begin
+              cut_sub_reg <= `ICU_CUT_IN_FIELDS;
+              state_reg   <= ST_FILL;
+            end else begin
+              state_reg <= ST_CUT;
+            end
+          end
+        end
+
+        ST_CUT: begin
+          length_reg[sub_reg] <= cut_length;
+          cut_left_reg <= cut_left_reg - {{(ROOM_BITS + 1 - LENGTH_BITS) {1'b0}}, cut_length};
+          sub_reg <= sub_reg + 1'b1;
+          if (!cut_keeps && !cut_found_reg) begin
+            cut_found_reg <= 1'b1;
+            cut_sub_reg   <= {1'b0, sub_reg};
+          end
+          if (sub_reg == 2'd3) state_reg <= ST_FIELDS;
         end
 
         ST_FIELDS: begin

@@ -25,7 +25,7 @@ module icu_assembler_chk #(
     input wire                  read_pending_reg,
     input wire                  limited_reg,
     input wire [ROOM_BITS-1:0]  room_left_reg,
-    input wire [3:0]            state_reg,
+    input wire [4:0]            state_reg,
     input wire                  lane_stop,
     input wire [2:0]            field_index_reg,
     input wire [WIDTH_CODE_BITS-1:0] code_reg,
@@ -34,7 +34,7 @@ module icu_assembler_chk #(
     input wire                  cut_reg
 );
 
-  localparam [3:0] ST_FIELDS = 4'd7;
+  localparam [4:0] ST_FIELDS = 5'd10;
 
   // stream port handshake
   assert property (@(posedge clk) disable iff (!rst_n || flush)

@@ -20,8 +20,12 @@ module icu_dec_front_chk (
     input wire        part_push,
     input wire [15:0] cut_length,
     input wire [15:0] sub_part_max,
-    input wire [18:0] word_index_reg
+    input wire [18:0] word_index_reg,
+    input wire [ 4:0] code_reg,
+    input wire [ 4:0] geo_field_bits
 );
+
+  localparam [4:0] FR_FIELD = 5'd4;
 
   // checks start with the first reset, not with the random power-up state
   reg reset_seen = 1'b0;
@@ -39,6 +43,9 @@ module icu_dec_front_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) advance |-> {word_index_reg, 4'd0} + 24'd16 < {1'b0, cfg_length[22:0]} ||
                    cfg_length > 32'h007F_FFFF);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) part_push |-> cut_length <= sub_part_max);
+
+  // fields are read only at a width the bound allows
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) state_reg == FR_FIELD |-> code_reg <= geo_field_bits);
 
   // a job starts idle and ends with one of the decoder's status codes
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) start |-> state_reg == 5'd0);

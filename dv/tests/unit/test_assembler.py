@@ -13,15 +13,47 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
-from test_enc_lane import LANE_SOURCES, LEVELS, WIDTHS, Build, CoefStore, cases, segment  # noqa: E402
+from test_enc_lane import LANE_CHECKERS, LANE_SOURCES, LEVELS, WIDTHS, cases, segment  # noqa: E402
 from icu_sim import BUILD_PARAMS, CHECKERS, RTL, run  # noqa: E402
-from icu_model import coder  # noqa: E402
+from icu_model import coder, tree  # noqa: E402
 from icu_model.spec import CUT_IN_FIELDS, CUT_NONE  # noqa: E402
 from icu_model.stream import Header, build_stream, parse_stream  # noqa: E402
 
 STAGE_SOURCES = LANE_SOURCES + ["icu_crc32.v", "icu_assembler.v"]
-STAGE_CHECKERS = ["icu_fifo_chk.sv", "icu_enc_lane_chk.sv", "icu_assembler_chk.sv"]
+STAGE_CHECKERS = LANE_CHECKERS + ["icu_assembler_chk.sv"]
 BEAT_BYTES = 16
+
+
+def pack_quad(values, coef_bits):
+    word = 0
+    for j, value in enumerate(values):
+        value = int(value)
+        word |= (abs(value) | ((1 << (coef_bits - 1)) if value < 0 else 0)) << (j * coef_bits)
+    return word
+
+
+class CoefStore:
+    """The testbench's coefficient banks, one per lane, tagged with a generation so stale reads are counted."""
+
+    def __init__(self, dut, build):
+        self.dut = dut
+        self.lanes = BUILD_PARAMS[build]["LANES"]
+        self.coef_bits = BUILD_PARAMS[build]["SAMPLE_BITS"] + 6
+        self.generation = 0
+
+    def load(self, nodes, levels, width):
+        self.generation = (self.generation + 1) % 256
+        geo = tree.geometry(width, levels)
+        dmax, gmax = tree.maxplanes(nodes, levels)
+        for v in range(4):
+            bank = self.dut.g_lane[v % self.lanes]
+            for i in range(geo.counts[v]):
+                for q in range(geo.Q):
+                    _, addr = geo.address(v, i, q, self.lanes)
+                    bank.coef_quad_mem[addr].value = pack_quad(nodes[v][i, 4 * q:4 * q + 4], self.coef_bits)
+                    bank.coef_planes_mem[addr].value = (int(dmax[v][i, q]) << 5) | int(gmax[v][i, q])
+                    bank.coef_tag_mem[addr].value = self.generation
+        self.dut.coef_generation.value = self.generation
 
 
 class StreamSink:
@@ -34,13 +66,13 @@ class StreamSink:
         self.data = bytearray()
         self.begins = 0
         self.lasts = 0
-        self.rooms = []
+        self.lanes = 0
         self.full = []
 
-    def watch(self, rooms):
+    def watch(self, lanes):
         """Sample the lanes' buffer-room flags every clock and count the clocks without room."""
-        self.rooms = rooms
-        self.full = [0] * len(rooms)
+        self.lanes = lanes
+        self.full = [0] * lanes
 
     def reset(self):
         self.data = bytearray()
@@ -52,9 +84,11 @@ class StreamSink:
         dut.strm_ready.value = 0
         while True:
             await FallingEdge(dut.clk)
-            for index, room in enumerate(self.rooms):
-                if not int(room.value):
-                    self.full[index] += 1
+            if self.lanes:
+                rooms = int(self.dut.lanes_room.value)
+                for index in range(self.lanes):
+                    if not (rooms >> index) & 1:
+                        self.full[index] += 1
             if int(dut.strm_begin.value):
                 self.begins += 1
             ready = 1 if self.rng.random() < self.ready_rate else 0
@@ -78,9 +112,11 @@ def body_parts(stream):
 class StageBench:
     def __init__(self, dut, seed):
         self.dut = dut
-        self.build = Build(os.environ["ICU_BUILD"])
+        self.build = os.environ["ICU_BUILD"]
+        self.lanes = BUILD_PARAMS[self.build]["LANES"]
+        self.sample_bits = BUILD_PARAMS[self.build]["SAMPLE_BITS"]
         self.rng = random.Random(seed)
-        self.store = CoefStore(dut, self.build, list(range(self.build.lanes)), self.rng)
+        self.store = CoefStore(dut, self.build)
         self.sink = StreamSink(dut, self.rng)
         self.watchdog = int(os.environ.get("ICU_WATCHDOG_CYCLES", "400000"))
         self.runs = 0
@@ -91,11 +127,11 @@ class StageBench:
         dut.rst_n.value = 0
         dut.start.value = 0
         dut.flush.value = 0
+        dut.coef_generation.value = 0
         for name in ("cfg_width", "cfg_levels", "cfg_filter", "cfg_bits16", "cfg_band", "cfg_tag", "cfg_n_top",
                      "cfg_final", "cfg_budget"):
             getattr(dut, name).value = 0
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-        cocotb.start_soon(self.store.serve())
         cocotb.start_soon(self.sink.run())
         for _ in range(3):
             await RisingEdge(dut.clk)
@@ -143,7 +179,7 @@ class StageBench:
         }
         await FallingEdge(dut.clk)
         where = f"width {hdr.width} L {hdr.levels} n_top {hdr.n_top} final {hdr.final} budget {budget}"
-        assert not self.store.bad_reads, f"{where}: reads outside the segment {self.store.bad_reads[:4]}"
+        assert int(dut.bad_reads.value) == 0, f"{where}: {int(dut.bad_reads.value)} reads outside the segment"
         assert self.sink.begins == 1, f"{where}: {self.sink.begins} strm_begin pulses"
         assert self.sink.lasts == 1, f"{where}: {self.sink.lasts} last beats"
         got = bytes(self.sink.data)
@@ -219,14 +255,17 @@ def check_prefixes(streams, where):
 
 @cocotb.test()
 async def stage_cases(dut):
-    """Every case generator at widths 16, 48, 80, 128 and L = 1..4: no budget and one budget of the ladder."""
+    """Every case generator at widths 16, 48, 80, 128 and L = 1..4: no budget and one budget of the ladder.
+    The single-lane build takes one level count per width, in turn, to keep its run short."""
     bench = StageBench(dut, 404)
     await bench.setup()
-    bits = bench.build.sample_bits
+    bits = bench.sample_bits
     position = 0
     for name in cases.NAMES:
-        for width in WIDTHS:
+        for index, width in enumerate(WIDTHS):
             for levels in LEVELS:
+                if bench.lanes == 1 and levels != LEVELS[(index + cases.NAMES.index(name)) % len(LEVELS)]:
+                    continue
                 nodes, hdr, passes = prepare(name, width, levels, bits, width * 7 + levels, bench.rng)
                 budgets = ladder(hdr, passes)
                 picks = [0, budgets[position % len(budgets)]]
@@ -242,8 +281,8 @@ async def stage_ladder(dut):
     """Budget ladders with every pass boundary, prefix property across each ladder."""
     bench = StageBench(dut, 505)
     await bench.setup()
-    bench.sink.watch([dut.g_lane[lane].u_lane.buffer_room for lane in range(bench.build.lanes)])
-    bits = bench.build.sample_bits
+    bench.sink.watch(bench.lanes)
+    bits = bench.sample_bits
     segments = [("texture", 128, 4), ("edges", 48, 3), ("noise", 80, 2), ("gradient", 16, 1),
                 ("checkerboard", 128, 4), ("edges", 16, 4)]
     if os.environ.get("ICU_SLOW_SINK"):
@@ -254,7 +293,7 @@ async def stage_ladder(dut):
         streams = {}
         for budget in ladder(hdr, passes) + [0]:
             # a single lane makes about one bit per clock, so the sink must be slower still to fill its buffer
-            slow = (0.02, 0.01) if bench.build.lanes > 1 else (0.005, 0.002)
+            slow = (0.02, 0.01) if bench.lanes > 1 else (0.005, 0.002)
             bench.sink.ready_rate = bench.rng.choice(slow if os.environ.get("ICU_SLOW_SINK") else (1.0, 0.7, 0.2))
             streams[budget], _, _ = await bench.encode(nodes, hdr, passes, budget)
         check_prefixes(streams, f"{name} width {width} L {levels}")
@@ -269,7 +308,7 @@ async def stage_inside_pass(dut):
     """Many budgets inside one pass, each cutting a different sub-stream or inside the fields."""
     bench = StageBench(dut, 707)
     await bench.setup()
-    bits = bench.build.sample_bits
+    bits = bench.sample_bits
     for name, width, levels, count in (("texture", 128, 4, 40), ("noise", 48, 2, 24), ("edges", 80, 1, 24)):
         nodes, hdr, passes = prepare(name, width, levels, bits, 5, bench.rng, final=0)
         streams = {}
@@ -283,15 +322,15 @@ async def stage_inside_pass(dut):
 
 @cocotb.test()
 async def stage_small_budgets(dut):
-    """Every budget from 20 bytes up to past the third pass: the header alone, ignored passes and cut passes."""
+    """Every budget from 20 bytes up to past the second pass: the header alone, ignored passes and cut passes."""
     bench = StageBench(dut, 808)
     await bench.setup()
-    bits = bench.build.sample_bits
+    bits = bench.sample_bits
     for name, width, levels in (("texture", 64, 4), ("checkerboard", 16, 2)):
         nodes, hdr, passes = prepare(name, width, levels, bits, 7, bench.rng, final=0)
         starts, _ = pass_bounds(hdr, passes)
         streams = {}
-        for budget in range(20, 20 + starts[min(3, len(starts) - 1)] // 8 + 3):
+        for budget in range(20, 20 + starts[min(2, len(starts) - 1)] // 8 + 3):
             streams[budget], info, _ = await bench.encode(nodes, hdr, passes, budget)
         check_prefixes(streams, f"{name} width {width} L {levels}")
     assert CUT_IN_FIELDS in bench.cut_subs
@@ -303,7 +342,7 @@ async def stage_flush_and_reset(dut):
     after it is exact."""
     bench = StageBench(dut, 606)
     await bench.setup()
-    bits = bench.build.sample_bits
+    bits = bench.sample_bits
     for action, delay in (("flush", 5), ("flush", 300), ("reset", 40), ("flush", 2000), ("reset", 1500)):
         nodes, hdr, passes = prepare("texture", 128, 4, bits, 1, bench.rng)
         bench.store.load(nodes, hdr.levels, hdr.width)

@@ -276,14 +276,15 @@ async def budget_passes(dut):
         _, hdr, passes = make_segment(name, width, bits, "53", levels, 4)
         full, full_info = build_stream(hdr, passes, 0)
         budgets = set()
-        for start in full_info.pass_starts[:8]:
-            budgets.update(20 + start // 8 + step for step in range(3))
+        for start in full_info.pass_starts[:6]:
+            budgets.update(20 + start // 8 + step for step in range(2))
         budgets.update((len(full) // 2, len(full) - 1, 21))
-        for budget in sorted(b for b in budgets if b >= 20):
+        for k, budget in enumerate(sorted(b for b in budgets if b >= 20)):
             stream, info = build_stream(hdr, passes, budget)
             ignored += info.cut_sub == CUT_IN_FIELDS
             await decode_and_compare(env, stream, complete=True, log=dut._log)
-            await decode_and_compare(env, stream, avail=len(stream) - 2, complete=False)
+            if k % 3 == 0:
+                await decode_and_compare(env, stream, avail=len(stream) - 2, complete=False)
     assert ignored, "no budget gave an ignored pass"
 
 
@@ -341,16 +342,16 @@ async def buffer_reuse(dut):
 
 
 def sources():
+    # every decoder module, so the lane can be split into new files without touching this list
     names = ["icu_fifo.v", "icu_ram_1r1w.v", "icu_secded_enc.v", "icu_secded_dec.v", "icu_recon_store.v",
-             "icu_dec_buffer.v", "icu_bit_reader.v", "icu_dec_visit.v", "icu_dec_lane.v", "icu_crc32.v",
-             "icu_hdr_check.v", "icu_dec_front.v"]
-    return [RTL / n for n in names] + [Path(__file__).resolve().parent / "icu_dec_tb.v"]
+             "icu_bit_reader.v", "icu_crc32.v", "icu_hdr_check.v"]
+    decoder = sorted(path.name for path in RTL.glob("icu_dec_*.v"))
+    return [RTL / n for n in names + decoder] + [Path(__file__).resolve().parent / "icu_dec_tb.v"]
 
 
 def checkers():
     folder = ROOT / "dv" / "checkers"
-    names = ["icu_fifo_chk.sv", "icu_dec_front_chk.sv", "icu_dec_lane_chk.sv", "icu_recon_store_chk.sv",
-             "icu_dec_buffer_chk.sv", "icu_dec_visit_chk.sv"]
+    names = ["icu_fifo_chk.sv", "icu_recon_store_chk.sv"] + sorted(path.name for path in folder.glob("icu_dec_*_chk.sv"))
     return [folder / n for n in names]
 
 

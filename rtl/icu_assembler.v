@@ -186,14 +186,15 @@ module icu_assembler #(
   end
 
   reg [2:0] code_bits;
+  integer c;
   always @(*) begin
     code_bits = 3'd0;
-    for (b = 0; b < WIDTH_CODE_BITS; b = b + 1) begin
-      if (width_bound_reg[b]) code_bits = b[2:0] + 1'b1;
+    for (c = 0; c < WIDTH_CODE_BITS; c = c + 1) begin
+      if (width_bound_reg[c]) code_bits = c[2:0] + 1'b1;
     end
   end
 
-  // cut-pass lengths in sub-stream order; a part that was not finished counts as longer than the room
+  // cut-pass lengths in sub-stream order, where an unfinished part counts as longer than the room
   wire [LENGTH_BITS-1:0] cut_source = length_reg[sub_reg];
   wire [ROOM_BITS:0] cut_source_wide = {{(ROOM_BITS + 1 - LENGTH_BITS) {1'b0}}, cut_source};
   wire cut_keeps = known_reg[sub_reg] && (cut_source_wide <= cut_left_reg);

@@ -118,8 +118,7 @@ module icu_dec_front #(
   wire [15:0] chunk = (region_left_reg > CHUNK_BYTES) ? CHUNK_BYTES[15:0] : region_left_reg[15:0];
   wire cmd_fire = strm_cmd_valid && strm_cmd_ready;
 
-  // once the stream is parsed no further command is issued; a command already
-  // offered is held until it is taken
+  // no command is issued once the stream is parsed, but one already offered is held until taken
   reg cmd_held_reg;
   wire stop_issuing = (state_reg == FR_FINISH) && !cmd_held_reg;
   assign strm_cmd_valid = (region_left_reg != 32'd0) && (state_reg != FR_IDLE) && (state_reg != FR_DONE) &&
@@ -200,7 +199,7 @@ module icu_dec_front #(
 
   wire reads_finished = (cmds_ended_reg == cmds_issued_reg) && ((region_left_reg == 32'd0) || stop_issuing);
 
-  // current word and bit position; position 0 is the first body bit
+  // current word and bit position, with position 0 at the first body bit
   reg [127:0] word_reg;
   reg [WORD_INDEX_BITS-1:0] word_index_reg;
   reg [POS_BITS-1:0] pos_reg;

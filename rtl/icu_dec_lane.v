@@ -627,11 +627,14 @@ module icu_dec_lane #(
   assign ecc_error = ecc_error_reg;
   assign ecc_corr  = update_corr;
 
-  // part sequencing
-  wire take_part = (lane_state_reg == LANE_PART) && part_fifo_valid;
+  // part sequencing; the next part is taken as soon as the last one has drained
+  wire drained;
+  wire part_wanted = (lane_state_reg == LANE_PART) || (reader_idle &&
+      (((lane_state_reg == LANE_RUN) && drained && !stop) || (lane_state_reg == LANE_DISCARD)));
+  wire take_part = part_wanted && part_fifo_valid;
   assign part_fifo_ready = take_part;
   assign reader_load = take_part && !head_end && (head_length != {LENGTH_BITS{1'b0}});
-  wire drained = fetch_finished && !f1_valid && !f2_valid_reg && (queue_count_reg == 3'd0) && !dec_active;
+  assign drained = fetch_finished && !f1_valid && !f2_valid_reg && (queue_count_reg == 3'd0) && !dec_active;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -639,13 +642,14 @@ module icu_dec_lane #(
     end else begin
       case (lane_state_reg)
         LANE_IDLE: if (start) lane_state_reg <= LANE_PART;
-        LANE_PART: begin
+        LANE_PART, LANE_RUN, LANE_DISCARD: begin
           if (take_part && head_end) lane_state_reg <= LANE_FINISH;
           else if (reader_load) lane_state_reg <= LANE_START;
+          else if (take_part) lane_state_reg <= LANE_PART;
+          else if ((lane_state_reg == LANE_RUN) && (stop || drained)) lane_state_reg <= LANE_DISCARD;
+          else if ((lane_state_reg == LANE_DISCARD) && reader_idle) lane_state_reg <= LANE_PART;
         end
         LANE_START: lane_state_reg <= LANE_RUN;
-        LANE_RUN: if (stop || drained) lane_state_reg <= LANE_DISCARD;
-        LANE_DISCARD: if (reader_idle) lane_state_reg <= LANE_PART;
         LANE_FINISH: if (!update_busy && !wb_valid_reg) lane_state_reg <= LANE_DONE;
         LANE_DONE: lane_state_reg <= LANE_IDLE;
         default: lane_state_reg <= LANE_IDLE;

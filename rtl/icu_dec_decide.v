@@ -81,30 +81,13 @@ module icu_dec_decide #(
   reg dirty_reg;
 
   // per slot: an entry of a table word, or a member block and a band of a group word
-  reg [1:0] set_reg[0:3];
-  reg [3:0] sig_reg[0:3];
-  reg [3:0] refine_reg[0:3];
-  reg [3:0] test_reg[0:3];
+  reg [7:0] set_reg;
+  reg [15:0] sig_reg;
+  reg [15:0] refine_reg;
+  reg [15:0] test_reg;
   reg [3:0] dtest_reg;
-  reg [3:0] child_reg[0:3];
+  reg [15:0] child_reg;
   reg [3:0] ltest_reg;
-
-  function [3:0] reached;
-    input [1:0] set;
-    begin
-      reached = ((set == `ICU_SET_TYPE_B) || (set == `ICU_SET_DONE)) ? 4'b1111 : 4'b0000;
-    end
-  endfunction
-
-  // a mask of one bit left is the top bit
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [1:0] lowest;
-    input [3:0] mask;
-    begin
-      lowest = mask[0] ? 2'd0 : mask[1] ? 2'd1 : mask[2] ? 2'd2 : 2'd3;
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // word offset inside its block and the sets with grandchildren
   wire [3:0] word_offset = (cfg_levels == 3'd4) ? addr_reg[3:0] : (cfg_levels == 3'd3) ? {2'b00, addr_reg[1:0]} : 4'd0;
@@ -114,15 +97,23 @@ module icu_dec_decide #(
   wire [3:0] child_tests = group_reg ? members_reg : 4'b1111;
 
   // next item: first slot with work, then refinement, tests, D set, children, L set
-  reg [3:0] slot_pending;
-  integer s;
-  always @(*) begin
-    for (s = 0; s < 4; s = s + 1) begin
-      slot_pending[s] = (refine_reg[s] != 4'd0) || (test_reg[s] != 4'd0) || dtest_reg[s] ||
-          (child_reg[s] != 4'd0) || ltest_reg[s];
+  wire [3:0] slot_pending;
+  genvar slot_index;
+  generate
+    for (slot_index = 0; slot_index < 4; slot_index = slot_index + 1) begin : g_pending
+      assign slot_pending[slot_index] = (refine_reg[4*slot_index+:4] != 4'd0) ||
+          (test_reg[4*slot_index+:4] != 4'd0) || dtest_reg[slot_index] || (child_reg[4*slot_index+:4] != 4'd0) ||
+          ltest_reg[slot_index];
     end
-  end
-  wire [1:0] slot = lowest(slot_pending);
+  endgenerate
+
+  wire [1:0] slot = slot_pending[0] ? 2'd0 : slot_pending[1] ? 2'd1 : slot_pending[2] ? 2'd2 : 2'd3;
+  wire [3:0] refine_slot = refine_reg[4*slot+:4];
+  wire [3:0] test_slot = test_reg[4*slot+:4];
+  wire [3:0] child_slot = child_reg[4*slot+:4];
+  wire [1:0] refine_node = refine_slot[0] ? 2'd0 : refine_slot[1] ? 2'd1 : refine_slot[2] ? 2'd2 : 2'd3;
+  wire [1:0] test_node = test_slot[0] ? 2'd0 : test_slot[1] ? 2'd1 : test_slot[2] ? 2'd2 : 2'd3;
+  wire [1:0] child_node = child_slot[0] ? 2'd0 : child_slot[1] ? 2'd1 : child_slot[2] ? 2'd2 : 2'd3;
 
   reg [2:0] item;
   reg [1:0] node;
@@ -130,17 +121,17 @@ module icu_dec_decide #(
     item = ITEM_NONE;
     node = 2'd0;
     if (active_reg && (slot_pending != 4'd0)) begin
-      if (refine_reg[slot] != 4'd0) begin
+      if (refine_slot != 4'd0) begin
         item = ITEM_REFINE;
-        node = lowest(refine_reg[slot]);
-      end else if (test_reg[slot] != 4'd0) begin
+        node = refine_node;
+      end else if (test_slot != 4'd0) begin
         item = ITEM_TEST;
-        node = lowest(test_reg[slot]);
+        node = test_node;
       end else if (dtest_reg[slot]) begin
         item = ITEM_SET_D;
-      end else if (child_reg[slot] != 4'd0) begin
+      end else if (child_slot != 4'd0) begin
         item = ITEM_CHILD;
-        node = lowest(child_reg[slot]);
+        node = child_node;
       end else begin
         item = ITEM_SET_L;
       end
@@ -160,87 +151,75 @@ module icu_dec_decide #(
   wire [1:0] hit_slot = band_child ? node : slot;
   wire [1:0] hit_node = band_child ? slot : node;
 
-  reg [1:0] set_next[0:3];
-  reg [3:0] sig_next[0:3];
-  reg [3:0] refine_next[0:3];
-  reg [3:0] test_next[0:3];
+  reg [7:0] set_next;
+  reg [15:0] sig_next;
+  reg [15:0] refine_next;
+  reg [15:0] test_next;
   reg [3:0] dtest_next;
-  reg [3:0] child_next[0:3];
+  reg [15:0] child_next;
   reg [3:0] ltest_next;
   always @(*) begin
-    for (s = 0; s < 4; s = s + 1) begin
-      set_next[s] = set_reg[s];
-      sig_next[s] = sig_reg[s];
-      refine_next[s] = refine_reg[s];
-      test_next[s] = test_reg[s];
-      child_next[s] = child_reg[s];
-    end
+    set_next = set_reg;
+    sig_next = sig_reg;
+    refine_next = refine_reg;
+    test_next = test_reg;
+    child_next = child_reg;
     dtest_next = dtest_reg;
     ltest_next = ltest_reg;
     if (fire) begin
       case (item)
-        ITEM_REFINE: refine_next[slot][node] = 1'b0;
-        ITEM_TEST: test_next[slot][node] = 1'b0;
+        ITEM_REFINE: refine_next[{slot, node}] = 1'b0;
+        ITEM_TEST: test_next[{slot, node}] = 1'b0;
         ITEM_SET_D: begin
           dtest_next[slot] = 1'b0;
           if (bit0) begin
-            child_next[slot] = child_tests;
-            set_next[slot] = grandchildren ? `ICU_SET_TYPE_B : `ICU_SET_DONE;
+            child_next[4*slot+:4] = child_tests;
+            set_next[2*slot+:2] = grandchildren ? `ICU_SET_TYPE_B : `ICU_SET_DONE;
             ltest_next[slot] = grandchildren;
           end
         end
-        ITEM_CHILD: child_next[slot][node] = 1'b0;
+        ITEM_CHILD: child_next[{slot, node}] = 1'b0;
         ITEM_SET_L: begin
           ltest_next[slot] = 1'b0;
-          if (bit0) set_next[slot] = `ICU_SET_DONE;
+          if (bit0) set_next[2*slot+:2] = `ICU_SET_DONE;
         end
         default: begin
         end
       endcase
-      if (significance && bit0) sig_next[hit_slot][hit_node] = 1'b1;
+      if (significance && bit0) sig_next[{hit_slot, hit_node}] = 1'b1;
     end
   end
 
-  reg [3:0] left_next;
-  always @(*) begin
-    for (s = 0; s < 4; s = s + 1) begin
-      left_next[s] = (refine_next[s] != 4'd0) || (test_next[s] != 4'd0) || dtest_next[s] ||
-          (child_next[s] != 4'd0) || ltest_next[s];
-    end
-  end
-
+  wire work_left = (refine_next != 16'd0) || (test_next != 16'd0) || (dtest_next != 4'd0) ||
+      (child_next != 16'd0) || (ltest_next != 4'd0);
   wire changes = fire && (item != ITEM_REFINE) && bit0;
-  assign visit_done = active_reg && (!has_item || stop || (fire && (left_next == 4'd0)));
+  assign visit_done = active_reg && (!has_item || stop || (fire && !work_left));
   assign write_en = visit_done && (dirty_reg || changes);
 
   // word after this clock, and its work in the next pass
-  reg [23:0] word_next;
-  reg sort_work;
-  reg root_work;
-  reg refine_work;
-  wire [3:0] root_reached = {set_next[3] != `ICU_SET_TYPE_A, set_next[2] != `ICU_SET_TYPE_A,
-      set_next[1] != `ICU_SET_TYPE_A, 1'b1};
-  always @(*) begin
-    sort_work = 1'b0;
-    root_work = 1'b0;
-    refine_work = 1'b0;
-    for (s = 0; s < 4; s = s + 1) begin
-      word_next[6*s+:6] = {set_next[s], sig_next[s]};
-      if ((set_next[s] == `ICU_SET_TYPE_A) || (set_next[s] == `ICU_SET_TYPE_B) ||
-          ((reached(set_next[s]) & ~sig_next[s]) != 4'd0)) begin
-        sort_work = 1'b1;
-      end
-      if (members_reg[s] && ((root_reached & ~sig_next[s]) != 4'd0)) root_work = 1'b1;
-      if (sig_next[s] != 4'd0) refine_work = 1'b1;
+  wire [23:0] word_next;
+  wire [3:0] slot_sort;
+  wire [3:0] slot_root;
+  wire [3:0] root_reached = {set_next[7:6] != `ICU_SET_TYPE_A, set_next[5:4] != `ICU_SET_TYPE_A,
+      set_next[3:2] != `ICU_SET_TYPE_A, 1'b1};
+  generate
+    for (slot_index = 0; slot_index < 4; slot_index = slot_index + 1) begin : g_word
+      wire [1:0] set = set_next[2*slot_index+:2];
+      wire [3:0] sig = sig_next[4*slot_index+:4];
+      wire split_set = (set == `ICU_SET_TYPE_B) || (set == `ICU_SET_DONE);
+      assign word_next[6*slot_index+:6] = {set, sig};
+      assign slot_sort[slot_index] = (set == `ICU_SET_TYPE_A) || (set == `ICU_SET_TYPE_B) ||
+          (split_set && (sig != 4'b1111));
+      assign slot_root[slot_index] = members_reg[slot_index] && ((root_reached & ~sig) != 4'd0);
     end
-  end
+  endgenerate
 
   assign final_word = word_next;
-  assign final_refine = refine_work;
-  assign final_sort = sort_work;
-  assign final_root = root_work;
-  assign final_band = (set_next[1] != `ICU_SET_DONE) || (set_next[2] != `ICU_SET_DONE) ||
-      (set_next[3] != `ICU_SET_DONE);
+  assign final_refine = (sig_next != 16'd0);
+  assign final_sort = (slot_sort != 4'd0);
+  assign final_root = (slot_root != 4'd0);
+  assign final_band = (set_next[3:2] != `ICU_SET_DONE) || (set_next[5:4] != `ICU_SET_DONE) ||
+      (set_next[7:6] != `ICU_SET_DONE);
 
   // splits activate the child word, or entry beta of each member block
   wire split = fire && (item == ITEM_SET_L) && bit0;
@@ -250,12 +229,10 @@ module icu_dec_decide #(
   assign child_addr = children_base + {{(WORD_BITS - 2) {1'b0}}, slot};
 
   // first word that a set still undecided in this visit can activate
-  reg [3:0] slot_open;
-  always @(*) begin
-    for (s = 0; s < 4; s = s + 1) slot_open[s] = ltest_reg[s] || (dtest_reg[s] && grandchildren);
-  end
+  wire [3:0] slot_open = ltest_reg | (grandchildren ? dtest_reg : 4'd0);
   assign open_valid = active_reg && step_reg && (slot_open != 4'd0);
-  assign open_addr = group_reg ? members_addr : (children_base + {{(WORD_BITS - 2) {1'b0}}, lowest(slot_open)});
+  wire [1:0] open_slot_first = slot_open[0] ? 2'd0 : slot_open[1] ? 2'd1 : slot_open[2] ? 2'd2 : 2'd3;
+  assign open_addr = group_reg ? members_addr : (children_base + {{(WORD_BITS - 2) {1'b0}}, open_slot_first});
   wire [3:0] block_shift = (cfg_levels == 3'd4) ? 4'd4 : (cfg_levels == 3'd3) ? 4'd2 : 4'd0;
   assign members_en = split && group_reg;
   /* verilator lint_off WIDTHEXPAND */
@@ -287,17 +264,32 @@ module icu_dec_decide #(
   assign cur_block = block_reg;
 
   // work of a word as it is loaded
-  wire [1:0] load_set[0:3];
-  wire [3:0] load_sig[0:3];
-  genvar slot_index;
+  wire [3:0] load_root_reached = {load_word[23:22] != `ICU_SET_TYPE_A, load_word[17:16] != `ICU_SET_TYPE_A,
+      load_word[11:10] != `ICU_SET_TYPE_A, 1'b1};
+  wire [7:0] load_set;
+  wire [15:0] load_sig;
+  wire [15:0] load_refine;
+  wire [15:0] load_test;
+  wire [3:0] load_dtest;
+  wire [3:0] load_ltest;
   generate
     for (slot_index = 0; slot_index < 4; slot_index = slot_index + 1) begin : g_load
-      assign load_set[slot_index] = load_word[6*slot_index+4+:2];
-      assign load_sig[slot_index] = load_word[6*slot_index+:4];
+      wire [1:0] set = load_word[6*slot_index+4+:2];
+      wire [3:0] sig = load_word[6*slot_index+:4];
+      wire [3:0] reached = ((set == `ICU_SET_TYPE_B) || (set == `ICU_SET_DONE)) ? 4'b1111 : 4'b0000;
+      wire member = load_members[slot_index];
+      wire band = (slot_index != 0);
+      assign load_set[2*slot_index+:2] = set;
+      assign load_sig[4*slot_index+:4] = sig;
+      assign load_refine[4*slot_index+:4] = (load_step || (load_group && !member)) ? 4'd0 : sig;
+      assign load_test[4*slot_index+:4] = !load_step ? 4'd0 :
+          load_group ? ((load_phase == PHASE_ROOT) && member ? (load_root_reached & ~sig) : 4'd0) : (reached & ~sig);
+      assign load_dtest[slot_index] = load_step && (!load_group || ((load_phase == PHASE_GROUP) && band)) &&
+          (set == `ICU_SET_TYPE_A);
+      assign load_ltest[slot_index] = load_step && (!load_group || ((load_phase == PHASE_GROUP) && band)) &&
+          (set == `ICU_SET_TYPE_B);
     end
   endgenerate
-  wire [3:0] load_root_reached = {load_set[3] != `ICU_SET_TYPE_A, load_set[2] != `ICU_SET_TYPE_A,
-      load_set[1] != `ICU_SET_TYPE_A, 1'b1};
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -318,37 +310,21 @@ module icu_dec_decide #(
       block_reg <= load_block;
       members_reg <= load_group ? load_members : 4'b0000;
       dirty_reg <= 1'b0;
-      for (s = 0; s < 4; s = s + 1) begin
-        set_reg[s] <= load_set[s];
-        sig_reg[s] <= load_sig[s];
-        refine_reg[s] <= 4'd0;
-        test_reg[s] <= 4'd0;
-        child_reg[s] <= 4'd0;
-        dtest_reg[s] <= 1'b0;
-        ltest_reg[s] <= 1'b0;
-        if (!load_step) begin
-          refine_reg[s] <= (load_group && !load_members[s]) ? 4'd0 : load_sig[s];
-        end else if (load_group && (load_phase == PHASE_ROOT)) begin
-          test_reg[s] <= load_members[s] ? (load_root_reached & ~load_sig[s]) : 4'd0;
-        end else if (load_group && (load_phase == PHASE_GROUP)) begin
-          dtest_reg[s] <= (s != 0) && (load_set[s] == `ICU_SET_TYPE_A);
-          ltest_reg[s] <= (s != 0) && (load_set[s] == `ICU_SET_TYPE_B);
-        end else if (!load_group) begin
-          test_reg[s]  <= reached(load_set[s]) & ~load_sig[s];
-          dtest_reg[s] <= (load_set[s] == `ICU_SET_TYPE_A);
-          ltest_reg[s] <= (load_set[s] == `ICU_SET_TYPE_B);
-        end
-      end
+      set_reg <= load_set;
+      sig_reg <= load_sig;
+      refine_reg <= load_refine;
+      test_reg <= load_test;
+      dtest_reg <= load_dtest;
+      child_reg <= 16'd0;
+      ltest_reg <= load_ltest;
     end else if (active_reg) begin
       dirty_reg <= dirty_reg || changes;
-      for (s = 0; s < 4; s = s + 1) begin
-        set_reg[s] <= set_next[s];
-        sig_reg[s] <= sig_next[s];
-        refine_reg[s] <= refine_next[s];
-        test_reg[s] <= test_next[s];
-        child_reg[s] <= child_next[s];
-      end
+      set_reg <= set_next;
+      sig_reg <= sig_next;
+      refine_reg <= refine_next;
+      test_reg <= test_next;
       dtest_reg <= dtest_next;
+      child_reg <= child_next;
       ltest_reg <= ltest_next;
     end
   end

@@ -368,7 +368,7 @@ module icu_dec_lane #(
   end
 
   // an entry is {meta, group written, group data, state written, state data}
-  function [ENTRY_BITS-1:0] snoop;
+  function automatic [ENTRY_BITS-1:0] snoop;
     input [ENTRY_BITS-1:0] entry;
     input write_en;
     input write_group;
@@ -404,10 +404,12 @@ module icu_dec_lane #(
   reg [ENTRY_BITS-1:0] queue_reg[0:QUEUE_DEPTH-1];
   reg [2:0] queue_count_reg;
   reg [ENTRY_BITS-1:0] queue_live[0:QUEUE_DEPTH-1];
-  integer k;
+  integer live_index;
+  integer shift_index;
+  integer frontier_index;
   always @(*) begin
-    for (k = 0; k < QUEUE_DEPTH; k = k + 1) begin
-      queue_live[k] = snoop(queue_reg[k], dec_write_en, dec_group, dec_addr, dec_final);
+    for (live_index = 0; live_index < QUEUE_DEPTH; live_index = live_index + 1) begin
+      queue_live[live_index] = snoop(queue_reg[live_index], dec_write_en, dec_group, dec_addr, dec_final);
     end
   end
 
@@ -445,9 +447,9 @@ module icu_dec_lane #(
   wire [1:0] push_index = queue_count_reg[1:0] - {1'b0, pop};
 
   always @(posedge clk) begin
-    for (k = 0; k < QUEUE_DEPTH; k = k + 1) begin
-      if (pop) queue_reg[k] <= (k == QUEUE_DEPTH - 1) ? queue_live[k] : queue_live[k+1];
-      else queue_reg[k] <= queue_live[k];
+    for (shift_index = 0; shift_index < QUEUE_DEPTH; shift_index = shift_index + 1) begin
+      if (pop) queue_reg[shift_index] <= (shift_index == QUEUE_DEPTH - 1) ? queue_live[shift_index] : queue_live[shift_index+1];
+      else queue_reg[shift_index] <= queue_live[shift_index];
     end
     if (push) queue_reg[push_index] <= in_entry;
   end
@@ -472,10 +474,10 @@ module icu_dec_lane #(
       frontier_valid = 1'b1;
       frontier_block = f2_entry[ENTRY_BITS-META_BITS+BLOCK_BITS-1-:BLOCK_BITS];
     end
-    for (k = QUEUE_DEPTH - 1; k >= 0; k = k - 1) begin
-      if ((k < queue_count_reg) && queue_reg[k][ENTRY_BITS-1] && (queue_reg[k][ENTRY_BITS-2-:3] == prior_phase)) begin
+    for (frontier_index = QUEUE_DEPTH - 1; frontier_index >= 0; frontier_index = frontier_index - 1) begin
+      if ((frontier_index < queue_count_reg) && queue_reg[frontier_index][ENTRY_BITS-1] && (queue_reg[frontier_index][ENTRY_BITS-2-:3] == prior_phase)) begin
         frontier_valid = 1'b1;
-        frontier_block = queue_reg[k][ENTRY_BITS-META_BITS+BLOCK_BITS-1-:BLOCK_BITS];
+        frontier_block = queue_reg[frontier_index][ENTRY_BITS-META_BITS+BLOCK_BITS-1-:BLOCK_BITS];
       end
     end
   end

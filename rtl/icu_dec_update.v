@@ -36,7 +36,9 @@ module icu_dec_update #(
   // operation pipeline: read request, then three clocks to the data
   reg [READ_DELAY:0] valid_reg;
   reg [OP_BITS-1:0] op_reg[0:READ_DELAY];
-  integer k;
+  integer pipe_index;
+  integer hist_search;
+  integer hist_index;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -48,7 +50,7 @@ module icu_dec_update #(
 
   always @(posedge clk) begin
     op_reg[0] <= {op_addr, op_node, op_sig, op_bit, op_plane};
-    for (k = 1; k <= READ_DELAY; k = k + 1) op_reg[k] <= op_reg[k-1];
+    for (pipe_index = 1; pipe_index <= READ_DELAY; pipe_index = pipe_index + 1) op_reg[pipe_index] <= op_reg[pipe_index-1];
   end
 
   assign yl_rd_addr = op_reg[0][OP_BITS-1-:ADDR_BITS];
@@ -70,10 +72,10 @@ module icu_dec_update #(
   always @(*) begin
     forward = 1'b0;
     base = yl_rd_quad;
-    for (k = HISTORY; k >= 1; k = k - 1) begin
-      if (hist_valid_reg[k] && (hist_addr_reg[k] == addr)) begin
+    for (hist_search = HISTORY; hist_search >= 1; hist_search = hist_search - 1) begin
+      if (hist_valid_reg[hist_search] && (hist_addr_reg[hist_search] == addr)) begin
         forward = 1'b1;
-        base = hist_quad_reg[k];
+        base = hist_quad_reg[hist_search];
       end
     end
   end
@@ -103,9 +105,9 @@ module icu_dec_update #(
   always @(posedge clk) begin
     hist_addr_reg[1] <= addr;
     hist_quad_reg[1] <= merged;
-    for (k = 2; k <= HISTORY; k = k + 1) begin
-      hist_addr_reg[k] <= hist_addr_reg[k-1];
-      hist_quad_reg[k] <= hist_quad_reg[k-1];
+    for (hist_index = 2; hist_index <= HISTORY; hist_index = hist_index + 1) begin
+      hist_addr_reg[hist_index] <= hist_addr_reg[hist_index-1];
+      hist_quad_reg[hist_index] <= hist_quad_reg[hist_index-1];
     end
   end
 

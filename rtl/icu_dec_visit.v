@@ -146,26 +146,29 @@ module icu_dec_visit #(
   reg [ROWS-1:0] row_any;
   reg [ROW_BITS-1:0] rows_masked[0:(1<<ROW_INDEX_BITS)-1];
   reg [ROW_BITS-1:0] row_window;
-  integer r;
+  integer row;
+  integer row_search;
   integer c;
   always @(*) begin
-    for (r = 0; r < (1 << ROW_INDEX_BITS); r = r + 1) rows_masked[r] = {ROW_BITS{1'b0}};
-    for (r = 0; r < ROWS; r = r + 1) begin
+    row_any = {ROWS{1'b0}};
+    row_window = {ROW_BITS{1'b0}};
+    for (row = 0; row < (1 << ROW_INDEX_BITS); row = row + 1) rows_masked[row] = {ROW_BITS{1'b0}};
+    for (row = 0; row < ROWS; row = row + 1) begin
       row_window = {ROW_BITS{1'b1}};
-      if (r[ROW_INDEX_BITS-1:0] < pos_row) row_window = {ROW_BITS{1'b0}};
-      else if (r[ROW_INDEX_BITS-1:0] == pos_row) row_window = row_window & from_pos;
-      if (r[ROW_INDEX_BITS-1:0] > end_row) row_window = {ROW_BITS{1'b0}};
-      else if (r[ROW_INDEX_BITS-1:0] == end_row) row_window = row_window & before_end;
-      rows_masked[r] = bitmap[r*ROW_BITS+:ROW_BITS] & row_window;
-      row_any[r] = |rows_masked[r];
+      if (row[ROW_INDEX_BITS-1:0] < pos_row) row_window = {ROW_BITS{1'b0}};
+      else if (row[ROW_INDEX_BITS-1:0] == pos_row) row_window = row_window & from_pos;
+      if (row[ROW_INDEX_BITS-1:0] > end_row) row_window = {ROW_BITS{1'b0}};
+      else if (row[ROW_INDEX_BITS-1:0] == end_row) row_window = row_window & before_end;
+      rows_masked[row] = bitmap[row*ROW_BITS+:ROW_BITS] & row_window;
+      row_any[row] = |rows_masked[row];
     end
   end
 
   reg [ROW_INDEX_BITS-1:0] first_row;
   always @(*) begin
     first_row = {ROW_INDEX_BITS{1'b0}};
-    for (r = ROWS - 1; r >= 0; r = r - 1) begin
-      if (row_any[r]) first_row = r[ROW_INDEX_BITS-1:0];
+    for (row_search = ROWS - 1; row_search >= 0; row_search = row_search - 1) begin
+      if (row_any[row_search]) first_row = row_search[ROW_INDEX_BITS-1:0];
     end
   end
 

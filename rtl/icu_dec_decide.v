@@ -1,9 +1,9 @@
 `include "icu_defs.vh"
 
 module icu_dec_decide #(
-    parameter WORD_BITS = 10,
-    parameter ADDR_BITS = WORD_BITS + 2,
-    parameter BLOCK_BITS = 13,
+    parameter WORD_BITS   = 10,
+    parameter ADDR_BITS   = WORD_BITS + 2,
+    parameter BLOCK_BITS  = 13,
     parameter LENGTH_BITS = 16
 ) (
     input wire clk,
@@ -115,8 +115,8 @@ module icu_dec_decide #(
   wire [1:0] test_node = test_slot[0] ? 2'd0 : test_slot[1] ? 2'd1 : test_slot[2] ? 2'd2 : 2'd3;
   wire [1:0] child_node = child_slot[0] ? 2'd0 : child_slot[1] ? 2'd1 : child_slot[2] ? 2'd2 : 2'd3;
 
-  reg [2:0] item;
-  reg [1:0] node;
+  reg  [2:0] item;
+  reg  [1:0] node;
   always @(*) begin
     item = ITEM_NONE;
     node = 2'd0;
@@ -169,7 +169,7 @@ module icu_dec_decide #(
     if (fire) begin
       case (item)
         ITEM_REFINE: refine_next[{slot, node}] = 1'b0;
-        ITEM_TEST: test_next[{slot, node}] = 1'b0;
+        ITEM_TEST:   test_next[{slot, node}] = 1'b0;
         ITEM_SET_D: begin
           dtest_next[slot] = 1'b0;
           if (bit0) begin
@@ -178,7 +178,7 @@ module icu_dec_decide #(
             ltest_next[slot] = grandchildren;
           end
         end
-        ITEM_CHILD: child_next[{slot, node}] = 1'b0;
+        ITEM_CHILD:  child_next[{slot, node}] = 1'b0;
         ITEM_SET_L: begin
           ltest_next[slot] = 1'b0;
           if (bit0) set_next[2*slot+:2] = `ICU_SET_DONE;
@@ -194,14 +194,15 @@ module icu_dec_decide #(
       (child_next != 16'd0) || (ltest_next != 4'd0);
   wire changes = fire && (item != ITEM_REFINE) && bit0;
   assign visit_done = active_reg && (!has_item || stop || (fire && !work_left));
-  assign write_en = visit_done && (dirty_reg || changes);
+  assign write_en   = visit_done && (dirty_reg || changes);
 
   // word after this clock, and its work in the next pass
   wire [23:0] word_next;
   wire [3:0] slot_sort;
   wire [3:0] slot_root;
-  wire [3:0] root_reached = {set_next[7:6] != `ICU_SET_TYPE_A, set_next[5:4] != `ICU_SET_TYPE_A,
-      set_next[3:2] != `ICU_SET_TYPE_A, 1'b1};
+  wire [3:0] root_reached = {
+    set_next[7:6] != `ICU_SET_TYPE_A, set_next[5:4] != `ICU_SET_TYPE_A, set_next[3:2] != `ICU_SET_TYPE_A, 1'b1
+  };
   generate
     for (slot_index = 0; slot_index < 4; slot_index = slot_index + 1) begin : g_word
       wire [1:0] set = set_next[2*slot_index+:2];
@@ -225,7 +226,7 @@ module icu_dec_decide #(
   wire split = fire && (item == ITEM_SET_L) && bit0;
   wire [WORD_BITS-1:0] children_base = addr_reg + {{(WORD_BITS - 5) {1'b0}}, word_offset, 1'b0} +
       {{(WORD_BITS - 4) {1'b0}}, word_offset};
-  assign child_en = split && !group_reg;
+  assign child_en   = split && !group_reg;
   assign child_addr = children_base + {{(WORD_BITS - 2) {1'b0}}, slot};
 
   // first word that a set still undecided in this visit can activate
@@ -234,7 +235,7 @@ module icu_dec_decide #(
   wire [1:0] open_slot_first = slot_open[0] ? 2'd0 : slot_open[1] ? 2'd1 : slot_open[2] ? 2'd2 : 2'd3;
   assign open_addr = group_reg ? members_addr : (children_base + {{(WORD_BITS - 2) {1'b0}}, open_slot_first});
   wire [3:0] block_shift = (cfg_levels == 3'd4) ? 4'd4 : (cfg_levels == 3'd3) ? 4'd2 : 4'd0;
-  assign members_en = split && group_reg;
+  assign members_en   = split && group_reg;
   /* verilator lint_off WIDTHEXPAND */
   /* verilator lint_off WIDTHTRUNC */
   assign members_addr = state_base + (block_reg << block_shift);
@@ -264,8 +265,9 @@ module icu_dec_decide #(
   assign cur_block = block_reg;
 
   // work of a word as it is loaded
-  wire [3:0] load_root_reached = {load_word[23:22] != `ICU_SET_TYPE_A, load_word[17:16] != `ICU_SET_TYPE_A,
-      load_word[11:10] != `ICU_SET_TYPE_A, 1'b1};
+  wire [3:0] load_root_reached = {
+    load_word[23:22] != `ICU_SET_TYPE_A, load_word[17:16] != `ICU_SET_TYPE_A, load_word[11:10] != `ICU_SET_TYPE_A, 1'b1
+  };
   wire [7:0] load_set;
   wire [15:0] load_sig;
   wire [15:0] load_refine;

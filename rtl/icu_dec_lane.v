@@ -69,7 +69,7 @@ module icu_dec_lane #(
   localparam [2:0] PHASE_GROUP = 3'd1;
   localparam [2:0] PHASE_LEVEL1 = 3'd2;
 
-  // unwritten group words: every band TYPE_A; activated table words: every entry TYPE_A
+  // an unwritten group word has every band TYPE_A, an activated table word every entry TYPE_A
   localparam [DATA_BITS-1:0] GROUP_INIT = {2'b01, 4'd0, 2'b01, 4'd0, 2'b01, 4'd0, 2'b00, 4'd0};
   localparam [DATA_BITS-1:0] STATE_ACTIVE = {2'b01, 4'd0, 2'b01, 4'd0, 2'b01, 4'd0, 2'b01, 4'd0};
 
@@ -333,8 +333,8 @@ module icu_dec_lane #(
     end
   end
 
-  // words not yet in the macro are taken from the write-back: the word finishing
-  // now, and for a read issued now also the word being written
+  // a read does not see the word finishing now or the word being written, so
+  // both are taken from the write-back instead
   wire f1_state_now = dec_write_en && !dec_group && f1_reads_state && (dec_addr == f1_addr);
   wire f1_state_late = wb_valid_reg && !wb_group_reg && f1_reads_state && (wb_addr_reg == f1_addr);
   wire f1_group_now = dec_write_en && dec_group && f1_reads_group && (dec_addr == f1_group);
@@ -380,7 +380,7 @@ module icu_dec_lane #(
     begin
       snoop = entry;
       phase = entry[ENTRY_BITS-2-:3];
-      addr = entry[ENTRY_BITS-5-:WORD_BITS];
+      addr  = entry[ENTRY_BITS-5-:WORD_BITS];
       group = entry[ENTRY_BITS-5-WORD_BITS-:WORD_BITS];
       if (write_en && !write_group && (phase >= PHASE_LEVEL1) && (addr == write_addr)) begin
         snoop[DATA_BITS:0] = {1'b1, write_data};
@@ -448,7 +448,8 @@ module icu_dec_lane #(
 
   always @(posedge clk) begin
     for (shift_index = 0; shift_index < QUEUE_DEPTH; shift_index = shift_index + 1) begin
-      if (pop) queue_reg[shift_index] <= (shift_index == QUEUE_DEPTH - 1) ? queue_live[shift_index] : queue_live[shift_index+1];
+      if (pop)
+        queue_reg[shift_index] <= (shift_index == QUEUE_DEPTH - 1) ? queue_live[shift_index] : queue_live[shift_index+1];
       else queue_reg[shift_index] <= queue_live[shift_index];
     end
     if (push) queue_reg[push_index] <= in_entry;
@@ -458,7 +459,7 @@ module icu_dec_lane #(
   assign fetch_credit = (in_flight < QUEUE_DEPTH);
 
   // first word that an undecided word of the phase before the one searched can
-  // still activate: from its block for words in flight, exactly for the word under decision
+  // still activate, by block for words in flight and exactly for the word under decision
   wire hold_search = fetch_sorting && (fetch_phase >= PHASE_LEVEL1);
   wire [2:0] prior_phase = fetch_phase - 3'd1;
   reg frontier_valid;
@@ -629,7 +630,8 @@ module icu_dec_lane #(
   assign ecc_error = ecc_error_reg;
   assign ecc_corr  = update_corr;
 
-  // part sequencing; the next part is taken as soon as the last one has drained
+  // part sequencing
+  // the next part is taken as soon as the last one has drained
   wire drained;
   wire part_wanted = (lane_state_reg == LANE_PART) || (reader_idle &&
       (((lane_state_reg == LANE_RUN) && drained && !stop) || (lane_state_reg == LANE_DISCARD)));

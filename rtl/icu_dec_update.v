@@ -7,13 +7,13 @@ module icu_dec_update #(
     input wire rst_n,
     input wire flush,
 
-    input wire                 op_valid,
-    input wire [ADDR_BITS-1:0] op_addr,
-    input wire [          1:0] op_node,
-    input wire                 op_sig,
-    input wire                 op_bit,
-    input wire [          4:0] op_plane,
-    output wire                busy,
+    input  wire                 op_valid,
+    input  wire [ADDR_BITS-1:0] op_addr,
+    input  wire [          1:0] op_node,
+    input  wire                 op_sig,
+    input  wire                 op_bit,
+    input  wire [          4:0] op_plane,
+    output wire                 busy,
 
     output wire                 yl_rd_en,
     output wire [ADDR_BITS-1:0] yl_rd_addr,
@@ -50,7 +50,8 @@ module icu_dec_update #(
 
   always @(posedge clk) begin
     op_reg[0] <= {op_addr, op_node, op_sig, op_bit, op_plane};
-    for (pipe_index = 1; pipe_index <= READ_DELAY; pipe_index = pipe_index + 1) op_reg[pipe_index] <= op_reg[pipe_index-1];
+    for (pipe_index = 1; pipe_index <= READ_DELAY; pipe_index = pipe_index + 1)
+    op_reg[pipe_index] <= op_reg[pipe_index-1];
   end
 
   assign yl_rd_addr = op_reg[0][OP_BITS-1-:ADDR_BITS];

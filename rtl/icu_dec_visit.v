@@ -19,22 +19,22 @@ module icu_dec_visit #(
     output wire                 sorting,
     output wire [          2:0] phase,
 
-    input wire                  credit,
-    input wire                  skip,
-    output wire                 issue_now,
-    output wire [WORD_BITS:0]   next_word,
-    output wire                 next_written,
-    input wire                  limit_valid,
-    input wire [WORD_BITS:0]    limit,
+    input  wire               credit,
+    input  wire               skip,
+    output wire               issue_now,
+    output wire [WORD_BITS:0] next_word,
+    output wire               next_written,
+    input  wire               limit_valid,
+    input  wire [WORD_BITS:0] limit,
 
-    output reg                  issue_valid_reg,
-    output reg                  issue_step_reg,
-    output reg  [          2:0] issue_phase_reg,
-    output reg  [WORD_BITS-1:0] issue_addr_reg,
-    output reg  [WORD_BITS-1:0] issue_group_reg,
+    output reg                   issue_valid_reg,
+    output reg                   issue_step_reg,
+    output reg  [           2:0] issue_phase_reg,
+    output reg  [ WORD_BITS-1:0] issue_addr_reg,
+    output reg  [ WORD_BITS-1:0] issue_group_reg,
     output reg  [BLOCK_BITS-1:0] issue_block_reg,
-    output wire                 issue_state_written,
-    output wire                 issue_group_written,
+    output wire                  issue_state_written,
+    output wire                  issue_group_written,
 
     input wire                 state_update_en,
     input wire [WORD_BITS-1:0] state_update_addr,
@@ -92,7 +92,7 @@ module icu_dec_visit #(
   end
   wire [WORDS-1:0] level_pattern = {(WORDS + 15) / 16{block_pattern}};
 
-  reg [WORDS-1:0] bitmap;
+  reg  [WORDS-1:0] bitmap;
   always @(*) begin
     case (phase_reg)
       PHASE_ROOT: bitmap = step_reg ? group_root_reg : group_refine_reg;
@@ -140,7 +140,7 @@ module icu_dec_visit #(
   wire [ROW_INDEX_BITS-1:0] end_row = range_end[WORD_BITS:COL_BITS];
   wire [COL_BITS-1:0] end_col = range_end[COL_BITS-1:0];
 
-  // two-level first-set search; the spare rows of the index space stay empty
+  // two-level first-set search
   wire [ROW_BITS-1:0] from_pos = {ROW_BITS{1'b1}} << pos_col;
   wire [ROW_BITS-1:0] before_end = ~({ROW_BITS{1'b1}} << end_col);
   reg [ROWS-1:0] row_any;
@@ -173,7 +173,7 @@ module icu_dec_visit #(
   end
 
   wire [ROW_BITS-1:0] row_bits = rows_masked[first_row];
-  reg [COL_BITS-1:0] first_col;
+  reg  [COL_BITS-1:0] first_col;
   always @(*) begin
     first_col = {COL_BITS{1'b0}};
     for (c = ROW_BITS - 1; c >= 0; c = c - 1) begin

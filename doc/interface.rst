@@ -995,7 +995,7 @@ In the level phases, entry q does the following in order.
 
 Because refinement comes first, every node refined in plane n was significant before plane n.
 The fixed per-entry tables in place of linked lists, and the refinement step ahead of the sorting step, follow the same paper's modified SPIHT (abstract and section 1.2).
-The group sets play the part of classic SPIHT's sets at the roots, so a band that is quiet across a group costs one bit per plane instead of two per block.
+The group sets play the part of classic SPIHT's sets at the roots, and a band that is quiet across the blocks of a group costs one bit per plane.
 A decision is one significance, refinement or set bit together with the sign that may follow it.
 
 Stream format

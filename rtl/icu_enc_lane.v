@@ -643,7 +643,7 @@ module icu_enc_lane #(
   );
 
   wire [COEF_ADDR_BITS-1:0] s2_position_wide = {{(COEF_ADDR_BITS - POSITION_BITS) {1'b0}}, s2_position_reg};
-  wire [COEF_ADDR_BITS-1:0] s2_group_offset = s2_position_wide << (quad_shift_reg + 3'd2);
+  wire [COEF_ADDR_BITS-1:0] s2_group_offset = s2_position_wide << ({1'b0, quad_shift_reg} + 4'd2);
   wire [COEF_ADDR_BITS-1:0] s2_level_offset = s2_position_wide << 2;
   wire [COEF_ADDR_BITS-1:0] s2_base = slot_coef_base + ((s2_phase_reg <= PH_GROUP) ? s2_group_offset : s2_level_offset);
 
@@ -762,6 +762,8 @@ module icu_enc_lane #(
   assign ecc_uncorrectable = ecc_uncorrectable_reg;
 
   // prescan: gd and gg of each band, gathered over the blocks of a group
+  wire [14:0] root_bitlen;
+  integer b;
   reg [14:0] scan_gd_reg;
   reg [14:0] scan_gg_reg;
   reg [14:0] scan_gd_next;
@@ -805,7 +807,6 @@ module icu_enc_lane #(
   wire visit_split;
   wire [3:0] visit_band_split;
   wire [2:0] visit_word_bits;
-  wire [14:0] root_bitlen;
 
   icu_enc_visit #(
       .MAG_BITS(MAG_BITS),
@@ -844,7 +845,6 @@ module icu_enc_lane #(
   // records: push at S2, patch at arrival, retire with the last element
   wire record_push = s2_valid_reg;
   wire record_retire = arrive_run && arrive_last;
-  integer b;
   always @(posedge clk) begin
     if (clear_pipeline) begin
       rec_write_ptr_reg <= {RECORD_BITS{1'b0}};

@@ -149,41 +149,61 @@ module icu_enc_search #(
   wire [ADDRESS_BITS-1:0] lookup_address = address_of(lookup_slot, lookup_position);
   assign lookup_written = map_reg[2][lookup_address];
 
-  // next state of every map after this clock's write and set
+  // a chunk with this clock's write and set applied
   wire [ADDRESS_BITS-1:0] write_address = address_of(write_slot, write_position);
   wire [ADDRESS_BITS-1:0] set_address = address_of(set_slot, set_position);
-  reg [WORDS-1:0] map_next[0:KINDS-1];
-  integer k;
+  wire [CHUNK_INDEX_BITS-1:0] write_chunk = chunk_of(write_address);
+  wire [CHUNK_INDEX_BITS-1:0] set_chunk = chunk_of(set_address);
+  reg [ADDRESS_BITS-1:0] set_targets[0:3];
+
   integer b;
   always @(*) begin
-    for (k = 0; k < KINDS; k = k + 1) begin
-      map_next[k] = map_reg[k];
-      if (write_valid) map_next[k][write_address] = write_bits[k];
-    end
-    if (set_valid) begin
-      for (b = 0; b < 4; b = b + 1) begin
-        if (set_mask[b]) map_next[1][set_address+(b[ADDRESS_BITS-1:0]<<set_shift)] = 1'b1;
+    for (b = 0; b < 4; b = b + 1) set_targets[b] = set_address + (b[ADDRESS_BITS-1:0] << set_shift);
+  end
+
+  function [CHUNK-1:0] updated;
+    input [CHUNK-1:0] value;
+    input [CHUNK_INDEX_BITS-1:0] chunk;
+    input integer kind;
+    integer i;
+    begin
+      updated = value;
+      if (write_valid && write_chunk == chunk) updated[write_address[CHUNK_BITS-1:0]] = write_bits[kind];
+      if (set_valid && kind == 1) begin
+        for (i = 0; i < 4; i = i + 1) begin
+          if (set_mask[i] && chunk_of(set_targets[i]) == chunk) updated[set_targets[i][CHUNK_BITS-1:0]] = 1'b1;
+        end
       end
+    end
+  endfunction
+
+  integer k;
+  integer m;
+  integer s;
+  reg [CHUNK-1:0] write_chunk_next[0:KINDS-1];
+  reg [CHUNK-1:0] set_chunk_next[0:KINDS-1];
+  always @(*) begin
+    for (k = 0; k < KINDS; k = k + 1) begin
+      write_chunk_next[k] = updated(chunk_bits(map_reg[k], write_chunk), write_chunk, k);
+      set_chunk_next[k] = updated(chunk_bits(map_reg[k], set_chunk), set_chunk, k);
     end
   end
 
-  // summaries of the two chunks that can change
-  wire [CHUNK_INDEX_BITS-1:0] write_chunk = chunk_of(write_address);
-  wire [CHUNK_INDEX_BITS-1:0] set_chunk = chunk_of(set_address);
-  integer m;
-  integer s;
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       for (k = 0; k < KINDS; k = k + 1) map_reg[k] <= {WORDS{1'b0}};
       for (s = 0; s < SUMMARIES; s = s + 1) summary_reg[s] <= {CHUNKS{1'b0}};
     end else begin
       for (k = 0; k < KINDS; k = k + 1) begin
-        map_reg[k] <= map_next[k];
+        if (write_valid) map_reg[k][write_address] <= write_bits[k];
         for (m = 0; m < MASKS; m = m + 1) begin
-          if (write_valid)
-            summary_reg[k*MASKS+m][write_chunk] <= |(chunk_bits(map_next[k], write_chunk) & cfg_masks[m*CHUNK+:CHUNK]);
-          if (set_valid)
-            summary_reg[k*MASKS+m][set_chunk] <= |(chunk_bits(map_next[k], set_chunk) & cfg_masks[m*CHUNK+:CHUNK]);
+          if (write_valid) summary_reg[k*MASKS+m][write_chunk] <= |(write_chunk_next[k] & cfg_masks[m*CHUNK+:CHUNK]);
+          if (set_valid) summary_reg[k*MASKS+m][set_chunk] <= |(set_chunk_next[k] & cfg_masks[m*CHUNK+:CHUNK]);
+        end
+      end
+      if (set_valid) begin
+        for (b = 0; b < 4; b = b + 1) begin
+          if (set_mask[b]) map_reg[1][set_targets[b]] <= 1'b1;
         end
       end
     end

@@ -179,11 +179,13 @@ module icu_enc_lane_tb #(
     end
   end
 
-  // clocks of the coding passes, decisions, buffer-full stalls and prescan clocks of one segment
+  // clocks of the coding passes, decisions, buffer-full stalls, clocks waiting for room to end a part and
+  // prescan clocks of one segment
   reg [31:0] pass_clocks;
   reg [31:0] decision_count;
   reg [31:0] stall_clocks;
   reg [31:0] prescan_clocks;
+  reg [31:0] wait_clocks;
   wire [2:0] lane_state = u_lane.state_reg;
 
   always @(posedge clk) begin
@@ -192,7 +194,9 @@ module icu_enc_lane_tb #(
       decision_count <= 32'd0;
       stall_clocks <= 32'd0;
       prescan_clocks <= 32'd0;
+      wait_clocks <= 32'd0;
     end else begin
+      if (lane_state == 3'd5 && !u_lane.part_room) wait_clocks <= wait_clocks + 32'd1;
       if (lane_state >= 3'd4) pass_clocks <= pass_clocks + 32'd1;
       if (lane_state == 3'd2 || lane_state == 3'd3) prescan_clocks <= prescan_clocks + 32'd1;
       if (u_lane.u_emit.emit) decision_count <= decision_count + 32'd1;

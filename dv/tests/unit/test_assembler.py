@@ -337,6 +337,32 @@ async def stage_small_budgets(dut):
 
 
 @cocotb.test()
+async def stage_worst_part(dut):
+    """A first pass that codes every node and set: each part is its worst case, the width code is at its bound,
+    and the lane buffers must hold the whole pass before the assembler may send any of it."""
+    from tests.cases.coder_cases import every_set_first_pass
+    bench = StageBench(dut, 909)
+    await bench.setup()
+    bits = bench.sample_bits
+    widest = BUILD_PARAMS[bench.build]["MAX_COLUMNS"]
+    for width, levels in ((16, 4), (48, 1), (128, 2), (128, 3), (128, 4), (widest, 4), (widest, 1)):
+        coef, _ = every_set_first_pass(width, bits, levels)
+        nodes = tree.to_tree(coef, levels)
+        n_top = tree.n_top(coef)
+        hdr = Header(filter=0, levels=levels, bits=bits, width=width, band=1, tag=width, n_top=n_top,
+                     final=n_top - 1)
+        passes = coder.encode_passes(nodes, levels, n_top, n_top - 1)
+        geo = tree.geometry(width, levels)
+        assert [len(part) for part in passes[0]] == [geo.part_max(v) for v in range(4)]
+        budgets = [0] if width == widest else [0, 20 + sum(geo.part_max(v) for v in range(4)) // 16]
+        for budget in budgets:
+            bench.sink.ready_rate = 0.5
+            _, info, cycles = await bench.encode(nodes, hdr, passes, budget)
+            assert budget or info.pass_widths[0] == geo.w
+            dut._log.info("width %d L %d budget %d: %d clocks", width, levels, budget, cycles)
+
+
+@cocotb.test()
 async def stage_flush_and_reset(dut):
     """A flush or a reset in mid-stream returns every unit to idle, and a stream started in the first cycle
     after it is exact."""

@@ -228,7 +228,7 @@ class Bench:
         dut = self.dut
         dut.reader_slowness.value = 255
         for _ in range(self.watchdog // 256):
-            if int(dut.done.value) or int(dut.stall_clocks.value) + int(dut.wait_clocks.value) >= 64:
+            if not int(dut.busy.value) or int(dut.stall_clocks.value) + int(dut.wait_clocks.value) >= 64:
                 break
             await ClockCycles(dut.clk, 256)
         self.waits += int(dut.wait_clocks.value)
@@ -245,9 +245,10 @@ class Bench:
         decisions = sum(decisions_of(encoder, v) for v in self.slots())
         self.load(nodes, levels, width)
         await start_segment(dut, width, levels, n_top, final)
+        finished = cocotb.start_soon(wait_done(dut, self.watchdog))
         if hold:
             await self.hold_reader()
-        await wait_done(dut, self.watchdog)
+        await finished
         for _ in range(self.watchdog // 64):
             if int(dut.capture_parts.value) >= len(expect) and int(dut.reader_state_reg.value) == 0:
                 break

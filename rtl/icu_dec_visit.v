@@ -192,9 +192,11 @@ module icu_dec_visit #(
   wire [WORD_BITS-1:0] state_offset = found_addr - state_base;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [WORD_BITS-1:0] group_offset = found_addr - group_base;
-  wire [WORD_BITS-1:0] found_block = level_phase ? (state_offset >> block_shift) : {group_offset[WORD_BITS-3:0], 2'b00};
-  wire [WORD_BITS-1:0] found_group = level_phase ? (group_base + (found_block >> 2)) : found_addr;
-  wire [WIDE_BITS-1:0] found_block_wide = {{(WIDE_BITS - WORD_BITS) {1'b0}}, found_block};
+  // a group word covers four blocks, so its first block needs two bits more than the word index
+  wire [WORD_BITS-1:0] level_block = state_offset >> block_shift;
+  wire [WORD_BITS-1:0] found_group = level_phase ? (group_base + (level_block >> 2)) : found_addr;
+  wire [WIDE_BITS-1:0] found_block_wide = level_phase ? {{(WIDE_BITS - WORD_BITS) {1'b0}}, level_block} :
+      {{(WIDE_BITS - WORD_BITS - 2) {1'b0}}, group_offset, 2'b00};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // phase sequence: refinement root and levels, then sorting root, groups and levels

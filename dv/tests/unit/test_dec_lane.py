@@ -374,6 +374,10 @@ async def levels_and_widths(dut):
                 await check_decode(env, hdr, model_parts(hdr, passes, budget=20 + 32 * width * 3 // 8),
                                    log=dut._log)
             k += 1
+    # the most groups a lane holds: one level at full width, cut early
+    width = env.p["MAX_COLUMNS"]
+    hdr, passes = segment("texture", width, bits, "97", 1, 99)
+    await check_decode(env, hdr, model_parts(hdr, passes, budget=20 + 32 * width // 16), log=dut._log)
 
 
 @cocotb.test()

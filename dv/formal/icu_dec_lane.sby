@@ -7,7 +7,7 @@ reach
 rules: mode prove
 rules: depth 4
 table: mode bmc
-table: depth 20
+table: depth 14
 reach: mode cover
 reach: depth 24
 

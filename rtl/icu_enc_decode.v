@@ -103,7 +103,8 @@ module icu_enc_decode #(
           entry_state = (phase == PH_LEVEL1) ? SET_IDLE : SET_TYPE_A;
           entry_sig   = 4'd0;
         end
-        // a band split leaves entries 1 to 3 of word 0 unwritten; they read as TYPE_A once their band is done
+        // A band split writes no state word, so entries 1 to 3 of word 0 stored IDLE read as TYPE_A once
+        // their band is done.
         if (phase == PH_LEVEL1) begin
           if (j == 0) begin
             entry_state = SET_IDLE;

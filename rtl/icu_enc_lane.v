@@ -5,8 +5,8 @@ module icu_enc_lane #(
     parameter LANE = 0,
     parameter MAX_COLUMNS = 2048,
     parameter SAMPLE_BITS = 16,
-    // one worst-case part per sub-stream: L = 4 gives the largest part at every width, with
-    // MAX_COLUMNS / 32 blocks of 2 * 256 + 63 + 15 bits and six bits per group of four blocks
+    // The buffer holds one worst-case part per sub-stream. L = 4 gives the largest part at every width,
+    // MAX_COLUMNS / 32 blocks of 2 * 256 + 63 + 15 bits and six bits for each group of four blocks.
     parameter BUFFER_WORDS = 1 << $clog2(
         (4 / LANES) * ((MAX_COLUMNS / 32 * 590 + (MAX_COLUMNS / 32 + 3) / 4 * 6 + 63) / 64) + 2
     ),
@@ -223,10 +223,7 @@ module icu_enc_lane #(
 
   // write-back stage
   reg wb_valid_reg;
-  reg wb_sort_reg;
-  reg [2:0] wb_phase_reg;
   reg [POSITION_BITS-1:0] wb_position_reg;
-  reg [POSITION_BITS-1:0] wb_child_reg;
   reg [SLOT_BITS-1:0] wb_slot_reg;
   reg wb_group_write_reg;
   reg wb_state_write_reg;
@@ -237,8 +234,8 @@ module icu_enc_lane #(
   wire [3:0] set_mask;
   wire [2:0] set_shift;
 
-  // in-flight words that bound the search, oldest first: write-back, records, S2, S1
-  localparam FLIGHT = RECORDS + 3;
+  // words in flight, oldest first: records, S2, S1
+  localparam FLIGHT = RECORDS + 2;
   reg [FLIGHT-1:0] flight_valid;
   reg [FLIGHT-1:0] flight_sort;
   reg [3*FLIGHT-1:0] flight_phase;
@@ -247,32 +244,29 @@ module icu_enc_lane #(
   reg [RECORD_BITS-1:0] flight_index;
   integer f;
   always @(*) begin
-    flight_valid[0] = wb_valid_reg;
-    flight_sort[0] = wb_sort_reg;
-    flight_phase[2:0] = wb_phase_reg;
-    flight_position[0+:POSITION_BITS] = wb_position_reg;
-    flight_child[0+:POSITION_BITS] = wb_child_reg;
     for (f = 0; f < RECORDS; f = f + 1) begin
       flight_index = rec_retire_ptr_reg + f[RECORD_BITS-1:0];
-      flight_valid[1+f] = ({1'b0, f[RECORD_BITS-1:0]} < rec_count_reg);
-      flight_sort[1+f] = rec_sort_reg[flight_index];
-      flight_phase[3*(1+f)+:3] = rec_phase_reg[flight_index];
-      flight_position[(1+f)*POSITION_BITS+:POSITION_BITS] = rec_position_reg[flight_index];
-      flight_child[(1+f)*POSITION_BITS+:POSITION_BITS] = rec_child_reg[flight_index];
+      flight_valid[f] = ({1'b0, f[RECORD_BITS-1:0]} < rec_count_reg);
+      flight_sort[f] = rec_sort_reg[flight_index];
+      flight_phase[3*f+:3] = rec_phase_reg[flight_index];
+      flight_position[f*POSITION_BITS+:POSITION_BITS] = rec_position_reg[flight_index];
+      flight_child[f*POSITION_BITS+:POSITION_BITS] = rec_child_reg[flight_index];
     end
-    flight_valid[RECORDS+1] = s2_valid_reg;
-    flight_sort[RECORDS+1] = s2_sort_reg;
-    flight_phase[3*(RECORDS+1)+:3] = s2_phase_reg;
-    flight_position[(RECORDS+1)*POSITION_BITS+:POSITION_BITS] = s2_position_reg;
-    flight_child[(RECORDS+1)*POSITION_BITS+:POSITION_BITS] = s2_child_reg;
-    flight_valid[RECORDS+2] = s1_valid_reg;
-    flight_sort[RECORDS+2] = s1_sort_reg;
-    flight_phase[3*(RECORDS+2)+:3] = s1_phase_reg;
-    flight_position[(RECORDS+2)*POSITION_BITS+:POSITION_BITS] = s1_position_reg;
-    flight_child[(RECORDS+2)*POSITION_BITS+:POSITION_BITS] = s1_child_reg;
+    flight_valid[RECORDS] = s2_valid_reg;
+    flight_sort[RECORDS] = s2_sort_reg;
+    flight_phase[3*RECORDS+:3] = s2_phase_reg;
+    flight_position[RECORDS*POSITION_BITS+:POSITION_BITS] = s2_position_reg;
+    flight_child[RECORDS*POSITION_BITS+:POSITION_BITS] = s2_child_reg;
+    flight_valid[RECORDS+1] = s1_valid_reg;
+    flight_sort[RECORDS+1] = s1_sort_reg;
+    flight_phase[3*(RECORDS+1)+:3] = s1_phase_reg;
+    flight_position[(RECORDS+1)*POSITION_BITS+:POSITION_BITS] = s1_position_reg;
+    flight_child[(RECORDS+1)*POSITION_BITS+:POSITION_BITS] = s1_child_reg;
   end
 
-  // oldest sorting word of the root phase, of the group phase, and of the level phase before this one
+  // oldest sorting word of the root phase, of the group phase, and of the level phase before this one. A
+  // record in write-back no longer bounds the search: its splits have set their search bits, and its table
+  // write lands a clock before any read the search can start.
   reg root_pending;
   reg [POSITION_BITS-1:0] root_position;
   reg [POSITION_BITS-1:0] root_child;
@@ -288,7 +282,7 @@ module icu_enc_lane #(
     group_child = {POSITION_BITS{1'b0}};
     level_pending = 1'b0;
     level_child = {POSITION_BITS{1'b0}};
-    for (f = FLIGHT - 1; f >= 1; f = f - 1) begin
+    for (f = FLIGHT - 1; f >= 0; f = f - 1) begin
       if (flight_valid[f] && flight_sort[f]) begin
         if (flight_phase[3*f+:3] == PH_ROOT) begin
           root_pending = 1'b1;
@@ -905,9 +899,6 @@ module icu_enc_lane #(
   assign set_shift = (head_phase == PH_GROUP) ? word_shift_reg : 3'd0;
 
   always @(posedge clk) begin
-    wb_sort_reg <= head_sort;
-    wb_phase_reg <= head_phase;
-    wb_child_reg <= rec_child_reg[head];
     if (arrive_scan) begin
       wb_slot_reg <= arrive_slot;
       wb_position_reg <= arrive_group;

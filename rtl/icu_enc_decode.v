@@ -114,7 +114,7 @@ module icu_enc_decode #(
           end
         end
         entry_reached = {4{(entry_state == SET_TYPE_B) || (entry_state == SET_DONE)}};
-        data[6*j+:6] = {entry_state, entry_sig};
+        data[6*j+:6]  = {entry_state, entry_sig};
         if (sort)
           elements[j] = (entry_state == SET_TYPE_A) || (entry_state == SET_TYPE_B) ||
               ((entry_reached & ~entry_sig) != 4'd0);

@@ -12,10 +12,10 @@ module icu_enc_emit #(
     input  wire                        flush,
     input  wire                        start,
     input  wire                        queue_push,
-    input  wire [         SLOTS-1:0] visit_slots,
-    input  wire [         SLOTS-1:0] visit_bits,
-    input  wire [         SLOTS-1:0] visit_pairs,
-    input  wire [         SLOTS-1:0] visit_signs,
+    input  wire [           SLOTS-1:0] visit_slots,
+    input  wire [           SLOTS-1:0] visit_bits,
+    input  wire [           SLOTS-1:0] visit_pairs,
+    input  wire [           SLOTS-1:0] visit_signs,
     output wire                        dec_load,
     output wire                        dec_busy,
     input  wire                        part_end,
@@ -92,7 +92,9 @@ module icu_enc_emit #(
     if (queue_pop) begin
       {dec_sign_reg, dec_pair_reg, dec_bit_reg, dec_slots_reg} <= queue_out_data;
     end else if (queue_bypass) begin
-      {dec_sign_reg, dec_pair_reg, dec_bit_reg, dec_slots_reg} <= {visit_signs, visit_pairs, visit_bits, visit_slots};
+      {dec_sign_reg, dec_pair_reg, dec_bit_reg, dec_slots_reg} <= {
+        visit_signs, visit_pairs, visit_bits, visit_slots
+      };
     end else if (emit) begin
       dec_slots_reg <= remaining_slots;
     end

@@ -291,11 +291,11 @@ module icu_enc_lane #(
         end
         if (flight_phase[3*f+:3] == PH_GROUP) begin
           group_pending = 1'b1;
-          group_child = flight_child[f*POSITION_BITS+:POSITION_BITS];
+          group_child   = flight_child[f*POSITION_BITS+:POSITION_BITS];
         end
         if (flight_phase[3*f+:3] == phase_reg - 3'd1) begin
           level_pending = 1'b1;
-          level_child = flight_child[f*POSITION_BITS+:POSITION_BITS];
+          level_child   = flight_child[f*POSITION_BITS+:POSITION_BITS];
         end
       end
     end
@@ -308,7 +308,7 @@ module icu_enc_lane #(
   reg search_waits;
   always @(*) begin
     search_blocked = 1'b0;
-    search_waits = 1'b0;
+    search_waits   = 1'b0;
     if (sort_reg) begin
       if (phase_reg == PH_GROUP) begin
         search_blocked = root_pending && (candidate >= root_position);
@@ -318,7 +318,7 @@ module icu_enc_lane #(
         search_waits = group_pending;
       end else if (phase_reg != PH_ROOT) begin
         search_blocked = level_pending && (candidate >= level_child);
-        search_waits = level_pending;
+        search_waits   = level_pending;
       end
     end
   end
@@ -442,7 +442,7 @@ module icu_enc_lane #(
     reg [ENTRY_COUNT_BITS+1:0] product;
     /* verilator lint_on UNUSEDSIGNAL */
     begin
-      product = {2'b00, stride} * slot;
+      product   = {2'b00, stride} * slot;
       slot_base = product[COEF_ADDR_BITS-1:0];
     end
   endfunction
@@ -636,7 +636,9 @@ module icu_enc_lane #(
       .bands(s2_bands)
   );
 
-  wire [COEF_ADDR_BITS-1:0] s2_position_wide = {{(COEF_ADDR_BITS - POSITION_BITS) {1'b0}}, s2_position_reg};
+  wire [COEF_ADDR_BITS-1:0] s2_position_wide = {
+    {(COEF_ADDR_BITS - POSITION_BITS) {1'b0}}, s2_position_reg
+  };
   wire [COEF_ADDR_BITS-1:0] s2_group_offset = s2_position_wide << ({1'b0, quad_shift_reg} + 4'd2);
   wire [COEF_ADDR_BITS-1:0] s2_level_offset = s2_position_wide << 2;
   wire [COEF_ADDR_BITS-1:0] s2_base = slot_coef_base + ((s2_phase_reg <= PH_GROUP) ? s2_group_offset : s2_level_offset);
@@ -696,7 +698,9 @@ module icu_enc_lane #(
     delay_scan_reg <= {delay_scan_reg[DELAY-2:0], scan_issue};
     delay_last_reg <= {delay_last_reg[DELAY-2:0], scan_issue ? scan_last_of_group : issue_last};
     delay_read_reg <= {delay_read_reg[DELAY-2:0], scan_issue || !issue_dummy};
-    delay_element_reg <= {delay_element_reg[2*DELAY-3:0], scan_issue ? scan_quad_reg : issue_element};
+    delay_element_reg <= {
+      delay_element_reg[2*DELAY-3:0], scan_issue ? scan_quad_reg : issue_element
+    };
     delay_first_reg <= {delay_first_reg[DELAY-2:0], scan_first_of_group};
     delay_slot_reg <= {delay_slot_reg[SLOT_BITS*(DELAY-1)-1:0], scan_slot_reg};
     delay_group_reg <= {delay_group_reg[POSITION_BITS*(DELAY-1)-1:0], scan_group};
@@ -718,7 +722,8 @@ module icu_enc_lane #(
         issued_reg <= issued_reg | (4'd1 << issue_element);
       end
       if (s2_valid_reg && !(issue && issue_last)) unissued_count_reg <= unissued_count_reg + 1'b1;
-      else if (!s2_valid_reg && issue && issue_last) unissued_count_reg <= unissued_count_reg - 1'b1;
+      else if (!s2_valid_reg && issue && issue_last)
+        unissued_count_reg <= unissued_count_reg - 1'b1;
     end
   end
 
@@ -767,7 +772,8 @@ module icu_enc_lane #(
     scan_gg_next = arrive_first ? 15'd0 : scan_gg_reg;
     for (b = 1; b < 4; b = b + 1) begin
       if (arrive_element == 2'd0) begin
-        if (root_bitlen[5*(b-1)+:5] > scan_gd_next[5*(b-1)+:5]) scan_gd_next[5*(b-1)+:5] = root_bitlen[5*(b-1)+:5];
+        if (root_bitlen[5*(b-1)+:5] > scan_gd_next[5*(b-1)+:5])
+          scan_gd_next[5*(b-1)+:5] = root_bitlen[5*(b-1)+:5];
       end else if (arrive_element == b[1:0]) begin
         if (cr_dmax > scan_gd_next[5*(b-1)+:5]) scan_gd_next[5*(b-1)+:5] = cr_dmax;
         if (cr_dmax > scan_gg_next[5*(b-1)+:5]) scan_gg_next[5*(b-1)+:5] = cr_dmax;
@@ -873,9 +879,7 @@ module icu_enc_lane #(
   end
 
   // write-back and search-map updates
-  wire [GROUP_WORD_BITS-1:0] scan_word = {
-    scan_gg_next, scan_gd_next, {3{SET_TYPE_A}}, 16'd0
-  };
+  wire [GROUP_WORD_BITS-1:0] scan_word = {scan_gg_next, scan_gd_next, {3{SET_TYPE_A}}, 16'd0};
   wire [POSITION_BITS-1:0] split_child = rec_child_reg[head] + {{(POSITION_BITS - 2) {1'b0}}, arrive_element};
   wire [POSITION_BITS-1:0] band_child = rec_position_reg[head] << (word_shift_reg + 3'd2);
 

@@ -6,28 +6,28 @@ module icu_enc_search #(
     parameter CHUNK_BITS = (POSITION_BITS < 6) ? POSITION_BITS : 6,
     parameter CHUNK = 1 << CHUNK_BITS
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         clear,
-    input  wire [        MASKS*CHUNK-1:0] cfg_masks,
-    input  wire [                    1:0] find_kind,
-    input  wire [                    1:0] find_mask,
-    input  wire [          SLOT_BITS-1:0] find_slot,
-    input  wire [          POSITION_BITS:0] find_position,
-    output wire                           found,
-    output wire [      POSITION_BITS-1:0] found_position,
-    input  wire [          SLOT_BITS-1:0] lookup_slot,
-    input  wire [      POSITION_BITS-1:0] lookup_position,
-    output wire                           lookup_written,
-    input  wire                           write_valid,
-    input  wire [          SLOT_BITS-1:0] write_slot,
-    input  wire [      POSITION_BITS-1:0] write_position,
-    input  wire [                    2:0] write_bits,
-    input  wire                           set_valid,
-    input  wire [          SLOT_BITS-1:0] set_slot,
-    input  wire [      POSITION_BITS-1:0] set_position,
-    input  wire [                    3:0] set_mask,
-    input  wire [                    2:0] set_shift
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     clear,
+    input  wire [  MASKS*CHUNK-1:0] cfg_masks,
+    input  wire [              1:0] find_kind,
+    input  wire [              1:0] find_mask,
+    input  wire [    SLOT_BITS-1:0] find_slot,
+    input  wire [  POSITION_BITS:0] find_position,
+    output wire                     found,
+    output wire [POSITION_BITS-1:0] found_position,
+    input  wire [    SLOT_BITS-1:0] lookup_slot,
+    input  wire [POSITION_BITS-1:0] lookup_position,
+    output wire                     lookup_written,
+    input  wire                     write_valid,
+    input  wire [    SLOT_BITS-1:0] write_slot,
+    input  wire [POSITION_BITS-1:0] write_position,
+    input  wire [              2:0] write_bits,
+    input  wire                     set_valid,
+    input  wire [    SLOT_BITS-1:0] set_slot,
+    input  wire [POSITION_BITS-1:0] set_position,
+    input  wire [              3:0] set_mask,
+    input  wire [              2:0] set_shift
 );
 
   localparam KINDS = 3;
@@ -120,8 +120,9 @@ module icu_enc_search #(
   wire [WORDS-1:0] find_map = map_reg[find_kind];
   wire [CHUNKS-1:0] find_summary = summary_reg[find_kind*MASKS+{30'd0, find_mask}];
 
-  wire [CHUNK-1:0] current_hits = find_end ? {CHUNK{1'b0}} :
-      (chunk_bits(find_map, find_chunk) & find_mask_bits & ({CHUNK{1'b1}} << find_bit));
+  wire [CHUNK-1:0] current_hits = find_end ? {CHUNK{1'b0}} : (chunk_bits(
+      find_map, find_chunk
+  ) & find_mask_bits & ({CHUNK{1'b1}} << find_bit));
 
   wire [SLOT_CHUNKS-1:0] slot_summary = find_summary[find_slot*SLOT_CHUNKS+:SLOT_CHUNKS];
   wire [POSITION_BITS-1:0] find_chunk_base = (find_position[POSITION_BITS-1:0] >> CHUNK_BITS) << CHUNK_BITS;
@@ -132,7 +133,9 @@ module icu_enc_search #(
   wire [63:0] later_padded = {{(64 - SLOT_CHUNKS) {1'b0}}, later_chunks};
   wire [5:0] next_slot_chunk = first_of_64(later_padded);
   wire [POSITION_BITS-1:0] next_chunk_base = position_of(next_slot_chunk) << CHUNK_BITS;
-  wire [CHUNK-1:0] next_hits = chunk_bits(find_map, chunk_of(address_of(find_slot, next_chunk_base))) & find_mask_bits;
+  wire [CHUNK-1:0] next_hits = chunk_bits(
+      find_map, chunk_of(address_of(find_slot, next_chunk_base))
+  ) & find_mask_bits;
 
   wire [63:0] current_padded = {{(64 - CHUNK) {1'b0}}, current_hits};
   wire [63:0] next_padded = {{(64 - CHUNK) {1'b0}}, next_hits};
@@ -168,10 +171,12 @@ module icu_enc_search #(
     integer i;
     begin
       updated = value;
-      if (write_valid && write_chunk == chunk) updated[write_address[CHUNK_BITS-1:0]] = write_bits[kind];
+      if (write_valid && write_chunk == chunk)
+        updated[write_address[CHUNK_BITS-1:0]] = write_bits[kind];
       if (set_valid && kind == 1) begin
         for (i = 0; i < 4; i = i + 1) begin
-          if (set_mask[i] && chunk_of(set_targets[i]) == chunk) updated[set_targets[i][CHUNK_BITS-1:0]] = 1'b1;
+          if (set_mask[i] && chunk_of(set_targets[i]) == chunk)
+            updated[set_targets[i][CHUNK_BITS-1:0]] = 1'b1;
         end
       end
     end
@@ -185,7 +190,7 @@ module icu_enc_search #(
   always @(*) begin
     for (k = 0; k < KINDS; k = k + 1) begin
       write_chunk_next[k] = updated(chunk_bits(map_reg[k], write_chunk), write_chunk, k);
-      set_chunk_next[k] = updated(chunk_bits(map_reg[k], set_chunk), set_chunk, k);
+      set_chunk_next[k]   = updated(chunk_bits(map_reg[k], set_chunk), set_chunk, k);
     end
   end
 
@@ -197,8 +202,10 @@ module icu_enc_search #(
       for (k = 0; k < KINDS; k = k + 1) begin
         if (write_valid) map_reg[k][write_address] <= write_bits[k];
         for (m = 0; m < MASKS; m = m + 1) begin
-          if (write_valid) summary_reg[k*MASKS+m][write_chunk] <= |(write_chunk_next[k] & cfg_masks[m*CHUNK+:CHUNK]);
-          if (set_valid) summary_reg[k*MASKS+m][set_chunk] <= |(set_chunk_next[k] & cfg_masks[m*CHUNK+:CHUNK]);
+          if (write_valid)
+            summary_reg[k*MASKS+m][write_chunk] <= |(write_chunk_next[k] & cfg_masks[m*CHUNK+:CHUNK]);
+          if (set_valid)
+            summary_reg[k*MASKS+m][set_chunk] <= |(set_chunk_next[k] & cfg_masks[m*CHUNK+:CHUNK]);
         end
       end
       if (set_valid) begin

@@ -124,7 +124,7 @@ module icu_enc_visit #(
       visit_element = arrive_last;
       for (b = 1; b < 4; b = b + 1) begin
         visit_slots[6*(b-1)] = head_bands[4*(b-1)];
-        visit_bits[6*(b-1)] = head_bands[4*(b-1)+1];
+        visit_bits[6*(b-1)]  = head_bands[4*(b-1)+1];
         for (j = 0; j < 4; j = j + 1) begin
           visit_slots[6*(b-1)+1+j] = head_bands[4*(b-1)] && head_bands[4*(b-1)+1] && head_exists[j];
           visit_bits[6*(b-1)+1+j] = visit_tests[6*j+b-1];
@@ -179,12 +179,13 @@ module icu_enc_visit #(
       word_reached[0] = 1'b1;
       for (b = 0; b < 4; b = b + 1) begin
         if (head_exists[b] && visit_data[4*b+:4] != 4'd0) visit_word_bits[0] = 1'b1;
-        if (head_exists[b] && ((word_reached & ~visit_data[4*b+:4]) != 4'd0)) visit_word_bits[1] = 1'b1;
+        if (head_exists[b] && ((word_reached & ~visit_data[4*b+:4]) != 4'd0))
+          visit_word_bits[1] = 1'b1;
       end
     end else begin
       visit_word_bits[2] = 1'b1;
       for (j = 0; j < 4; j = j + 1) begin
-        word_state = visit_data[6*j+4+:2];
+        word_state   = visit_data[6*j+4+:2];
         word_reached = {4{(word_state == SET_TYPE_B) || (word_state == SET_DONE)}};
         if (visit_data[6*j+:4] != 4'd0) visit_word_bits[0] = 1'b1;
         if (word_state == SET_TYPE_A || word_state == SET_TYPE_B || ((word_reached & ~visit_data[6*j+:4]) != 4'd0))

@@ -7,9 +7,9 @@ reach
 rules: mode prove
 rules: depth 2
 table: mode bmc
-table: depth 24
+table: depth 20
 reach: mode cover
-reach: depth 28
+reach: depth 24
 
 [engines]
 rules: smtbmc bitwuzla

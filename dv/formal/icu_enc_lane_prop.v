@@ -30,7 +30,7 @@ module icu_enc_lane_prop #(
     input wire [GROUP_WORD_BITS-1:0] s2_data,
     input wire [GROUP_WORD_BITS-1:0] group_read_word,
     input wire                       set_valid,
-    input wire                       wb_state_write_reg
+    input wire                       wb_group_write_reg
 );
 
   localparam [2:0] PH_ROOT = 3'd0;
@@ -43,11 +43,11 @@ module icu_enc_lane_prop #(
   wire split_seen = arrive_run && head_sort &&
       (visit_split || (head_phase == PH_GROUP && visit_element && visit_band_split != 4'd0));
 
-  // depth markers for the bounded run
+  // depth markers for the bounded run: the first prescan write and the first table word decoded
   always @(*) begin
     if (running) begin
-      cover (set_valid);
-      cover (wb_state_write_reg);
+      cover (wb_group_write_reg);
+      cover (s2_valid_reg);
     end
   end
 
@@ -57,9 +57,9 @@ module icu_enc_lane_prop #(
   genvar b;
   generate
     for (b = 1; b < 4; b = b + 1) begin : g_reached
-      assign head_bands[b-1] = (head_data[16+2*(b-1)+:2] != SET_TYPE_A);
+      assign head_bands[b-1]  = (head_data[16+2*(b-1)+:2] != SET_TYPE_A);
       assign visit_bands[b-1] = (visit_data[16+2*(b-1)+:2] != SET_TYPE_A);
-      assign read_bands[b-1] = (group_read_word[16+2*(b-1)+:2] != SET_TYPE_A);
+      assign read_bands[b-1]  = (group_read_word[16+2*(b-1)+:2] != SET_TYPE_A);
     end
   endgenerate
 

@@ -57,7 +57,7 @@ module icu_enc_rules_formal #(
     if (word_valid) begin
       for (j = 0; j < 4; j = j + 1) begin
         state = state_read_word[6*j+4+:2];
-        sig = state_read_word[6*j+:4];
+        sig   = state_read_word[6*j+:4];
         assume (state == SET_TYPE_B || state == SET_DONE || sig == 4'd0);
         assume (state != SET_TYPE_B || grandchildren);
         if (phase == PH_LEVEL1 && j == 0) assume (state == SET_IDLE && sig == 4'd0);
@@ -67,8 +67,8 @@ module icu_enc_rules_formal #(
     end
   end
 
-  wire [3:0] exists;
-  wire [3:0] elements;
+  wire [ 3:0] exists;
+  wire [ 3:0] elements;
   wire [51:0] data;
   wire [11:0] bands;
 

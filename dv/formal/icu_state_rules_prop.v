@@ -36,7 +36,7 @@ module icu_state_rules_prop (
     input [2:0] bands;
     reg split;
     begin
-      split = (set == `ICU_SET_TYPE_B) || (set == `ICU_SET_DONE);
+      split   = (set == `ICU_SET_TYPE_B) || (set == `ICU_SET_DONE);
       reached = root ? {bands, 1'b1} : {4{split}};
     end
   endfunction
@@ -49,8 +49,8 @@ module icu_state_rules_prop (
     input grandchildren;
     input [2:0] bands;
     begin
-      entry_ok = ((sig & ~reached(set, root, bands)) == 4'd0) && (set != `ICU_SET_TYPE_B || grandchildren) &&
-          (!root || set == `ICU_SET_IDLE);
+      entry_ok = ((sig & ~reached(set, root, bands)) == 4'd0) &&
+          (set != `ICU_SET_TYPE_B || grandchildren) && (!root || set == `ICU_SET_IDLE);
     end
   endfunction
 
@@ -85,13 +85,17 @@ module icu_state_rules_prop (
     if (rst_n) begin
       if (entry_valid) begin
         assert (step_ok(entry_old_set, entry_old_sig, entry_new_set, entry_new_sig));
-        assert (!entry_ok(entry_old_set, entry_old_sig, entry_root, entry_grandchildren, entry_bands_reached) ||
-                entry_ok(entry_new_set, entry_new_sig, entry_root, entry_grandchildren, entry_bands_reached));
+        assert (!entry_ok(
+            entry_old_set, entry_old_sig, entry_root, entry_grandchildren, entry_bands_reached
+        ) || entry_ok(
+            entry_new_set, entry_new_sig, entry_root, entry_grandchildren, entry_bands_reached
+        ));
         assert (!entry_split || (entry_new_set == `ICU_SET_DONE && entry_old_set != `ICU_SET_DONE &&
                                  entry_grandchildren));
       end
       if (group_valid) assert (group_ok(group_old, group_new, levels));
-      if (load_valid) assert (entry_ok(load_set, load_sig, load_root, load_grandchildren, load_bands_reached));
+      if (load_valid)
+        assert (entry_ok(load_set, load_sig, load_root, load_grandchildren, load_bands_reached));
       if (activate_valid) assert (activate_allowed);
     end
   end

@@ -181,12 +181,12 @@ module icu_enc_lane_tb #(
 
   // clocks of the coding passes, decisions, buffer-full stalls, clocks waiting for room to end a part and
   // prescan clocks of one segment
-  reg [31:0] pass_clocks;
-  reg [31:0] decision_count;
-  reg [31:0] stall_clocks;
-  reg [31:0] prescan_clocks;
-  reg [31:0] wait_clocks;
-  wire [2:0] lane_state = u_lane.state_reg;
+  reg  [31:0] pass_clocks;
+  reg  [31:0] decision_count;
+  reg  [31:0] stall_clocks;
+  reg  [31:0] prescan_clocks;
+  reg  [31:0] wait_clocks;
+  wire [ 2:0] lane_state = u_lane.state_reg;
 
   always @(posedge clk) begin
     if (!rst_n || start) begin
@@ -200,7 +200,8 @@ module icu_enc_lane_tb #(
       if (lane_state >= 3'd4) pass_clocks <= pass_clocks + 32'd1;
       if (lane_state == 3'd2 || lane_state == 3'd3) prescan_clocks <= prescan_clocks + 32'd1;
       if (u_lane.u_emit.emit) decision_count <= decision_count + 32'd1;
-      else if (u_lane.u_emit.dec_valid_reg && u_lane.u_emit.stall) stall_clocks <= stall_clocks + 32'd1;
+      else if (u_lane.u_emit.dec_valid_reg && u_lane.u_emit.stall)
+        stall_clocks <= stall_clocks + 32'd1;
     end
   end
 

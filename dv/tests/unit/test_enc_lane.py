@@ -20,14 +20,12 @@ from icu_model import coder, dwt, tree  # noqa: E402
 from icu_model.spec import SET_DONE, SET_IDLE, SET_TYPE_A  # noqa: E402
 from tests.cases import cases, coder_cases  # noqa: E402
 
-CR_LATENCY = 3
 CLOCK_NS = 2
 WORD_BITS = 64
 WIDTHS = (16, 48, 80, 128)
 # the default run codes these cases; the slow run codes every case generator
 DEFAULT_CASES = ("all_zero_coefficients", "checkerboard", "edges", "texture", "noise")
 LEVELS = (1, 2, 3, 4)
-
 
 
 # Clocks without a decision that a pass of one sub-stream may cost: nine to fill the pipeline from the search
@@ -260,9 +258,10 @@ class Bench:
         for index, (g, e) in enumerate(zip(got, expect)):
             if g != e:
                 first = next((k for k, (a, b) in enumerate(zip(g, e)) if a != b), min(len(g), len(e)))
+                seen = "".join(map(str, g[first:first + 40]))
+                wanted = "".join(map(str, e[first:first + 40]))
                 raise AssertionError(f"{where}: part {index} (pass {index // self.build.subs}): {len(g)} bits, "
-                                     f"expected {len(e)}, first difference at bit {first}: "
-                                     f"{''.join(map(str, g[first:first + 40]))} for {''.join(map(str, e[first:first + 40]))}")
+                                     f"expected {len(e)}, first difference at bit {first}: {seen} for {wanted}")
         # with no pass the tables are never initialised, as nothing reads them
         if check_tables and passes:
             model_state = encoder.state

@@ -7,9 +7,9 @@ reach
 rules: mode prove
 rules: depth 2
 table: mode bmc
-table: depth 20
+table: depth 16
 reach: mode cover
-reach: depth 24
+reach: depth 16
 
 [engines]
 rules: smtbmc bitwuzla

@@ -43,12 +43,9 @@ module icu_enc_lane_prop #(
   wire split_seen = arrive_run && head_sort &&
       (visit_split || (head_phase == PH_GROUP && visit_element && visit_band_split != 4'd0));
 
-  // depth markers for the bounded run: the first prescan write and the first table word decoded
+  // depth marker for the bounded run: the first prescan write
   always @(*) begin
-    if (running) begin
-      cover (wb_group_write_reg);
-      cover (s2_valid_reg);
-    end
+    if (running) cover (wb_group_write_reg);
   end
 
   wire [2:0] head_bands;

@@ -283,6 +283,7 @@ module icu_dec_front #(
   reg [POS_BITS:0] pass_room_reg;
   reg [4:0] cut_width_reg;
   reg [4:0] code_reg;
+  reg [POS_BITS-1:0] field_room_reg;
 
   wire [POS_BITS-1:0] room = geo_limit - pos_reg;
   wire code_fits = (room >= {{(POS_BITS - 3) {1'b0}}, geo_code_bits});
@@ -309,9 +310,8 @@ module icu_dec_front #(
   wire field_spans = ({1'b0, pos_offset} + {3'd0, read_width}) > 8'd128;
   wire [LENGTH_BITS-1:0] sub_part_max = geo_part_max[sub_reg*LENGTH_BITS+:LENGTH_BITS];
   wire field_ok = (read_width == 5'd0) || (aligned && (!field_spans || head_valid));
-  wire [8:0] pass_head_bits = {6'd0, geo_code_bits} + {field_value[6:0], 2'b00};
   wire code_too_wide = (field_value > {11'd0, geo_field_bits});
-  wire fields_fit = (room >= {{(POS_BITS - 9) {1'b0}}, pass_head_bits});
+  wire fields_fit = (field_room_reg >= {{(POS_BITS - 9) {1'b0}}, field_value[6:0], 2'b00});
 
   // part length cut at the body limit
   wire [LENGTH_BITS-1:0] sub_length = length_reg[sub_reg];
@@ -610,6 +610,8 @@ module icu_dec_front #(
         pass_room_reg <= {1'b0, geo_room} - {1'b0, pos_reg} - {{(POS_BITS - 2) {1'b0}}, geo_code_bits};
       end
       FR_PASS_WIDTH: cut_width_reg <= cut_width;
+      // room for the fields after the width code, registered to keep the code check short
+      FR_PASS_ROOM:  field_room_reg <= room - {{(POS_BITS - 3) {1'b0}}, geo_code_bits};
       FR_CODE: begin
         if (field_ok) begin
           code_reg <= field_value[4:0];

@@ -51,6 +51,8 @@ module icu_enc_decode #(
   integer b;
   integer j;
   always @(*) begin
+    b = 0;
+    j = 0;
     data = group_read_word;
     bands = 12'd0;
     elements = 4'd0;

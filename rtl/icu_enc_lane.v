@@ -274,6 +274,7 @@ module icu_enc_lane #(
   reg [POSITION_BITS-1:0] group_child;
   reg level_pending;
   reg [POSITION_BITS-1:0] level_child;
+  integer g;
   always @(*) begin
     root_pending = 1'b0;
     root_position = {POSITION_BITS{1'b0}};
@@ -282,20 +283,20 @@ module icu_enc_lane #(
     group_child = {POSITION_BITS{1'b0}};
     level_pending = 1'b0;
     level_child = {POSITION_BITS{1'b0}};
-    for (f = FLIGHT - 1; f >= 0; f = f - 1) begin
-      if (flight_valid[f] && flight_sort[f]) begin
-        if (flight_phase[3*f+:3] == PH_ROOT) begin
+    for (g = FLIGHT - 1; g >= 0; g = g - 1) begin
+      if (flight_valid[g] && flight_sort[g]) begin
+        if (flight_phase[3*g+:3] == PH_ROOT) begin
           root_pending = 1'b1;
-          root_position = flight_position[f*POSITION_BITS+:POSITION_BITS];
-          root_child = flight_child[f*POSITION_BITS+:POSITION_BITS];
+          root_position = flight_position[g*POSITION_BITS+:POSITION_BITS];
+          root_child = flight_child[g*POSITION_BITS+:POSITION_BITS];
         end
-        if (flight_phase[3*f+:3] == PH_GROUP) begin
+        if (flight_phase[3*g+:3] == PH_GROUP) begin
           group_pending = 1'b1;
-          group_child   = flight_child[f*POSITION_BITS+:POSITION_BITS];
+          group_child   = flight_child[g*POSITION_BITS+:POSITION_BITS];
         end
-        if (flight_phase[3*f+:3] == phase_reg - 3'd1) begin
+        if (flight_phase[3*g+:3] == phase_reg - 3'd1) begin
           level_pending = 1'b1;
-          level_child   = flight_child[f*POSITION_BITS+:POSITION_BITS];
+          level_child   = flight_child[g*POSITION_BITS+:POSITION_BITS];
         end
       end
     end

@@ -44,7 +44,7 @@ module icu_enc_search #(
   reg [CHUNKS-1:0] summary_reg[0:SUMMARIES-1];
 
   // lowest set bit, as eight groups of eight to keep the tree shallow
-  function [2:0] first_of_eight;
+  function automatic [2:0] first_of_eight;
     input [7:0] value;
     begin
       casez (value)
@@ -60,7 +60,7 @@ module icu_enc_search #(
     end
   endfunction
 
-  function [5:0] first_of_64;
+  function automatic [5:0] first_of_64;
     input [63:0] value;
     integer i;
     reg [7:0] byte_any;
@@ -72,7 +72,7 @@ module icu_enc_search #(
     end
   endfunction
 
-  function [ADDRESS_BITS-1:0] address_of;
+  function automatic [ADDRESS_BITS-1:0] address_of;
     input [SLOT_BITS-1:0] slot;
     input [POSITION_BITS-1:0] position;
     // the slot bit is absent when the table holds one sub-stream
@@ -85,7 +85,7 @@ module icu_enc_search #(
     end
   endfunction
 
-  function [CHUNK_INDEX_BITS-1:0] chunk_of;
+  function automatic [CHUNK_INDEX_BITS-1:0] chunk_of;
     input [ADDRESS_BITS-1:0] address;
     integer i;
     begin
@@ -94,7 +94,7 @@ module icu_enc_search #(
     end
   endfunction
 
-  function [POSITION_BITS-1:0] position_of;
+  function automatic [POSITION_BITS-1:0] position_of;
     input [5:0] value;
     integer i;
     begin
@@ -103,7 +103,7 @@ module icu_enc_search #(
     end
   endfunction
 
-  function [CHUNK-1:0] chunk_bits;
+  function automatic [CHUNK-1:0] chunk_bits;
     input [WORDS-1:0] map;
     input [CHUNK_INDEX_BITS-1:0] chunk;
     begin
@@ -159,12 +159,12 @@ module icu_enc_search #(
   wire [CHUNK_INDEX_BITS-1:0] set_chunk = chunk_of(set_address);
   reg [ADDRESS_BITS-1:0] set_targets[0:3];
 
-  integer b;
+  integer t;
   always @(*) begin
-    for (b = 0; b < 4; b = b + 1) set_targets[b] = set_address + (b[ADDRESS_BITS-1:0] << set_shift);
+    for (t = 0; t < 4; t = t + 1) set_targets[t] = set_address + (t[ADDRESS_BITS-1:0] << set_shift);
   end
 
-  function [CHUNK-1:0] updated;
+  function automatic [CHUNK-1:0] updated;
     input [CHUNK-1:0] value;
     input [CHUNK_INDEX_BITS-1:0] chunk;
     input integer kind;
@@ -182,18 +182,20 @@ module icu_enc_search #(
     end
   endfunction
 
-  integer k;
-  integer m;
-  integer s;
+  integer c;
   reg [CHUNK-1:0] write_chunk_next[0:KINDS-1];
   reg [CHUNK-1:0] set_chunk_next[0:KINDS-1];
   always @(*) begin
-    for (k = 0; k < KINDS; k = k + 1) begin
-      write_chunk_next[k] = updated(chunk_bits(map_reg[k], write_chunk), write_chunk, k);
-      set_chunk_next[k]   = updated(chunk_bits(map_reg[k], set_chunk), set_chunk, k);
+    for (c = 0; c < KINDS; c = c + 1) begin
+      write_chunk_next[c] = updated(chunk_bits(map_reg[c], write_chunk), write_chunk, c);
+      set_chunk_next[c]   = updated(chunk_bits(map_reg[c], set_chunk), set_chunk, c);
     end
   end
 
+  integer k;
+  integer m;
+  integer s;
+  integer b;
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       for (k = 0; k < KINDS; k = k + 1) map_reg[k] <= {WORDS{1'b0}};

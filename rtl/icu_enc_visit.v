@@ -44,23 +44,22 @@ module icu_enc_visit #(
   // group word fields
   localparam GW_STATE = 16;
 
-  integer b;
-  integer j;
-  integer n;
 
   // coefficient tests of the arriving quad
   reg [3:0] coef_sig;
   reg [3:0] coef_refine;
   reg [3:0] coef_sign;
   reg [4:0] coef_bitlen[0:3];
+  integer c;
+  integer n;
   always @(*) begin
-    for (j = 0; j < 4; j = j + 1) begin
-      coef_sig[j] = ((cr_quad[j*COEF_BITS+:MAG_BITS] >> plane) != {MAG_BITS{1'b0}});
-      coef_refine[j] = cr_quad[j*COEF_BITS+{27'd0, plane}];
-      coef_sign[j] = cr_quad[j*COEF_BITS+COEF_BITS-1];
-      coef_bitlen[j] = 5'd0;
+    for (c = 0; c < 4; c = c + 1) begin
+      coef_sig[c] = ((cr_quad[c*COEF_BITS+:MAG_BITS] >> plane) != {MAG_BITS{1'b0}});
+      coef_refine[c] = cr_quad[c*COEF_BITS+{27'd0, plane}];
+      coef_sign[c] = cr_quad[c*COEF_BITS+COEF_BITS-1];
+      coef_bitlen[c] = 5'd0;
       for (n = 0; n < MAG_BITS; n = n + 1) begin
-        if (cr_quad[j*COEF_BITS+n]) coef_bitlen[j] = n[4:0] + 5'd1;
+        if (cr_quad[c*COEF_BITS+n]) coef_bitlen[c] = n[4:0] + 5'd1;
       end
     end
   end
@@ -81,7 +80,11 @@ module icu_enc_visit #(
   reg [1:0] state_new;
   reg [3:0] reached_before;
   reg [3:0] group_reached;
+  integer b;
+  integer j;
   always @(*) begin
+    b = 0;
+    j = 0;
     visit_data = head_data;
     visit_tests = head_tests;
     visit_element = 1'b0;
@@ -167,28 +170,32 @@ module icu_enc_visit #(
   // search bits of the word as it will be written
   reg [3:0] word_reached;
   reg [1:0] word_state;
+  integer e;
+  integer q;
   always @(*) begin
+    e = 0;
+    q = 0;
     visit_word_bits = 3'd0;
     word_reached = 4'd0;
     word_state = SET_IDLE;
     if (head_phase <= PH_GROUP) begin
-      for (b = 1; b < 4; b = b + 1) begin
-        word_reached[b] = (visit_data[GW_STATE+2*(b-1)+:2] != SET_TYPE_A);
-        if (visit_data[GW_STATE+2*(b-1)+:2] != SET_DONE) visit_word_bits[2] = 1'b1;
+      for (e = 1; e < 4; e = e + 1) begin
+        word_reached[e] = (visit_data[GW_STATE+2*(e-1)+:2] != SET_TYPE_A);
+        if (visit_data[GW_STATE+2*(e-1)+:2] != SET_DONE) visit_word_bits[2] = 1'b1;
       end
       word_reached[0] = 1'b1;
-      for (b = 0; b < 4; b = b + 1) begin
-        if (head_exists[b] && visit_data[4*b+:4] != 4'd0) visit_word_bits[0] = 1'b1;
-        if (head_exists[b] && ((word_reached & ~visit_data[4*b+:4]) != 4'd0))
+      for (e = 0; e < 4; e = e + 1) begin
+        if (head_exists[e] && visit_data[4*e+:4] != 4'd0) visit_word_bits[0] = 1'b1;
+        if (head_exists[e] && ((word_reached & ~visit_data[4*e+:4]) != 4'd0))
           visit_word_bits[1] = 1'b1;
       end
     end else begin
       visit_word_bits[2] = 1'b1;
-      for (j = 0; j < 4; j = j + 1) begin
-        word_state   = visit_data[6*j+4+:2];
+      for (q = 0; q < 4; q = q + 1) begin
+        word_state   = visit_data[6*q+4+:2];
         word_reached = {4{(word_state == SET_TYPE_B) || (word_state == SET_DONE)}};
-        if (visit_data[6*j+:4] != 4'd0) visit_word_bits[0] = 1'b1;
-        if (word_state == SET_TYPE_A || word_state == SET_TYPE_B || ((word_reached & ~visit_data[6*j+:4]) != 4'd0))
+        if (visit_data[6*q+:4] != 4'd0) visit_word_bits[0] = 1'b1;
+        if (word_state == SET_TYPE_A || word_state == SET_TYPE_B || ((word_reached & ~visit_data[6*q+:4]) != 4'd0))
           visit_word_bits[1] = 1'b1;
       end
     end

@@ -51,29 +51,39 @@ module icu_assembler #(
   localparam LANE_BITS = (LANES > 1) ? $clog2(LANES) : 1;
   localparam ENTRY_COUNT_BITS = $clog2(2 * MAX_COLUMNS) + 1;
   localparam PLANE_BITS = `ICU_PLANE_BITS;
-  localparam [3:0] SETUP_CYCLES = 4'd5;
+  localparam WIDTH_CODE_BITS = 5;
+  localparam MAX_FIELD_WIDTH = 16;
+  localparam [3:0] SETUP_CYCLES = 4'd6;
 
-  localparam [3:0] ST_IDLE = 4'd0;
-  localparam [3:0] ST_SETUP = 4'd1;
-  localparam [3:0] ST_COLLECT = 4'd2;
-  localparam [3:0] ST_FIELDS = 4'd3;
-  localparam [3:0] ST_PARTS = 4'd4;
-  localparam [3:0] ST_PAD = 4'd5;
-  localparam [3:0] ST_DRAIN = 4'd6;
-  localparam [3:0] ST_CRC_BYTES = 4'd7;
-  localparam [3:0] ST_CRC_APPEND = 4'd8;
-  localparam [3:0] ST_FLUSH = 4'd9;
-  localparam [3:0] ST_PASS_START = 4'd10;
+  localparam STATE_BITS = 5;
+  localparam [STATE_BITS-1:0] ST_IDLE = 5'd0;
+  localparam [STATE_BITS-1:0] ST_SETUP = 5'd1;
+  localparam [STATE_BITS-1:0] ST_PASS_START = 5'd2;
+  localparam [STATE_BITS-1:0] ST_PASS_WIDTH = 5'd3;
+  localparam [STATE_BITS-1:0] ST_PASS_ROOM = 5'd4;
+  localparam [STATE_BITS-1:0] ST_COLLECT = 5'd5;
+  localparam [STATE_BITS-1:0] ST_MEASURE = 5'd6;
+  localparam [STATE_BITS-1:0] ST_NEED = 5'd7;
+  localparam [STATE_BITS-1:0] ST_DECIDE = 5'd8;
+  localparam [STATE_BITS-1:0] ST_CUT = 5'd9;
+  localparam [STATE_BITS-1:0] ST_FIELDS = 5'd10;
+  localparam [STATE_BITS-1:0] ST_PARTS = 5'd11;
+  localparam [STATE_BITS-1:0] ST_FILL = 5'd12;
+  localparam [STATE_BITS-1:0] ST_PAD = 5'd13;
+  localparam [STATE_BITS-1:0] ST_DRAIN = 5'd14;
+  localparam [STATE_BITS-1:0] ST_CRC_BYTES = 5'd15;
+  localparam [STATE_BITS-1:0] ST_CRC_APPEND = 5'd16;
+  localparam [STATE_BITS-1:0] ST_FLUSH = 5'd17;
 
-  // field width from the geometry
+  // geometry bound w
   wire [2:0] unused_quad_shift;
   wire [ENTRY_COUNT_BITS-1:0] unused_stride;
   wire [4*ENTRY_COUNT_BITS-1:0] unused_limit;
-  wire [4:0] field_width;
+  wire [WIDTH_CODE_BITS-1:0] field_width;
 
   icu_enc_geometry #(
       .ENTRY_COUNT_BITS(ENTRY_COUNT_BITS),
-      .FIELD_WIDTH_BITS(5)
+      .FIELD_WIDTH_BITS(WIDTH_CODE_BITS)
   ) u_geometry (
       .clk(clk),
       .rst_n(rst_n),
@@ -85,15 +95,30 @@ module icu_assembler #(
       .field_width(field_width)
   );
 
-  reg [3:0] state_reg;
+  reg [STATE_BITS-1:0] state_reg;
   reg [3:0] setup_count_reg;
   reg [PLANE_BITS-1:0] plane_reg;
   reg [1:0] sub_reg;
+  reg [2:0] field_index_reg;
   reg limited_reg;
+  reg [WIDTH_CODE_BITS-1:0] width_bound_reg;
+  reg [2:0] code_bits_reg;
   reg [ROOM_BITS-1:0] room_left_reg;
   reg [ROOM_BITS-1:0] body_bits_reg;
-  reg [ROOM_BITS-1:0] remaining_reg;
+  reg [ROOM_BITS:0] pass_room_reg;
+  reg [WIDTH_CODE_BITS-1:0] cut_width_reg;
+  reg [ROOM_BITS:0] part_room_reg;
+  reg [ROOM_BITS:0] remaining_reg;
+  reg [ROOM_BITS:0] cut_left_reg;
+  reg [ROOM_BITS:0] length_sum_reg;
+  reg [ROOM_BITS:0] whole_need_reg;
   reg [LENGTH_BITS-1:0] length_reg[0:3];
+  reg [3:0] known_reg;
+  reg [LENGTH_BITS-1:0] length_or_reg;
+  reg [WIDTH_CODE_BITS-1:0] whole_width_reg;
+  reg cut_known_reg;
+  reg cut_found_reg;
+  reg [WIDTH_CODE_BITS-1:0] code_reg;
   reg [LENGTH_BITS:0] left_reg;
   reg cut_reg;
   reg [2:0] cut_sub_reg;
@@ -134,17 +159,51 @@ module icu_assembler #(
   wire current_valid = lane_part_valid[sub_lane];
   wire [LENGTH_BITS-1:0] current_length = lane_part_bits[sub_lane*LENGTH_BITS+:LENGTH_BITS];
   wire [POINTER_BITS-1:0] current_progress = lane_part_progress[sub_lane*POINTER_BITS+:POINTER_BITS];
-  wire [ROOM_BITS-1:0] current_length_wide = {{(ROOM_BITS - LENGTH_BITS) {1'b0}}, current_length};
-  wire [ROOM_BITS-1:0] progress_bits = {
-    {(ROOM_BITS - POINTER_BITS - 6) {1'b0}}, current_progress, 6'd0
+  wire [ROOM_BITS:0] current_length_wide = {{(ROOM_BITS + 1 - LENGTH_BITS) {1'b0}}, current_length};
+  wire [ROOM_BITS:0] progress_bits = {
+    {(ROOM_BITS + 1 - POINTER_BITS - 6) {1'b0}}, current_progress, 6'd0
   };
-  wire [ROOM_BITS-1:0] fields_bits = {{(ROOM_BITS - 7) {1'b0}}, field_width, 2'b00};
-  wire fields_cut = limited_reg && (room_left_reg[ROOM_BITS-1:7] == {(ROOM_BITS - 7) {1'b0}}) &&
-      (room_left_reg[6:0] < {field_width, 2'b00});
+
+  // cut-pass width: w_c counts the widths k below w with room - c - 4k >= 2^k
+  reg [WIDTH_CODE_BITS-1:0] cut_width;
+  integer k;
+  always @(*) begin
+    cut_width = {WIDTH_CODE_BITS{1'b0}};
+    for (k = 0; k < MAX_FIELD_WIDTH; k = k + 1) begin
+      if (!pass_room_reg[ROOM_BITS] && (pass_room_reg >= (37'd1 << k) + 37'd4 * k) && (k < width_bound_reg))
+        cut_width = k[WIDTH_CODE_BITS-1:0] + 1'b1;
+    end
+  end
+
+  // whole-pass width: bit length of the longest part
+  reg [WIDTH_CODE_BITS-1:0] whole_width;
+  integer b;
+  always @(*) begin
+    whole_width = {WIDTH_CODE_BITS{1'b0}};
+    for (b = 0; b < LENGTH_BITS; b = b + 1) begin
+      if (length_or_reg[b]) whole_width = b[WIDTH_CODE_BITS-1:0] + 1'b1;
+    end
+  end
+
+  reg [2:0] code_bits;
+  integer c;
+  always @(*) begin
+    code_bits = 3'd0;
+    for (c = 0; c < WIDTH_CODE_BITS; c = c + 1) begin
+      if (width_bound_reg[c]) code_bits = c[2:0] + 1'b1;
+    end
+  end
+
+  // cut-pass lengths in sub-stream order, where an unfinished part counts as longer than the room
+  wire [LENGTH_BITS-1:0] cut_source = length_reg[sub_reg];
+  wire [ROOM_BITS:0] cut_source_wide = {{(ROOM_BITS + 1 - LENGTH_BITS) {1'b0}}, cut_source};
+  wire cut_keeps = known_reg[sub_reg] && (cut_source_wide <= cut_left_reg);
+  wire [LENGTH_BITS-1:0] cut_length = cut_keeps ? cut_source : cut_left_reg[LENGTH_BITS-1:0];
 
   wire collect_take = (state_reg == ST_COLLECT) && current_valid;
   wire collect_cut_length = limited_reg && (current_length_wide > remaining_reg);
-  wire collect_cut_progress = (state_reg == ST_COLLECT) && !current_valid && limited_reg && (progress_bits > remaining_reg);
+  wire collect_cut_progress = (state_reg == ST_COLLECT) && !current_valid && limited_reg &&
+      (progress_bits > remaining_reg);
 
   // chunk to append
   reg append_valid;
@@ -153,12 +212,16 @@ module icu_assembler #(
   wire room_for_chunk = (count_reg <= 9'd192);
   wire [63:0] read_word = lane_read_data[read_lane_reg*64+:64];
   wire [63:0] read_mask = ~({64{1'b1}} >> read_length_reg);
-  wire [63:0] field_value = {{(64 - LENGTH_BITS) {1'b0}}, length_reg[sub_reg]};
-  wire [6:0] field_shift = 7'd64 - {2'b00, field_width};
+  wire [LENGTH_BITS-1:0] field_length = length_reg[field_index_reg[1:0]-1'b1];
+  wire [63:0] field_value = {{(64 - LENGTH_BITS) {1'b0}}, field_length};
+  wire [63:0] code_value = {{(64 - WIDTH_CODE_BITS) {1'b0}}, code_reg};
+  wire [6:0] field_shift = 7'd64 - {2'b00, code_reg};
+  wire [6:0] code_shift = 7'd64 - {4'b0000, code_bits_reg};
   wire [2:0] pad_bits = 3'd0 - body_bits_reg[2:0];
-  wire [6:0] cut_field_bits = room_left_reg[6:0];
+  wire fill_last = (room_left_reg <= 36'd64);
 
-  wire part_read = (state_reg == ST_PARTS) && !read_pending_reg && (count_reg <= 9'd128) && (left_reg != {(LENGTH_BITS + 1) {1'b0}});
+  wire part_read = (state_reg == ST_PARTS) && !read_pending_reg && (count_reg <= 9'd128) &&
+      (left_reg != {(LENGTH_BITS + 1) {1'b0}});
   wire part_read_last = (left_reg <= {{(LENGTH_BITS - 6) {1'b0}}, 7'd64});
 
   always @(*) begin
@@ -170,12 +233,17 @@ module icu_assembler #(
       append_data   = read_word & read_mask;
       append_length = read_length_reg;
     end else if ((state_reg == ST_FIELDS) && room_for_chunk) begin
+      append_valid = 1'b1;
+      if (field_index_reg == 3'd0) begin
+        append_data   = code_value << code_shift;
+        append_length = {4'b0000, code_bits_reg};
+      end else begin
+        append_data   = field_value << field_shift;
+        append_length = {2'b00, code_reg};
+      end
+    end else if ((state_reg == ST_FILL) && room_for_chunk) begin
       append_valid  = 1'b1;
-      append_data   = field_value << field_shift;
-      append_length = {2'b00, field_width};
-    end else if ((state_reg == ST_PASS_START) && room_for_chunk && fields_cut) begin
-      append_valid  = 1'b1;
-      append_length = cut_field_bits;
+      append_length = fill_last ? room_left_reg[6:0] : 7'd64;
     end else if ((state_reg == ST_PAD) && room_for_chunk) begin
       append_valid  = 1'b1;
       append_length = {4'd0, pad_bits};
@@ -254,6 +322,9 @@ module icu_assembler #(
   // control
   wire [ROOM_BITS-1:0] budget_room = {1'b0, cfg_budget, 3'b000} - (`ICU_HDR_BYTES + `ICU_CRC_BYTES) * 8;
   wire pass_last = (plane_reg == cfg_final);
+  wire [ROOM_BITS:0] cut_fields_bits = {
+    {(ROOM_BITS + 1 - WIDTH_CODE_BITS - 2) {1'b0}}, cut_width_reg, 2'b00
+  };
   integer l;
 
   always @(posedge clk) begin
@@ -262,10 +333,17 @@ module icu_assembler #(
       setup_count_reg <= 4'd0;
       plane_reg <= {PLANE_BITS{1'b0}};
       sub_reg <= 2'd0;
+      field_index_reg <= 3'd0;
       limited_reg <= 1'b0;
+      width_bound_reg <= {WIDTH_CODE_BITS{1'b0}};
+      code_bits_reg <= 3'd0;
       room_left_reg <= {ROOM_BITS{1'b0}};
       body_bits_reg <= {ROOM_BITS{1'b0}};
-      remaining_reg <= {ROOM_BITS{1'b0}};
+      pass_room_reg <= {(ROOM_BITS + 1) {1'b0}};
+      cut_width_reg <= {WIDTH_CODE_BITS{1'b0}};
+      remaining_reg <= {(ROOM_BITS + 1) {1'b0}};
+      length_or_reg <= {LENGTH_BITS{1'b0}};
+      code_reg <= {WIDTH_CODE_BITS{1'b0}};
       left_reg <= {(LENGTH_BITS + 1) {1'b0}};
       cut_reg <= 1'b0;
       cut_sub_reg <= `ICU_CUT_NONE;
@@ -310,57 +388,106 @@ module icu_assembler #(
           end
         end
 
+        // field bound and width-code size, once per segment
         ST_SETUP: begin
           setup_count_reg <= setup_count_reg + 1'b1;
+          width_bound_reg <= field_width;
+          code_bits_reg   <= code_bits;
           if (setup_count_reg == SETUP_CYCLES)
             state_reg <= (cfg_n_top > cfg_final) ? ST_PASS_START : ST_PAD;
         end
 
-        // room check before the fields of a pass
+        // room after the width code, then w_c and R
         ST_PASS_START: begin
           sub_reg <= 2'd0;
-          if (fields_cut) begin
-            if (room_for_chunk) begin
-              cut_reg <= 1'b1;
-              cut_sub_reg <= `ICU_CUT_IN_FIELDS;
+          known_reg <= 4'd0;
+          length_or_reg <= {LENGTH_BITS{1'b0}};
+          length_sum_reg <= {(ROOM_BITS + 1) {1'b0}};
+          cut_known_reg <= 1'b0;
+          pass_room_reg <= {1'b0, room_left_reg} - {{(ROOM_BITS - 2) {1'b0}}, code_bits_reg};
+          state_reg <= ST_PASS_WIDTH;
+        end
+
+        ST_PASS_WIDTH: begin
+          cut_width_reg <= cut_width;
+          state_reg <= ST_PASS_ROOM;
+        end
+
+        // the pass cannot be whole once its parts pass the room less four field bits
+        ST_PASS_ROOM: begin
+          part_room_reg <= pass_room_reg - cut_fields_bits;
+          remaining_reg <= (pass_room_reg[ROOM_BITS] || (pass_room_reg < 37'd4)) ? {(ROOM_BITS + 1) {1'b0}} :
+              (pass_room_reg - 37'd4);
+          state_reg <= ST_COLLECT;
+        end
+
+        // part lengths in sub-stream order until all are known or the pass is known to be cut
+        ST_COLLECT: begin
+          if (collect_take || collect_cut_progress) begin
+            if (collect_take) length_reg[sub_reg] <= current_length;
+            if (collect_take && !collect_cut_length) begin
+              known_reg[sub_reg] <= 1'b1;
+              length_or_reg <= length_or_reg | current_length;
+              length_sum_reg <= length_sum_reg + current_length_wide;
+              remaining_reg <= remaining_reg - current_length_wide;
+              sub_reg <= sub_reg + 1'b1;
+              if (sub_reg == 2'd3) state_reg <= ST_MEASURE;
+            end else begin
+              known_reg[sub_reg] <= collect_take;
+              cut_known_reg <= 1'b1;
               stop_reg <= 1'b1;
-              state_reg <= ST_PAD;
+              state_reg <= ST_DECIDE;
             end
-          end else begin
-            remaining_reg <= room_left_reg - fields_bits;
-            state_reg <= ST_COLLECT;
           end
         end
 
-        // part lengths, cut where the room ends
-        ST_COLLECT: begin
-          if (collect_take || collect_cut_progress) begin
-            if (collect_take && !collect_cut_length) begin
-              length_reg[sub_reg] <= current_length;
-              remaining_reg <= remaining_reg - current_length_wide;
-              sub_reg <= sub_reg + 1'b1;
-              if (sub_reg == 2'd3) begin
-                sub_reg   <= 2'd0;
-                state_reg <= ST_FIELDS;
-              end
+        ST_MEASURE: begin
+          whole_width_reg <= whole_width;
+          state_reg <= ST_NEED;
+        end
+
+        ST_NEED: begin
+          whole_need_reg <= length_sum_reg + {{(ROOM_BITS - WIDTH_CODE_BITS - 1) {1'b0}}, whole_width_reg, 2'b00};
+          state_reg <= ST_DECIDE;
+        end
+
+        // whole when it fits with its own fields, else ignored when R < 0, else cut
+        ST_DECIDE: begin
+          sub_reg <= 2'd0;
+          cut_left_reg <= part_room_reg;
+          cut_found_reg <= 1'b0;
+          field_index_reg <= 3'd0;
+          if (!limited_reg || (!cut_known_reg && !pass_room_reg[ROOM_BITS] && (whole_need_reg <= pass_room_reg))) begin
+            code_reg  <= whole_width_reg;
+            state_reg <= ST_FIELDS;
+          end else begin
+            cut_reg  <= 1'b1;
+            stop_reg <= 1'b1;
+            code_reg <= cut_width_reg;
+            if (part_room_reg[ROOM_BITS]) begin
+              cut_sub_reg <= `ICU_CUT_IN_FIELDS;
+              state_reg   <= ST_FILL;
             end else begin
-              length_reg[sub_reg] <= remaining_reg[LENGTH_BITS-1:0];
-              for (l = 0; l < 4; l = l + 1) begin
-                if (l > sub_reg) length_reg[l] <= {LENGTH_BITS{1'b0}};
-              end
-              cut_reg <= 1'b1;
-              cut_sub_reg <= {1'b0, sub_reg};
-              stop_reg <= 1'b1;
-              sub_reg <= 2'd0;
-              state_reg <= ST_FIELDS;
+              state_reg <= ST_CUT;
             end
           end
+        end
+
+        ST_CUT: begin
+          length_reg[sub_reg] <= cut_length;
+          cut_left_reg <= cut_left_reg - {{(ROOM_BITS + 1 - LENGTH_BITS) {1'b0}}, cut_length};
+          sub_reg <= sub_reg + 1'b1;
+          if (!cut_keeps && !cut_found_reg) begin
+            cut_found_reg <= 1'b1;
+            cut_sub_reg   <= {1'b0, sub_reg};
+          end
+          if (sub_reg == 2'd3) state_reg <= ST_FIELDS;
         end
 
         ST_FIELDS: begin
           if (room_for_chunk) begin
-            sub_reg <= sub_reg + 1'b1;
-            if (sub_reg == 2'd3) begin
+            field_index_reg <= field_index_reg + 1'b1;
+            if (field_index_reg == 3'd4) begin
               sub_reg <= 2'd0;
               last_plane_reg <= plane_reg;
               left_reg <= {1'b0, length_reg[0]};
@@ -389,6 +516,11 @@ module icu_assembler #(
               left_reg <= {1'b0, length_reg[sub_reg+1'b1]};
             end
           end
+        end
+
+        // zero bits to the end of the room for a pass whose fields do not fit
+        ST_FILL: begin
+          if (room_for_chunk && fill_last) state_reg <= ST_PAD;
         end
 
         ST_PAD: begin

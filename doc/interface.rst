@@ -1118,7 +1118,7 @@ Sub-stream 0 gets ``l_0 = min(L_0, R)`` bits, sub-stream 1 gets ``l_1 = min(L_1,
 The fields hold l_0 to l_3, each part is cut to its first l_v bits, and the parts fill exactly R bits.
 Because w_c and R are known when the pass starts, no lane has to emit more than ``R + 4 * (w_c - 1)`` bits of a pass, and a pass whose parts total more than that is cut.
 When R is negative, the room left is filled with zero bits and the pass is ignored by the decoder.
-A whole pass always has R of 0 or more, because every pass has at least one bit.
+A whole pass always has R of 0 or more, because its parts hold at least four bits (a sub-stream that owns a block emits one bit for node 0 and at least one for each band in every pass).
 
 After a cut pass or an ignored pass the body is ``budget - 20`` bytes and the stream exactly ``budget`` bytes.
 A stream whose final pass is whole is not cut, and it can be shorter than the budget.

@@ -33,25 +33,34 @@ module icu_fwd_dwt #(
 
   localparam LANES = SAMPLES_PER_CLOCK;
   localparam LEVELS = `ICU_MAX_LEVELS;
-  localparam BEAT_BITS = 2 + 5 + 11 + LANES + LANES * COEF_BITS;
+  localparam BEAT_BITS = 3 + 2 + 5 + 11 + LANES + LANES * COEF_BITS;
   localparam NODE_BITS = SAMPLE_BITS + 13;
   localparam NODE_FRAC = 8;
 
-  // level shift
-  wire [LANES*COEF_BITS-1:0] shifted;
-  wire [LANES*NODE_BITS-1:0] shifted_nodes;
+  // segment configuration
+  reg mode53_reg;
+  reg bits16_reg;
+
+  always @(posedge clk) begin
+    if (start) begin
+      mode53_reg <= !cfg_filter;
+      bits16_reg <= cfg_bits16;
+    end
+  end
+
+  // level shift; 9/7 nodes carry eight fraction bits
+  wire [LANES*NODE_BITS-1:0] shifted;
 
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_shift
       wire [SAMPLE_BITS-1:0] sample = in_data[lane*SAMPLE_BITS+:SAMPLE_BITS];
       wire [15:0] sample_wide = {{(16 - SAMPLE_BITS) {1'b0}}, sample};
-      wire [15:0] centred = cfg_bits16 ? {~sample_wide[15], sample_wide[14:0]} :
+      wire [15:0] centred = bits16_reg ? {~sample_wide[15], sample_wide[14:0]} :
           {{5{~sample_wide[11]}}, sample_wide[10:0]};
-      assign shifted[lane*COEF_BITS+:COEF_BITS] = {{(COEF_BITS - 16) {centred[15]}}, centred};
-      assign shifted_nodes[lane*NODE_BITS+:NODE_BITS] = {
-        {(NODE_BITS - 16 - NODE_FRAC) {centred[15]}}, centred, {NODE_FRAC{1'b0}}
-      };
+      assign shifted[lane*NODE_BITS+:NODE_BITS] = mode53_reg ?
+          {{(NODE_BITS - 16) {centred[15]}}, centred} :
+          {{(NODE_BITS - 16 - NODE_FRAC) {centred[15]}}, centred, {NODE_FRAC{1'b0}}};
     end
   endgenerate
 
@@ -59,206 +68,99 @@ module icu_fwd_dwt #(
   reg running_reg;
   reg done_reg;
 
-  wire [LEVELS-1:0] level_busy;
-  wire [LEVELS-1:0] beat_valid;
-  wire [LEVELS-1:0] beat_ready;
-  wire [LEVELS*BEAT_BITS-1:0] beat_fields;
-  wire [LEVELS-1:0] low_valid;
-  wire [LEVELS-1:0] low_ready;
-  wire [LEVELS*COEF_BITS-1:0] low_data;
-  wire [LEVELS-1:0] node_valid;
-  wire [LEVELS-1:0] node_ready;
-  wire [LEVELS*NODE_BITS-1:0] node_data;
-  wire in_ready_53;
-  wire in_ready_97;
+  // level 1 at the input rate, levels 2 to 4 on one engine at a sample per clock
+  wire                       first_busy;
+  wire                       shared_busy;
+  wire                       first_ready;
+  wire                       link_valid;
+  wire                       link_ready;
+  wire [      NODE_BITS-1:0] link_data;
+  wire [1:0] beat_valid;
+  wire [1:0] beat_ready;
+  wire [BEAT_BITS-1:0] beat_fields[0:1];
 
-  assign in_ready = (cfg_filter ? in_ready_97 : in_ready_53) && running_reg;
+  assign in_ready = first_ready && running_reg;
 
-  genvar level;
-  generate
-    for (level = 1; level <= LEVELS; level = level + 1) begin : g_level
-      localparam IN_LANES = (level == 1) ? LANES : 1;
-      wire level_start = start && (cfg_levels >= level);
-      wire in_valid_53;
-      wire level_ready_53;
-      wire [IN_LANES*COEF_BITS-1:0] in_data_53;
-      wire in_valid_97;
-      wire level_ready_97;
-      wire [IN_LANES*NODE_BITS-1:0] in_data_97;
-      wire busy_53;
-      wire busy_97;
-      wire beat_valid_53;
-      wire beat_valid_97;
-      wire [BEAT_BITS-1:0] beat_53;
-      wire [BEAT_BITS-1:0] beat_97;
+  icu_fwd_engine #(
+      .FIRST_LEVEL(1),
+      .LAST_LEVEL (1),
+      .IN_LANES   (LANES),
+      .LANES      (LANES),
+      .MAX_COLUMNS(MAX_COLUMNS),
+      .NODE_BITS  (NODE_BITS),
+      .COEF_BITS  (COEF_BITS)
+  ) u_first (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (start),
+      .flush     (flush),
+      .mode53    (mode53_reg),
+      .cfg_width (cfg_width),
+      .cfg_levels(cfg_levels),
+      .in_valid  (in_valid && running_reg),
+      .in_ready  (first_ready),
+      .in_data   (shifted),
+      .beat_valid(beat_valid[0]),
+      .beat_ready(beat_ready[0]),
+      .beat_level(beat_fields[0][BEAT_BITS-1-:3]),
+      .beat_band (beat_fields[0][BEAT_BITS-4-:2]),
+      .beat_row  (beat_fields[0][BEAT_BITS-6-:5]),
+      .beat_col  (beat_fields[0][BEAT_BITS-11-:11]),
+      .beat_mask (beat_fields[0][LANES*COEF_BITS+:LANES]),
+      .beat_data (beat_fields[0][0+:LANES*COEF_BITS]),
+      .low_valid (link_valid),
+      .low_ready (link_ready),
+      .low_data  (link_data),
+      .busy      (first_busy)
+  );
 
-      // one set of line buffers per level, used by the filter of the segment
-      localparam DEPTH = MAX_COLUMNS >> level;
-      localparam ADDR_BITS = $clog2(DEPTH);
-      localparam PAIR_53 = 2 * COEF_BITS;
-      localparam PAIR_97 = 2 * NODE_BITS;
-      wire                 buffer_re_53;
-      wire [ADDR_BITS-1:0] buffer_raddr_53;
-      wire [3*PAIR_53-1:0] buffer_rdata_53;
-      wire [          2:0] buffer_we_53;
-      wire [ADDR_BITS-1:0] buffer_waddr_53;
-      wire [3*PAIR_53-1:0] buffer_wdata_53;
-      wire                 buffer_re_97;
-      wire [ADDR_BITS-1:0] buffer_raddr_97;
-      wire [5*PAIR_97-1:0] buffer_rdata;
-      wire [          4:0] buffer_we_97;
-      wire [ADDR_BITS-1:0] buffer_waddr_97;
-      wire [5*PAIR_97-1:0] buffer_wdata_97;
-      wire [5*PAIR_97-1:0] buffer_wdata_53_wide;
+  wire                 shared_low_valid;
+  wire [NODE_BITS-1:0] shared_low_data;
 
-      genvar ram;
-      for (ram = 0; ram < 3; ram = ram + 1) begin : g_ram_53
-        assign buffer_rdata_53[ram*PAIR_53+:PAIR_53] = buffer_rdata[ram*PAIR_97+:PAIR_53];
-        assign buffer_wdata_53_wide[ram*PAIR_97+:PAIR_97] = {
-          {(PAIR_97 - PAIR_53) {1'b0}}, buffer_wdata_53[ram*PAIR_53+:PAIR_53]
-        };
-      end
-      assign buffer_wdata_53_wide[3*PAIR_97+:2*PAIR_97] = {(2 * PAIR_97) {1'b0}};
-
-      icu_dwt_linebuf #(
-          .DEPTH(DEPTH),
-          .WIDTH(PAIR_97),
-          .COUNT(5)
-      ) u_buffer (
-          .clk  (clk),
-          .re   (cfg_filter ? buffer_re_97 : buffer_re_53),
-          .raddr(cfg_filter ? buffer_raddr_97 : buffer_raddr_53),
-          .rdata(buffer_rdata),
-          .we   (cfg_filter ? buffer_we_97 : {2'b00, buffer_we_53}),
-          .waddr(cfg_filter ? buffer_waddr_97 : buffer_waddr_53),
-          .wdata(cfg_filter ? buffer_wdata_97 : buffer_wdata_53_wide)
-      );
-
-      if (level == 1) begin : g_samples
-        assign in_valid_53 = in_valid && running_reg && !cfg_filter;
-        assign in_data_53  = shifted;
-        assign in_ready_53 = level_ready_53;
-        assign in_valid_97 = in_valid && running_reg && cfg_filter;
-        assign in_data_97  = shifted_nodes;
-        assign in_ready_97 = level_ready_97;
-      end else begin : g_low
-        assign in_valid_53 = low_valid[level-2];
-        assign in_data_53 = low_data[(level-2)*COEF_BITS+:COEF_BITS];
-        assign low_ready[level-2] = level_ready_53;
-        assign in_valid_97 = node_valid[level-2];
-        assign in_data_97 = node_data[(level-2)*NODE_BITS+:NODE_BITS];
-        assign node_ready[level-2] = level_ready_97;
-      end
-
-      icu_fwd53_level #(
-          .LEVEL      (level),
-          .IN_LANES   (IN_LANES),
-          .LANES      (LANES),
-          .MAX_COLUMNS(MAX_COLUMNS),
-          .COEF_BITS  (COEF_BITS)
-      ) u_level_53 (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .start         (level_start && !cfg_filter),
-          .flush         (flush),
-          .cfg_width     (cfg_width),
-          .cfg_last_level(cfg_levels == level),
-          .in_valid      (in_valid_53),
-          .in_ready      (level_ready_53),
-          .in_data       (in_data_53),
-          .beat_valid    (beat_valid_53),
-          .beat_ready    (beat_ready[level-1] && !cfg_filter),
-          .beat_band     (beat_53[BEAT_BITS-1-:2]),
-          .beat_row      (beat_53[BEAT_BITS-3-:5]),
-          .beat_col      (beat_53[BEAT_BITS-8-:11]),
-          .beat_mask     (beat_53[LANES*COEF_BITS+:LANES]),
-          .beat_data     (beat_53[0+:LANES*COEF_BITS]),
-          .low_valid     (low_valid[level-1]),
-          .low_ready     (low_ready[level-1]),
-          .low_data      (low_data[(level-1)*COEF_BITS+:COEF_BITS]),
-          .busy          (busy_53),
-          .buffer_re     (buffer_re_53),
-          .buffer_raddr  (buffer_raddr_53),
-          .buffer_rdata  (buffer_rdata_53),
-          .buffer_we     (buffer_we_53),
-          .buffer_waddr  (buffer_waddr_53),
-          .buffer_wdata  (buffer_wdata_53)
-      );
-
-      icu_fwd97_level #(
-          .LEVEL      (level),
-          .IN_LANES   (IN_LANES),
-          .LANES      (LANES),
-          .MAX_COLUMNS(MAX_COLUMNS),
-          .COEF_BITS  (COEF_BITS),
-          .NODE_BITS  (NODE_BITS)
-      ) u_level_97 (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .start         (level_start && cfg_filter),
-          .flush         (flush),
-          .cfg_width     (cfg_width),
-          .cfg_last_level(cfg_levels == level),
-          .in_valid      (in_valid_97),
-          .in_ready      (level_ready_97),
-          .in_data       (in_data_97),
-          .beat_valid    (beat_valid_97),
-          .beat_ready    (beat_ready[level-1] && cfg_filter),
-          .beat_band     (beat_97[BEAT_BITS-1-:2]),
-          .beat_row      (beat_97[BEAT_BITS-3-:5]),
-          .beat_col      (beat_97[BEAT_BITS-8-:11]),
-          .beat_mask     (beat_97[LANES*COEF_BITS+:LANES]),
-          .beat_data     (beat_97[0+:LANES*COEF_BITS]),
-          .low_valid     (node_valid[level-1]),
-          .low_ready     (node_ready[level-1]),
-          .low_data      (node_data[(level-1)*NODE_BITS+:NODE_BITS]),
-          .busy          (busy_97),
-          .buffer_re     (buffer_re_97),
-          .buffer_raddr  (buffer_raddr_97),
-          .buffer_rdata  (buffer_rdata),
-          .buffer_we     (buffer_we_97),
-          .buffer_waddr  (buffer_waddr_97),
-          .buffer_wdata  (buffer_wdata_97)
-      );
-
-      assign beat_valid[level-1] = cfg_filter ? beat_valid_97 : beat_valid_53;
-      assign beat_fields[(level-1)*BEAT_BITS+:BEAT_BITS] = cfg_filter ? beat_97 : beat_53;
-      assign level_busy[level-1] = busy_53 || busy_97;
-    end
-  endgenerate
+  icu_fwd_engine #(
+      .FIRST_LEVEL(2),
+      .LAST_LEVEL (LEVELS),
+      .IN_LANES   (1),
+      .LANES      (LANES),
+      .MAX_COLUMNS(MAX_COLUMNS),
+      .NODE_BITS  (NODE_BITS),
+      .COEF_BITS  (COEF_BITS)
+  ) u_shared (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (start),
+      .flush     (flush),
+      .mode53    (mode53_reg),
+      .cfg_width (cfg_width),
+      .cfg_levels(cfg_levels),
+      .in_valid  (link_valid),
+      .in_ready  (link_ready),
+      .in_data   (link_data),
+      .beat_valid(beat_valid[1]),
+      .beat_ready(beat_ready[1]),
+      .beat_level(beat_fields[1][BEAT_BITS-1-:3]),
+      .beat_band (beat_fields[1][BEAT_BITS-4-:2]),
+      .beat_row  (beat_fields[1][BEAT_BITS-6-:5]),
+      .beat_col  (beat_fields[1][BEAT_BITS-11-:11]),
+      .beat_mask (beat_fields[1][LANES*COEF_BITS+:LANES]),
+      .beat_data (beat_fields[1][0+:LANES*COEF_BITS]),
+      .low_valid (shared_low_valid),
+      .low_ready (1'b1),
+      .low_data  (shared_low_data),
+      .busy      (shared_busy)
+  );
 
   // the last level hands no low band on
-  assign low_ready[LEVELS-1]  = 1'b1;
-  assign node_ready[LEVELS-1] = 1'b1;
-  wire unused_low = &{1'b0, low_valid[LEVELS-1], low_data[(LEVELS-1)*COEF_BITS+:COEF_BITS], node_valid[LEVELS-1],
-                      node_data[(LEVELS-1)*NODE_BITS+:NODE_BITS]};
+  wire unused_low = &{1'b0, shared_low_valid, shared_low_data};
 
-  // output register; finer levels first, so every child quad reaches the tree
+  // output register; level 1 first, so every child quad reaches the tree
   // writer before the beat that completes its parent
   reg out_valid_reg;
-  reg [2:0] out_level_reg;
   reg [BEAT_BITS-1:0] out_fields_reg;
   wire load = !out_valid_reg || out_ready;
+  wire grant_first = beat_valid[0];
 
-  reg [LEVELS-1:0] grant;
-  reg [2:0] grant_level;
-  reg [BEAT_BITS-1:0] grant_fields;
-  integer index;
-
-  always @(*) begin
-    grant = {LEVELS{1'b0}};
-    grant_level = 3'd0;
-    grant_fields = beat_fields[0+:BEAT_BITS];
-    for (index = 0; index < LEVELS; index = index + 1) begin
-      if (beat_valid[index] && grant == {LEVELS{1'b0}}) begin
-        grant = {{(LEVELS - 1) {1'b0}}, 1'b1} << index;
-        grant_level = index[2:0] + 3'd1;
-        grant_fields = beat_fields[index*BEAT_BITS+:BEAT_BITS];
-      end
-    end
-  end
-
-  assign beat_ready = load ? grant : {LEVELS{1'b0}};
+  assign beat_ready = load ? {!grant_first, grant_first} : 2'b00;
 
   always @(posedge clk) begin
     if (!rst_n || flush) out_valid_reg <= 1'b0;
@@ -266,23 +168,19 @@ module icu_fwd_dwt #(
   end
 
   always @(posedge clk) begin
-    if (load) begin
-      out_level_reg  <= grant_level;
-      out_fields_reg <= grant_fields;
-    end
+    if (load) out_fields_reg <= grant_first ? beat_fields[0] : beat_fields[1];
   end
 
   assign out_valid = out_valid_reg;
-  assign out_level = out_level_reg;
-  assign {out_band, out_row, out_col, out_mask, out_data} = out_fields_reg;
+  assign {out_level, out_band, out_row, out_col, out_mask, out_data} = out_fields_reg;
 
-  // done once every level and the output register are empty
+  // done once both engines and the output register are empty
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       running_reg <= 1'b0;
       done_reg <= 1'b0;
     end else begin
-      done_reg <= running_reg && !done_reg && !start && (level_busy == {LEVELS{1'b0}}) && !out_valid_reg;
+      done_reg <= running_reg && !done_reg && !start && !first_busy && !shared_busy && !out_valid_reg;
       if (start) running_reg <= 1'b1;
       else if (done_reg) running_reg <= 1'b0;
     end

@@ -16,15 +16,19 @@ module icu_maxplane #(
     input wire clk,
     input wire rst_n,
 
+    input wire                       start,
     input wire                       flush,
     input wire [`ICU_WIDTH_BITS-1:0] cfg_width,
     input wire [                2:0] cfg_levels,
 
+    input wire                 next_load,
+    input wire [          2:0] next_level,
+    input wire [          1:0] next_band,
+    input wire [          4:0] next_row,
+    input wire [PAIR_BITS-1:0] next_pair,
+
     input  wire                 ev_valid,
-    input  wire [          2:0] ev_level,
     input  wire [          1:0] ev_band,
-    input  wire [          4:0] ev_row,
-    input  wire [PAIR_BITS-1:0] ev_pair,
     input  wire                 top_complete,
     output wire                 hazard,
 
@@ -92,31 +96,72 @@ module icu_maxplane #(
     end
   endfunction
 
-  wire levels_two_up = (cfg_levels >= 3'd2);
+  // segment configuration
+  reg [2:0] levels_reg;
+  reg levels_two_up_reg;
+  reg [10:0] top_last_reg;
+  wire [`ICU_WIDTH_BITS-1:0] top_columns = cfg_width >> cfg_levels;
+
+  always @(posedge clk) begin
+    if (start) begin
+      levels_reg <= cfg_levels;
+      levels_two_up_reg <= (cfg_levels >= 3'd2);
+      top_last_reg <= top_columns[10:0] - 11'd1;
+    end
+  end
+
+  wire levels_two_up = levels_two_up_reg;
+
+  // child table addresses of the next event, registered with it so that the
+  // hazard compare starts from flip-flops
+  wire next_top = (next_level == levels_reg);
+  wire [PARENT_COL_BITS-1:0] next_column = next_pair[PARENT_COL_BITS-1:0];
+  wire [CHILD_ADDR_BITS-1:0] next_read_addr = next_top ? child_addr(
+      next_level, next_row[1:0], next_column
+  ) : child_addr(
+      next_level, {1'b0, next_row[1]}, next_column
+  );
+  wire [4:0] next_quad_row = {1'b0, next_row[4:1]};
+  wire [2:0] next_parent_level = next_level + 3'd1;
+  wire next_parent_top = (next_parent_level == levels_reg);
+  wire [PARENT_COL_BITS-1:0] next_parent_col = next_pair[PARENT_COL_BITS:1];
+  wire next_target = !next_top && next_row[0] && (next_level < levels_reg) &&
+      (next_parent_top || next_quad_row[0]);
+  wire [CHILD_ADDR_BITS-1:0] next_target_addr = child_addr(
+      next_parent_level, next_parent_top ? next_quad_row[1:0] : {1'b0, next_quad_row[1]}, next_parent_col
+  );
+  wire next_band_read = !next_top && next_row[0] && (next_level >= 3'd2);
+  wire next_would_read = next_top ? levels_two_up : next_band_read;
+
+  reg ev_top_reg;
+  reg ev_band_read_reg;
+  reg ev_would_read_reg;
+  reg ev_target_reg;
+  reg [CHILD_ADDR_BITS-1:0] read_addr_reg;
+  reg [CHILD_ADDR_BITS-1:0] target_addr_reg;
+
+  always @(posedge clk) begin
+    if (next_load) begin
+      ev_top_reg <= next_top;
+      ev_band_read_reg <= next_band_read;
+      ev_would_read_reg <= next_would_read;
+      ev_target_reg <= next_target;
+      read_addr_reg <= next_read_addr;
+      target_addr_reg <= next_target_addr;
+    end
+  end
 
   // child table read for a completing quad
-  wire ev_top = (ev_level == cfg_levels);
+  wire ev_top = ev_top_reg;
   wire read_top = top_complete && levels_two_up;
-  wire read_band = ev_valid && !hazard && !ev_top && ev_row[0] && (ev_level >= 3'd2);
-  wire [PARENT_COL_BITS-1:0] ev_column = ev_pair[PARENT_COL_BITS-1:0];
-  wire [CHILD_ADDR_BITS-1:0] read_addr = ev_top ? child_addr(
-      ev_level, ev_row[1:0], ev_column
-  ) : child_addr(
-      ev_level, {1'b0, ev_row[1]}, ev_column
-  );
+  wire read_band = ev_valid && !hazard && ev_band_read_reg;
+  wire [CHILD_ADDR_BITS-1:0] read_addr = read_addr_reg;
 
   // child table entries still to be written by events further down the
   // pipeline; a read of one of them waits
   localparam TRACK_STAGES = 6;
-  wire [4:0] ev_quad_row = {1'b0, ev_row[4:1]};
-  wire [2:0] ev_parent_level = ev_level + 3'd1;
-  wire ev_parent_top = (ev_parent_level == cfg_levels);
-  wire [PARENT_COL_BITS-1:0] ev_parent_col = ev_pair[PARENT_COL_BITS:1];
-  wire target_valid = ev_valid && !ev_top && ev_row[0] && (ev_level < cfg_levels) &&
-      (ev_parent_top || ev_quad_row[0]);
-  wire [CHILD_ADDR_BITS-1:0] target_addr = child_addr(
-      ev_parent_level, ev_parent_top ? ev_quad_row[1:0] : {1'b0, ev_quad_row[1]}, ev_parent_col
-  );
+  wire target_valid = ev_valid && ev_target_reg;
+  wire [CHILD_ADDR_BITS-1:0] target_addr = target_addr_reg;
 
   reg [TRACK_STAGES-1:0] track_valid_reg;
   reg [1:0] track_band_reg[0:TRACK_STAGES-1];
@@ -137,7 +182,7 @@ module icu_maxplane #(
     end
   end
 
-  wire would_read = ev_valid && (ev_top ? levels_two_up : (ev_row[0] && (ev_level >= 3'd2)));
+  wire would_read = ev_valid && ev_would_read_reg;
   reg pending_match;
 
   integer match;
@@ -342,11 +387,10 @@ module icu_maxplane #(
 
   // stage 5: the two children of one row meet in the hold register
   wire [PLANE_BITS-1:0] dmax_5 = word_a_5_reg[WORD_BITS-1:PLANE_BITS];
-  wire child_event = valid_5_reg && !top_5_reg && (level_5_reg < cfg_levels);
+  wire child_event = valid_5_reg && !top_5_reg && (level_5_reg < levels_reg);
   wire [2:0] parent_level = level_5_reg + 3'd1;
-  wire parent_top = (parent_level == cfg_levels);
-  wire [`ICU_WIDTH_BITS-1:0] top_columns = cfg_width >> cfg_levels;
-  wire last_top_column = parent_top && (col_5_reg == top_columns[10:0] - 11'd1);
+  wire parent_top = (parent_level == levels_reg);
+  wire last_top_column = parent_top && (col_5_reg == top_last_reg);
   wire column_odd = col_5_reg[0];
   wire [3:0] hold_index = {level_5_reg[1:0], band_5_reg};
 
@@ -432,8 +476,8 @@ module icu_maxplane #(
   )};
 
   wire unused_bits = &{
-      1'b0, top_columns[`ICU_WIDTH_BITS-1:11], col_5_reg[10:PARENT_COL_BITS+1], ev_row[4:2], row_6_reg[4:2],
-      ev_quad_row[4:2]
+      1'b0, top_columns[`ICU_WIDTH_BITS-1:11], col_5_reg[10:PARENT_COL_BITS+1], row_6_reg[4:2],
+      next_quad_row[4:2]
   };
 
 endmodule

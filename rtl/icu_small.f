@@ -16,15 +16,14 @@ icu_enc_lane.v
 icu_enc_scan.v
 icu_fifo.v
 icu_fifo_ram.v
-icu_fwd53_col.v
-icu_fwd53_level.v
-icu_fwd53_pack.v
-icu_fwd53_row.v
-icu_fwd97_col.v
-icu_fwd97_lane.v
-icu_fwd97_level.v
-icu_fwd97_row.v
+icu_fwd_col.v
 icu_fwd_dwt.v
+icu_fwd_engine.v
+icu_fwd_lane.v
+icu_fwd_linebuf.v
+icu_fwd_pack.v
+icu_fwd_row.v
+icu_fwd_step.v
 icu_hdr_check.v
 icu_inv53_col.v
 icu_inv53_level.v

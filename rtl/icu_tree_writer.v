@@ -54,11 +54,36 @@ module icu_tree_writer #(
   localparam [FIFO_COUNT_BITS-1:0] FIFO_LIMIT = FIFO_DEPTH - IN_FLIGHT;
   localparam TOTAL_BITS = 16;
 
+  // segment configuration
+  reg [`ICU_WIDTH_BITS-1:0] width_reg;
+  reg [2:0] levels_reg;
+  reg [10:0] band_last_reg[0:7];
+
+  always @(posedge clk) begin
+    if (start) begin
+      width_reg  <= cfg_width;
+      levels_reg <= cfg_levels;
+    end
+  end
+
+  genvar shift;
+  generate
+    for (shift = 0; shift < 8; shift = shift + 1) begin : g_band_last
+      wire [`ICU_WIDTH_BITS-1:0] columns = cfg_width >> shift;
+
+      always @(posedge clk) begin
+        if (start) band_last_reg[shift] <= columns[10:0] - 11'd1;
+      end
+
+      wire unused_columns = &{1'b0, columns[`ICU_WIDTH_BITS-1:11]};
+    end
+  endgenerate
+
   // segment control
   reg running_reg;
   reg done_reg;
   reg [TOTAL_BITS-1:0] written_reg;
-  wire [TOTAL_BITS-1:0] total_quads = {1'b0, cfg_width, 3'd0};
+  wire [TOTAL_BITS-1:0] total_quads = {1'b0, width_reg, 3'd0};
   wire [1:0] write_count;
 
   always @(posedge clk) begin
@@ -109,8 +134,7 @@ module icu_tree_writer #(
     end
   endgenerate
 
-  wire [`ICU_WIDTH_BITS-1:0] band_width = cfg_width >> in_level;
-  wire last_col = (lane_col == band_width[10:0] - 11'd1);
+  wire last_col = (lane_col == band_last_reg[in_level]);
   wire [3:0] hold_index = {in_level[1:0], in_band};
 
   reg [COEF_BITS-1:0] hold_reg[0:15];
@@ -178,7 +202,7 @@ module icu_tree_writer #(
       .rst_n       (rst_n),
       .start       (start),
       .flush       (flush),
-      .cfg_levels  (cfg_levels),
+      .cfg_levels  (levels_reg),
       .ev_valid    (ev_valid_reg && !hazard),
       .ev_level    (ev_level_reg),
       .ev_band     (ev_band_reg),
@@ -215,14 +239,17 @@ module icu_tree_writer #(
   ) u_maxplane (
       .clk         (clk),
       .rst_n       (rst_n),
+      .start       (start),
       .flush       (flush),
       .cfg_width   (cfg_width),
       .cfg_levels  (cfg_levels),
+      .next_load   (!stalled),
+      .next_level  (in_level),
+      .next_band   (in_band),
+      .next_row    (in_row),
+      .next_pair   (lane_col[PAIR_BITS:1]),
       .ev_valid    (ev_valid_reg),
-      .ev_level    (ev_level_reg),
       .ev_band     (ev_band_reg),
-      .ev_row      (ev_row_reg),
-      .ev_pair     (ev_pair_reg),
       .top_complete(top_complete),
       .hazard      (hazard),
       .quad_valid  (quad_valid),
@@ -266,8 +293,8 @@ module icu_tree_writer #(
   ) u_addr_a (
       .clk       (clk),
       .rst_n     (rst_n),
-      .cfg_width (cfg_width),
-      .cfg_levels(cfg_levels),
+      .cfg_width (width_reg),
+      .cfg_levels(levels_reg),
       .in_valid  (quad_valid),
       .in_level  (quad_level),
       .in_band   (quad_band),
@@ -289,8 +316,8 @@ module icu_tree_writer #(
   ) u_addr_b (
       .clk       (clk),
       .rst_n     (rst_n),
-      .cfg_width (cfg_width),
-      .cfg_levels(cfg_levels),
+      .cfg_width (width_reg),
+      .cfg_levels(levels_reg),
       .in_valid  (quad_valid && quad_two),
       .in_level  (quad_level),
       .in_band   (quad_band),
@@ -427,7 +454,6 @@ module icu_tree_writer #(
   assign block_count = block_count_reg;
 
   wire unused_bits = &{1'b0, fifo_a_ready, fifo_b_ready, addr_a_valid, addr_b_valid, addr_a_v, addr_a_block,
-                       addr_a_local, addr_a_quad, addr_b_v, addr_b_block, addr_b_local, addr_b_quad, band_width[11],
-                       blocks[BLOCK_BITS-1:COUNT_BITS], lane_col[10:PAIR_BITS+1]};
+                       addr_a_local, addr_a_quad, addr_b_v, addr_b_block, addr_b_local, addr_b_quad,                        blocks[BLOCK_BITS-1:COUNT_BITS], lane_col[10:PAIR_BITS+1]};
 
 endmodule

@@ -15,13 +15,12 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 from icu_sim import BUILD_PARAMS, CHECKERS, RTL, run  # noqa: E402
 
-SOURCES = ["icu_fwd_dwt.v", "icu_fwd53_level.v", "icu_fwd53_row.v", "icu_fwd53_col.v", "icu_fwd53_pack.v",
-           "icu_fwd97_level.v", "icu_fwd97_row.v", "icu_fwd97_col.v", "icu_fwd97_lane.v", "icu_lift97_mul.v",
-           "icu_lift97_ahead.v", "icu_lift97_back.v", "icu_dwt_delay.v", "icu_dwt_linebuf.v", "icu_fifo.v",
-           "icu_ram_1r1w.v"]
+SOURCES = ["icu_fwd_dwt.v", "icu_fwd_engine.v", "icu_fwd_row.v", "icu_fwd_step.v", "icu_fwd_col.v",
+           "icu_fwd_lane.v", "icu_fwd_linebuf.v", "icu_fwd_pack.v", "icu_lift97_mul.v", "icu_dwt_delay.v",
+           "icu_fifo.v", "icu_fifo_ram.v", "icu_ram_1r1w.v"]
 BAND_NAMES = ("LL", "HL", "LH", "HH")
-CHECKER_FILES = ("icu_fwd_dwt_chk.sv", "icu_fwd53_level_chk.sv", "icu_fwd53_pack_chk.sv",
-                 "icu_fwd97_level_chk.sv")
+CHECKER_FILES = ("icu_fwd_dwt_chk.sv", "icu_fwd_engine_chk.sv", "icu_fwd_pack_chk.sv", "icu_fifo_chk.sv",
+                 "icu_fifo_ram_chk.sv")
 GENERATORS = ("all_zero_coefficients", "all_zero_samples", "checkerboard", "gradient", "edges", "texture",
               "periodic64", "noise")
 
@@ -254,9 +253,7 @@ async def fwd_full_rate(dut):
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_fwd_dwt(monkeypatch, build):
-    # the runner refuses the relative results file name of run() while PYTEST_CURRENT_TEST is set
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+def test_fwd_dwt(build):
     params = BUILD_PARAMS[build]
     run(name=f"fwd_dwt_{build}", toplevel="icu_fwd_dwt", sources=[RTL / name for name in SOURCES] +
         [CHECKERS / name for name in CHECKER_FILES],

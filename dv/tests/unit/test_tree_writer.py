@@ -551,9 +551,9 @@ async def transform_feeds_writer(dut):
 
 SOURCES = ["icu_tree_addr.v", "icu_row_pair.v", "icu_maxplane.v", "icu_tree_writer.v", "icu_coef_store.v",
            "icu_fifo.v", "icu_ram_sp.v", "icu_ram_1r1w.v", "icu_secded_enc.v", "icu_secded_dec.v"]
-TRANSFORM_SOURCES = ["icu_fwd_dwt.v", "icu_fwd53_level.v", "icu_fwd53_row.v", "icu_fwd53_col.v", "icu_fwd53_pack.v",
-                     "icu_fwd97_level.v", "icu_fwd97_row.v", "icu_fwd97_col.v", "icu_fwd97_lane.v", "icu_lift97_mul.v",
-                     "icu_lift97_ahead.v", "icu_lift97_back.v", "icu_dwt_delay.v", "icu_dwt_linebuf.v"]
+TRANSFORM_SOURCES = ["icu_fwd_dwt.v", "icu_fwd_engine.v", "icu_fwd_row.v", "icu_fwd_step.v", "icu_fwd_col.v",
+                     "icu_fwd_lane.v", "icu_fwd_linebuf.v", "icu_fwd_pack.v", "icu_lift97_mul.v", "icu_dwt_delay.v",
+                     "icu_fifo_ram.v"]
 CHECKER_FILES = ["icu_tree_writer_chk.sv", "icu_row_pair_chk.sv", "icu_maxplane_chk.sv", "icu_coef_store_chk.sv",
                  "icu_tree_addr_chk.sv", "icu_fifo_chk.sv"]
 
@@ -563,13 +563,11 @@ def checker_sources(extra=()):
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_tree_writer(build, monkeypatch):
-    # the runner refuses a relative results file while this variable is set
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+def test_tree_writer(build):
     run(
         name=f"tree_writer_{build}",
-        toplevel="tb_tree_writer",
-        sources=[RTL / s for s in SOURCES] + [HERE / "tb_tree_writer.v"] + checker_sources(),
+        toplevel="icu_tree_writer_tb",
+        sources=[RTL / s for s in SOURCES] + [HERE / "icu_tree_writer_tb.v"] + checker_sources(),
         test_module="test_tree_writer",
         module_dir=HERE,
         parameters=BUILD_PARAMS[build],
@@ -583,12 +581,11 @@ def test_tree_writer(build, monkeypatch):
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_transform_into_tree_writer(build, monkeypatch):
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+def test_transform_into_tree_writer(build):
     run(
         name=f"dwt_tree_{build}",
-        toplevel="tb_dwt_tree",
-        sources=[RTL / s for s in SOURCES + TRANSFORM_SOURCES] + [HERE / "tb_dwt_tree.v"] +
+        toplevel="icu_dwt_tree_tb",
+        sources=[RTL / s for s in SOURCES + TRANSFORM_SOURCES] + [HERE / "icu_dwt_tree_tb.v"] +
         checker_sources(["icu_fwd_dwt_chk.sv"]),
         test_module="test_tree_writer",
         module_dir=HERE,

@@ -1,7 +1,7 @@
 `include "icu_defs.vh"
 
-// forward transform feeding the tree writer and the coefficient store
-module tb_dwt_tree #(
+// tree writer feeding the coefficient store, lanes read back through the store
+module icu_tree_writer_tb #(
     parameter LANES = 4,
     parameter SAMPLES_PER_CLOCK = 2,
     parameter MAX_COLUMNS = 2048,
@@ -17,17 +17,19 @@ module tb_dwt_tree #(
     input  wire                       flush,
     input  wire [`ICU_WIDTH_BITS-1:0] cfg_width,
     input  wire [                2:0] cfg_levels,
-    input  wire                       cfg_filter,
-    input  wire                       cfg_bits16,
     input  wire                       cfg_buf,
-    output wire                       dwt_done,
     output wire                       done,
     output wire [`ICU_PLANE_BITS-1:0] n_top,
     output wire [               51:0] block_count,
 
-    input  wire                                     smp_valid,
-    output wire                                     smp_ready,
-    input  wire [SAMPLES_PER_CLOCK*SAMPLE_BITS-1:0] smp_data,
+    input  wire                                   in_valid,
+    output wire                                   in_ready,
+    input  wire [                            2:0] in_level,
+    input  wire [                            1:0] in_band,
+    input  wire [                            4:0] in_row,
+    input  wire [                           10:0] in_col,
+    input  wire [          SAMPLES_PER_CLOCK-1:0] in_mask,
+    input  wire [SAMPLES_PER_CLOCK*COEF_BITS-1:0] in_data,
 
     input  wire [          LANES-1:0] cr_en,
     input  wire                       cr_buf,
@@ -38,43 +40,6 @@ module tb_dwt_tree #(
     output wire [          LANES-1:0] cr_corr,
     output wire [          LANES-1:0] cr_uncorr
 );
-
-  wire                                   coef_valid;
-  wire                                   coef_ready;
-  wire [                            2:0] coef_level;
-  wire [                            1:0] coef_band;
-  wire [                            4:0] coef_row;
-  wire [                           10:0] coef_col;
-  wire [          SAMPLES_PER_CLOCK-1:0] coef_mask;
-  wire [SAMPLES_PER_CLOCK*COEF_BITS-1:0] coef_data;
-
-  icu_fwd_dwt #(
-      .SAMPLES_PER_CLOCK(SAMPLES_PER_CLOCK),
-      .MAX_COLUMNS      (MAX_COLUMNS),
-      .SAMPLE_BITS      (SAMPLE_BITS),
-      .COEF_BITS        (COEF_BITS)
-  ) u_dwt (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (start),
-      .flush     (flush),
-      .cfg_width (cfg_width),
-      .cfg_levels(cfg_levels),
-      .cfg_filter(cfg_filter),
-      .cfg_bits16(cfg_bits16),
-      .done      (dwt_done),
-      .in_valid  (smp_valid),
-      .in_ready  (smp_ready),
-      .in_data   (smp_data),
-      .out_valid (coef_valid),
-      .out_ready (coef_ready),
-      .out_level (coef_level),
-      .out_band  (coef_band),
-      .out_row   (coef_row),
-      .out_col   (coef_col),
-      .out_mask  (coef_mask),
-      .out_data  (coef_data)
-  );
 
   wire [            1:0] wr_en;
   wire                   wr_buf;
@@ -102,14 +67,14 @@ module tb_dwt_tree #(
       .done       (done),
       .n_top      (n_top),
       .block_count(block_count),
-      .in_valid   (coef_valid),
-      .in_ready   (coef_ready),
-      .in_level   (coef_level),
-      .in_band    (coef_band),
-      .in_row     (coef_row),
-      .in_col     (coef_col),
-      .in_mask    (coef_mask),
-      .in_data    (coef_data),
+      .in_valid   (in_valid),
+      .in_ready   (in_ready),
+      .in_level   (in_level),
+      .in_band    (in_band),
+      .in_row     (in_row),
+      .in_col     (in_col),
+      .in_mask    (in_mask),
+      .in_data    (in_data),
       .wr_en      (wr_en),
       .wr_buf     (wr_buf),
       .wr_bank    (wr_bank),

@@ -1,8 +1,8 @@
 `include "icu_defs.vh"
 
-// gathers column words of one level into subband beats of LANES columns
-// and hands the low-low row on to the next level
-module icu_fwd53_pack #(
+// gathers column words into subband beats of LANES columns and hands the
+// low-low rows on to the next level
+module icu_fwd_pack #(
     parameter LANES = 2,
     parameter COEF_BITS = 22,
     parameter LOW_BITS = COEF_BITS,
@@ -13,13 +13,14 @@ module icu_fwd53_pack #(
     input wire clk,
     input wire rst_n,
 
-    input wire start,
-    input wire flush,
-    input wire cfg_last_level,
+    input wire       start,
+    input wire       flush,
+    input wire [2:0] cfg_levels,
 
     output wire                 hold,
     input  wire                 in_valid,
     input  wire                 in_odd,
+    input  wire [          2:0] in_level,
     input  wire [          4:0] in_row,
     input  wire [WORD_BITS-1:0] in_word,
     input  wire                 in_last,
@@ -29,6 +30,7 @@ module icu_fwd53_pack #(
 
     output wire                       beat_valid,
     input  wire                       beat_ready,
+    output wire [                2:0] beat_level,
     output wire [                1:0] beat_band,
     output wire [                4:0] beat_row,
     output wire [               10:0] beat_col,
@@ -37,20 +39,22 @@ module icu_fwd53_pack #(
 
     output wire                low_valid,
     input  wire                low_ready,
+    output wire [         2:0] low_level,
     output wire [LOW_BITS-1:0] low_data,
 
     output wire busy
 );
 
   localparam LANE_DATA_BITS = LANES * COEF_BITS;
-  // entry: second beat flag, odd row flag, row, column, mask, first and second beat data
-  localparam ENTRY_BITS = 2 + 5 + 11 + LANES + 2 * LANE_DATA_BITS;
+  // entry: second beat flag, odd row flag, level, row, column, mask, first and second beat data
+  localparam ENTRY_BITS = 2 + 3 + 5 + 11 + LANES + 2 * LANE_DATA_BITS;
 
   // first beat: LH of a high row, HL of a low row; second beat: HH, or LL at the last level
   wire [            COEF_BITS-1:0] first_value = in_odd ? in_high : in_low;
   wire [            COEF_BITS-1:0] second_value = in_odd ? in_low : in_high;
-  wire                             has_second = !in_odd || cfg_last_level;
-  wire                             push_low = in_valid && in_odd && !cfg_last_level;
+  wire                             last_level = (in_level == cfg_levels);
+  wire                             has_second = !in_odd || last_level;
+  wire                             push_low = in_valid && in_odd && !last_level;
 
   reg                              entry_push;
   reg  [                LANES-1:0] entry_mask;
@@ -109,7 +113,7 @@ module icu_fwd53_pack #(
     end
   endgenerate
 
-  assign entry_in = {has_second, in_odd, in_row, entry_col, entry_mask, entry_second, entry_first};
+  assign entry_in = {has_second, in_odd, in_level, in_row, entry_col, entry_mask, entry_second, entry_first};
   assign hold = !entry_ready || !low_in_ready;
 
   icu_fifo #(
@@ -129,7 +133,7 @@ module icu_fwd53_pack #(
   );
 
   icu_fifo #(
-      .WIDTH(LOW_BITS),
+      .WIDTH(3 + LOW_BITS),
       .DEPTH(LOW_DEPTH)
   ) u_low_fifo (
       .clk      (clk),
@@ -137,10 +141,10 @@ module icu_fwd53_pack #(
       .flush    (flush || start),
       .in_valid (push_low),
       .in_ready (low_in_ready),
-      .in_data  (in_low_node),
+      .in_data  ({in_level, in_low_node}),
       .out_valid(low_valid),
       .out_ready(low_ready),
-      .out_data (low_data),
+      .out_data ({low_level, low_data}),
       .count    (low_count)
   );
 
@@ -157,8 +161,9 @@ module icu_fwd53_pack #(
   end
 
   assign beat_valid = entry_valid;
-  assign beat_row = entry_out[ENTRY_BITS-3-:5];
-  assign beat_col = entry_out[ENTRY_BITS-8-:11];
+  assign beat_level = entry_out[ENTRY_BITS-3-:3];
+  assign beat_row = entry_out[ENTRY_BITS-6-:5];
+  assign beat_col = entry_out[ENTRY_BITS-11-:11];
   assign beat_mask = entry_out[2*LANE_DATA_BITS+:LANES];
   assign beat_data = second_phase_reg ? entry_out[LANE_DATA_BITS+:LANE_DATA_BITS] :
       entry_out[0+:LANE_DATA_BITS];

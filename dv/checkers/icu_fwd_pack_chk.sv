@@ -1,4 +1,4 @@
-module icu_fwd53_pack_chk #(
+module icu_fwd_pack_chk #(
     parameter LANES = 2,
     parameter COEF_BITS = 22
 ) (
@@ -41,7 +41,7 @@ module icu_fwd53_pack_chk #(
 
 endmodule
 
-bind icu_fwd53_pack icu_fwd53_pack_chk #(
+bind icu_fwd_pack icu_fwd_pack_chk #(
     .LANES(LANES),
     .COEF_BITS(COEF_BITS)
 ) u_chk (.*);

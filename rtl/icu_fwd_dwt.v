@@ -124,7 +124,8 @@ module icu_fwd_dwt #(
       .LANES      (LANES),
       .MAX_COLUMNS(MAX_COLUMNS),
       .NODE_BITS  (NODE_BITS),
-      .COEF_BITS  (COEF_BITS)
+      .COEF_BITS  (COEF_BITS),
+      .QUEUE_DEPTH(MAX_COLUMNS / 4)
   ) u_shared (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -12,7 +12,8 @@ module icu_fwd_engine #(
     parameter LANES = 2,
     parameter MAX_COLUMNS = 2048,
     parameter NODE_BITS = 29,
-    parameter COEF_BITS = 22
+    parameter COEF_BITS = 22,
+    parameter QUEUE_DEPTH = 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -280,10 +281,11 @@ module icu_fwd_engine #(
   );
 
   icu_fwd_pack #(
-      .LANES    (LANES),
-      .COEF_BITS(COEF_BITS),
-      .LOW_BITS (NODE_BITS),
-      .WORD_BITS(WORD_BITS)
+      .LANES      (LANES),
+      .COEF_BITS  (COEF_BITS),
+      .LOW_BITS   (NODE_BITS),
+      .WORD_BITS  (WORD_BITS),
+      .ENTRY_DEPTH(QUEUE_DEPTH)
   ) u_pack (
       .clk        (clk),
       .rst_n      (rst_n),

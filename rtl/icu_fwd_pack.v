@@ -116,21 +116,42 @@ module icu_fwd_pack #(
   assign entry_in = {has_second, in_odd, in_level, in_row, entry_col, entry_mask, entry_second, entry_first};
   assign hold = !entry_ready || !low_in_ready;
 
-  icu_fifo #(
-      .WIDTH(ENTRY_BITS),
-      .DEPTH(ENTRY_DEPTH)
-  ) u_entry_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush || start),
-      .in_valid (entry_push),
-      .in_ready (entry_ready),
-      .in_data  (entry_in),
-      .out_valid(entry_valid),
-      .out_ready(entry_pop),
-      .out_data (entry_out),
-      .count    (entry_count)
-  );
+  // a deep queue lets a coarse level run while the finer one holds the output
+  generate
+    if (ENTRY_DEPTH > 16) begin : g_ram_queue
+      icu_fifo_ram #(
+          .WIDTH(ENTRY_BITS),
+          .DEPTH(ENTRY_DEPTH)
+      ) u_entry_ram (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .flush    (flush || start),
+          .in_valid (entry_push),
+          .in_ready (entry_ready),
+          .in_data  (entry_in),
+          .out_valid(entry_valid),
+          .out_ready(entry_pop),
+          .out_data (entry_out),
+          .count    (entry_count)
+      );
+    end else begin : g_flop_queue
+      icu_fifo #(
+          .WIDTH(ENTRY_BITS),
+          .DEPTH(ENTRY_DEPTH)
+      ) u_entry_fifo (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .flush    (flush || start),
+          .in_valid (entry_push),
+          .in_ready (entry_ready),
+          .in_data  (entry_in),
+          .out_valid(entry_valid),
+          .out_ready(entry_pop),
+          .out_data (entry_out),
+          .count    (entry_count)
+      );
+    end
+  endgenerate
 
   icu_fifo #(
       .WIDTH(3 + LOW_BITS),

@@ -23,7 +23,6 @@ module icu_maxplane #(
 
     input wire                 next_load,
     input wire [          2:0] next_level,
-    input wire [          1:0] next_band,
     input wire [          4:0] next_row,
     input wire [PAIR_BITS-1:0] next_pair,
 

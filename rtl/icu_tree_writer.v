@@ -245,7 +245,6 @@ module icu_tree_writer #(
       .cfg_levels  (cfg_levels),
       .next_load   (!stalled),
       .next_level  (in_level),
-      .next_band   (in_band),
       .next_row    (in_row),
       .next_pair   (lane_col[PAIR_BITS:1]),
       .ev_valid    (ev_valid_reg),

@@ -1,4 +1,4 @@
-"""Forward 5/3 transform against the reference model, band by band."""
+"""Forward 5/3 and 9/7 transform against the reference model, band by band."""
 
 import os
 import random
@@ -246,10 +246,49 @@ async def fwd_full_rate(dut):
     await reset(dut)
     bits = params["SAMPLE_BITS"]
     for filt in ("53", "97"):
-        for width in (128, params["MAX_COLUMNS"]):
+        for width in (16, 128, min(2048, params["MAX_COLUMNS"])):
             for levels in (1, 4):
                 await run_segment(dut, params["SAMPLES_PER_CLOCK"], bits, (width, levels, bits, "noise", 3, 1.0, 0.0),
                                   dut._log, filt=filt)
+
+
+async def watch_first_engine(dut, counts):
+    """Count the cycles in which the level-1 engine waits for the shared engine or the output."""
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.u_first.hold.value):
+            counts["held"] += 1
+        if int(dut.link_valid.value) and not int(dut.link_ready.value):
+            counts["link_full"] += 1
+        if int(dut.out_valid.value) and int(dut.out_ready.value):
+            level = int(dut.out_level.value)
+            counts["first_beat"].setdefault(level, counts["cycle"])
+            counts["last_beat"][level] = counts["cycle"]
+        counts["cycle"] += 1
+
+
+@cocotb.test()
+async def fwd_keeps_up(dut):
+    """At full input rate the shared engine of levels 2 to 4 never holds up level 1, up to the end of the segment."""
+    build = os.environ["ICU_BUILD"]
+    params = BUILD_PARAMS[build]
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    await reset(dut)
+    bits = params["SAMPLE_BITS"]
+    counts = {"held": 0, "link_full": 0, "cycle": 0, "first_beat": {}, "last_beat": {}}
+    cocotb.start_soon(watch_first_engine(dut, counts))
+    for filt in ("53", "97"):
+        for width in (128, params["MAX_COLUMNS"]):
+            counts.update(held=0, link_full=0, first_beat={}, last_beat={})
+            await run_segment(dut, params["SAMPLES_PER_CLOCK"], bits, (width, 4, bits, "texture", 5, 1.0, 0.0),
+                              dut._log, filt=filt)
+            overlap = counts["last_beat"][1] - counts["first_beat"][4]
+            dut._log.info("keep-up %s W=%d: level 1 held %d cycles, link full %d cycles, all four levels emitting "
+                          "together for %d cycles before level 1 ends", filt, width, counts["held"],
+                          counts["link_full"], overlap)
+            assert overlap > 0, f"{filt} W={width}: level 4 did not start before level 1 ended"
+            assert counts["held"] == 0, f"{filt} W={width}: level 1 held for {counts['held']} cycles"
 
 
 @pytest.mark.parametrize("build", ["large", "small"])

@@ -6,12 +6,12 @@
 // words of input row p, passes R to R+3 finish the bottom edge without input.
 module icu_fwd_col #(
     parameter FIRST_LEVEL = 1,
-    parameter LAST_LEVEL = 1,
+    parameter LAST_LEVEL  = 1,
     parameter MAX_COLUMNS = 2048,
-    parameter NODE_BITS = 29,
-    parameter COEF_BITS = 22,
-    parameter WORD_BITS = 11,
-    parameter PAIR_BITS = 2 * NODE_BITS
+    parameter NODE_BITS   = 29,
+    parameter COEF_BITS   = 22,
+    parameter WORD_BITS   = 11,
+    parameter PAIR_BITS   = 2 * NODE_BITS
 ) (
     input wire clk,
     input wire rst_n,
@@ -188,16 +188,16 @@ module icu_fwd_col #(
       .MAX_COLUMNS(MAX_COLUMNS),
       .WIDTH      (PAIR_BITS)
   ) u_even (
-      .clk        (clk),
-      .advance    (advance),
-      .read_valid (tail_go || in_valid),
-      .read_level (issue_level),
-      .read_addr  (issue_addr),
+      .clk(clk),
+      .advance(advance),
+      .read_valid(tail_go || in_valid),
+      .read_level(issue_level),
+      .read_addr(issue_addr),
       .write_valid(valid_reg[2] && kind[2][KIND_REAL] && (kind[2][KIND_EVEN_IN] || kind[2][KIND_PREDICT])),
       .write_level(level_at[2]),
-      .write_addr (addr_at[2]),
-      .write_data (in_2_reg),
-      .data       (even_2)
+      .write_addr(addr_at[2]),
+      .write_data(in_2_reg),
+      .data(even_2)
   );
 
   icu_fwd_linebuf #(
@@ -340,7 +340,9 @@ module icu_fwd_col #(
   wire [NODE_BITS-1:0] emit_low_node = emit_low ? low_row_20[0+:NODE_BITS] : high2_20[0+:NODE_BITS];
   wire [NODE_BITS-1:0] emit_high_node = emit_low ? low_row_20[NODE_BITS+:NODE_BITS] :
       high2_20[NODE_BITS+:NODE_BITS];
-  wire [NODE_BITS-1:0] low_rounded = round_shift(emit_low_node, emit_low ? low_shift : detail_shift);
+  wire [NODE_BITS-1:0] low_rounded = round_shift(
+      emit_low_node, emit_low ? low_shift : detail_shift
+  );
   wire [NODE_BITS-1:0] high_rounded = round_shift(emit_high_node, detail_shift);
 
   reg [COEF_BITS-1:0] end_low_reg;

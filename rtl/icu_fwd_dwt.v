@@ -65,19 +65,19 @@ module icu_fwd_dwt #(
   endgenerate
 
   // segment control
-  reg running_reg;
-  reg done_reg;
+  reg                  running_reg;
+  reg                  done_reg;
 
   // level 1 at the input rate, levels 2 to 4 on one engine at a sample per clock
-  wire                       first_busy;
-  wire                       shared_busy;
-  wire                       first_ready;
-  wire                       link_valid;
-  wire                       link_ready;
-  wire [      NODE_BITS-1:0] link_data;
-  wire [1:0] beat_valid;
-  wire [1:0] beat_ready;
-  wire [BEAT_BITS-1:0] beat_fields[0:1];
+  wire                 first_busy;
+  wire                 shared_busy;
+  wire                 first_ready;
+  wire                 link_valid;
+  wire                 link_ready;
+  wire [NODE_BITS-1:0] link_data;
+  wire [          1:0] beat_valid;
+  wire [          1:0] beat_ready;
+  wire [BEAT_BITS-1:0] beat_fields [0:1];
 
   assign in_ready = first_ready && running_reg;
 

@@ -174,7 +174,7 @@ module icu_fwd_engine #(
     if (!rst_n || clear) begin
       unit_busy_reg <= 1'b0;
       unit_tail_reg <= 1'b0;
-      waiting_reg <= {(LAST_LEVEL - FIRST_LEVEL + 2) {1'b0}};
+      waiting_reg   <= {(LAST_LEVEL - FIRST_LEVEL + 2) {1'b0}};
       for (slot = FIRST_LEVEL; slot <= LAST_LEVEL; slot = slot + 1) begin
         next_pass_reg[slot] <= {ROW_BITS{1'b0}};
       end

@@ -113,7 +113,9 @@ module icu_fwd_pack #(
     end
   endgenerate
 
-  assign entry_in = {has_second, in_odd, in_level, in_row, entry_col, entry_mask, entry_second, entry_first};
+  assign entry_in = {
+    has_second, in_odd, in_level, in_row, entry_col, entry_mask, entry_second, entry_first
+  };
   assign hold = !entry_ready || !low_in_ready;
 
   // a deep queue lets a coarse level run while the finer one holds the output

@@ -45,14 +45,14 @@ module icu_fwd_step #(
   generate
     if (AHEAD) begin : g_ahead
       // a pair waits for the next even node
-      reg                 pend_valid_reg;
-      reg                 pend_first_reg;
-      reg                 pend_last_reg;
-      reg [ TAG_BITS-1:0] pend_tag_reg;
-      reg [NODE_BITS-1:0] pend_even_reg;
-      reg [NODE_BITS-1:0] pend_odd_reg;
+      reg                  pend_valid_reg;
+      reg                  pend_first_reg;
+      reg                  pend_last_reg;
+      reg  [ TAG_BITS-1:0] pend_tag_reg;
+      reg  [NODE_BITS-1:0] pend_even_reg;
+      reg  [NODE_BITS-1:0] pend_odd_reg;
 
-      wire take = advance && in_valid;
+      wire                 take = advance && in_valid;
       wire [NODE_BITS-1:0] next_even = pend_last_reg ? pend_even_reg : in_even;
 
       assign fire = advance && pend_valid_reg && (pend_last_reg || in_valid);
@@ -153,7 +153,8 @@ module icu_fwd_step #(
       fields_reg[0] <= fields;
       for (stage = 1; stage < 3; stage = stage + 1) fields_reg[stage] <= fields_reg[stage-1];
       if (AHEAD) out_fields_reg <= {fields_reg[2][FIELD_BITS-1:NODE_BITS], last_odd + product};
-      else out_fields_reg <= {fields_reg[2][FIELD_BITS-1:2*NODE_BITS], last_even + product, last_odd};
+      else
+        out_fields_reg <= {fields_reg[2][FIELD_BITS-1:2*NODE_BITS], last_even + product, last_odd};
     end
   end
 

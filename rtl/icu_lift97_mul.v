@@ -134,8 +134,8 @@ module icu_lift97_mul #(
   wire [SUM_BITS-1:0] s5 = csa_sum(s4, c4, c3b);
   wire [SUM_BITS-1:0] c5 = csa_carry(s4, c4, c3b);
 
-  reg [SUM_BITS-1:0] sum_reg;
-  reg [SUM_BITS-1:0] carry_reg;
+  reg  [SUM_BITS-1:0] sum_reg;
+  reg  [SUM_BITS-1:0] carry_reg;
 
   always @(posedge clk) begin
     if (advance) begin
@@ -145,8 +145,8 @@ module icu_lift97_mul #(
   end
 
   // stage 2: carry-propagate add, shift
-  wire [SUM_BITS-1:0] total = sum_reg + carry_reg;
-  reg [NODE_BITS-1:0] out_reg;
+  wire [ SUM_BITS-1:0] total = sum_reg + carry_reg;
+  reg  [NODE_BITS-1:0] out_reg;
 
   always @(posedge clk) begin
     if (advance) out_reg <= total[FRAC+:NODE_BITS];

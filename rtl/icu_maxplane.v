@@ -26,10 +26,10 @@ module icu_maxplane #(
     input wire [          4:0] next_row,
     input wire [PAIR_BITS-1:0] next_pair,
 
-    input  wire                 ev_valid,
-    input  wire [          1:0] ev_band,
-    input  wire                 top_complete,
-    output wire                 hazard,
+    input  wire       ev_valid,
+    input  wire [1:0] ev_band,
+    input  wire       top_complete,
+    output wire       hazard,
 
     input wire                   quad_valid,
     input wire                   quad_two,
@@ -127,7 +127,9 @@ module icu_maxplane #(
   wire next_target = !next_top && next_row[0] && (next_level < levels_reg) &&
       (next_parent_top || next_quad_row[0]);
   wire [CHILD_ADDR_BITS-1:0] next_target_addr = child_addr(
-      next_parent_level, next_parent_top ? next_quad_row[1:0] : {1'b0, next_quad_row[1]}, next_parent_col
+      next_parent_level,
+      next_parent_top ? next_quad_row[1:0] : {1'b0, next_quad_row[1]},
+      next_parent_col
   );
   wire next_band_read = !next_top && next_row[0] && (next_level >= 3'd2);
   wire next_would_read = next_top ? levels_two_up : next_band_read;

@@ -88,7 +88,8 @@ module icu_fwd_dwt #(
       .LANES      (LANES),
       .MAX_COLUMNS(MAX_COLUMNS),
       .NODE_BITS  (NODE_BITS),
-      .COEF_BITS  (COEF_BITS)
+      .COEF_BITS  (COEF_BITS),
+      .LOW_DEPTH  (MAX_COLUMNS / 2)
   ) u_first (
       .clk       (clk),
       .rst_n     (rst_n),

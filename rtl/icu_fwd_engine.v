@@ -13,7 +13,8 @@ module icu_fwd_engine #(
     parameter MAX_COLUMNS = 2048,
     parameter NODE_BITS = 29,
     parameter COEF_BITS = 22,
-    parameter QUEUE_DEPTH = 8
+    parameter QUEUE_DEPTH = 8,
+    parameter LOW_DEPTH = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -82,12 +83,14 @@ module icu_fwd_engine #(
   wire [NODE_BITS-1:0] pack_low_data;
   wire [LAST_LEVEL:FIRST_LEVEL] fifo_busy;
   wire [LAST_LEVEL:FIRST_LEVEL] fifo_ready;
+  wire [LAST_LEVEL:FIRST_LEVEL] fifo_row;
 
   assign source_valid[FIRST_LEVEL] = in_valid;
   assign source_data[FIRST_LEVEL] = in_data;
   assign in_ready = source_ready[FIRST_LEVEL];
   assign fifo_busy[FIRST_LEVEL] = 1'b0;
   assign fifo_ready[FIRST_LEVEL] = 1'b0;
+  assign fifo_row[FIRST_LEVEL] = 1'b0;
 
   generate
     for (level = FIRST_LEVEL + 1; level <= LAST_LEVEL; level = level + 1) begin : g_fifo
@@ -113,7 +116,12 @@ module icu_fwd_engine #(
           .count    (count)
       );
 
+      // a row is taken only once it is whole, so the front never waits on
+      // the pass that is still writing it
       assign fifo_busy[level] = (count != 0);
+      assign fifo_row[level] = ({{BEAT_BITS{1'b0}}, count} > {{$clog2(
+          DEPTH + 1
+      ) {1'b0}}, last_beat_reg[level]});
     end
   endgenerate
 
@@ -156,7 +164,8 @@ module icu_fwd_engine #(
       emits[index] = next_pass_reg[index][0] && (next_pass_reg[index] >= 6'd5) && (index < levels_reg) &&
           (index < LAST_LEVEL);
       candidate[index] = active[index] && !(emits[index] && index < LAST_LEVEL && waiting_reg[index+1]) &&
-          (real_pass[index] ? ((index == FIRST_LEVEL) ? (FIRST_LEVEL == 1 || in_valid) : waiting_reg[index]) :
+          (real_pass[index] ? ((index == FIRST_LEVEL) ? (FIRST_LEVEL == 1 || in_valid) :
+               (waiting_reg[index] && fifo_row[index])) :
            !row_busy);
     end
     choose = 1'b0;
@@ -285,7 +294,8 @@ module icu_fwd_engine #(
       .COEF_BITS  (COEF_BITS),
       .LOW_BITS   (NODE_BITS),
       .WORD_BITS  (WORD_BITS),
-      .ENTRY_DEPTH(QUEUE_DEPTH)
+      .ENTRY_DEPTH(QUEUE_DEPTH),
+      .LOW_DEPTH  (LOW_DEPTH)
   ) u_pack (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -155,21 +155,41 @@ module icu_fwd_pack #(
     end
   endgenerate
 
-  icu_fifo #(
-      .WIDTH(3 + LOW_BITS),
-      .DEPTH(LOW_DEPTH)
-  ) u_low_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush || start),
-      .in_valid (push_low),
-      .in_ready (low_in_ready),
-      .in_data  ({in_level, in_low_node}),
-      .out_valid(low_valid),
-      .out_ready(low_ready),
-      .out_data ({low_level, low_data}),
-      .count    (low_count)
-  );
+  generate
+    if (LOW_DEPTH > 16) begin : g_ram_low
+      icu_fifo_ram #(
+          .WIDTH(3 + LOW_BITS),
+          .DEPTH(LOW_DEPTH)
+      ) u_low_ram (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .flush    (flush || start),
+          .in_valid (push_low),
+          .in_ready (low_in_ready),
+          .in_data  ({in_level, in_low_node}),
+          .out_valid(low_valid),
+          .out_ready(low_ready),
+          .out_data ({low_level, low_data}),
+          .count    (low_count)
+      );
+    end else begin : g_flop_low
+      icu_fifo #(
+          .WIDTH(3 + LOW_BITS),
+          .DEPTH(LOW_DEPTH)
+      ) u_low_fifo (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .flush    (flush || start),
+          .in_valid (push_low),
+          .in_ready (low_in_ready),
+          .in_data  ({in_level, in_low_node}),
+          .out_valid(low_valid),
+          .out_ready(low_ready),
+          .out_data ({low_level, low_data}),
+          .count    (low_count)
+      );
+    end
+  endgenerate
 
   // beat serializer
   reg  second_phase_reg;

@@ -253,42 +253,45 @@ async def fwd_full_rate(dut):
 
 
 async def watch_first_engine(dut, counts):
-    """Count the cycles in which the level-1 engine waits for the shared engine or the output."""
+    """Count the cycles in which the level-1 engine waits for the shared engine, and those it waits for the output."""
     while True:
         await RisingEdge(dut.clk)
         await ReadOnly()
         if int(dut.u_first.hold.value):
-            counts["held"] += 1
-        if int(dut.link_valid.value) and not int(dut.link_ready.value):
-            counts["link_full"] += 1
-        if int(dut.out_valid.value) and int(dut.out_ready.value):
-            level = int(dut.out_level.value)
-            counts["first_beat"].setdefault(level, counts["cycle"])
-            counts["last_beat"][level] = counts["cycle"]
-        counts["cycle"] += 1
+            if not int(dut.u_first.u_pack.low_in_ready.value):
+                counts["held"] += 1
+            else:
+                counts["output"] += 1
+        if int(dut.first_busy.value) and int(dut.u_shared.unit_busy_reg.value) and \
+                int(dut.u_shared.unit_level_reg.value) == 3:
+            counts["all_levels"] += 1
 
 
 @cocotb.test()
 async def fwd_keeps_up(dut):
-    """At full input rate the shared engine of levels 2 to 4 never holds up level 1, up to the end of the segment."""
+    """At full input rate the shared engine of levels 2 to 4 never holds up level 1.
+
+    Each level trails the one above by two row pairs, so level 4 starts only after the last low-low row of level 1.
+    The tightest stretch is the end of level 1, whose tail passes hand on low-low rows at a sample per clock while
+    levels 2 and 3 both have rows waiting.
+    """
     build = os.environ["ICU_BUILD"]
     params = BUILD_PARAMS[build]
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     await reset(dut)
     bits = params["SAMPLE_BITS"]
-    counts = {"held": 0, "link_full": 0, "cycle": 0, "first_beat": {}, "last_beat": {}}
+    counts = {"held": 0, "output": 0, "all_levels": 0}
     cocotb.start_soon(watch_first_engine(dut, counts))
     for filt in ("53", "97"):
         for width in (128, params["MAX_COLUMNS"]):
-            counts.update(held=0, link_full=0, first_beat={}, last_beat={})
+            counts.update(held=0, output=0, all_levels=0)
             await run_segment(dut, params["SAMPLES_PER_CLOCK"], bits, (width, 4, bits, "texture", 5, 1.0, 0.0),
                               dut._log, filt=filt)
-            overlap = counts["last_beat"][1] - counts["first_beat"][4]
-            dut._log.info("keep-up %s W=%d: level 1 held %d cycles, link full %d cycles, all four levels emitting "
-                          "together for %d cycles before level 1 ends", filt, width, counts["held"],
-                          counts["link_full"], overlap)
-            assert overlap > 0, f"{filt} W={width}: level 4 did not start before level 1 ended"
-            assert counts["held"] == 0, f"{filt} W={width}: level 1 held for {counts['held']} cycles"
+            dut._log.info("keep-up %s W=%d: level 1 held by the shared engine %d cycles and by the output port %d "
+                          "cycles, level 3 lifted %d cycles while level 1 was still busy", filt, width, counts["held"],
+                          counts["output"], counts["all_levels"])
+            assert counts["all_levels"] > 0, f"{filt} W={width}: level 3 never ran beside level 1"
+            assert counts["held"] == 0, f"{filt} W={width}: level 1 held by levels 2 to 4 for {counts['held']} cycles"
 
 
 @pytest.mark.parametrize("build", ["large", "small"])

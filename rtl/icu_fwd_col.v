@@ -1,9 +1,7 @@
 `include "icu_defs.vh"
 
-// vertical lifting of the levels FIRST_LEVEL to LAST_LEVEL, line based. Each
-// level keeps its pass and word position and its own line buffers, and a
-// pass of any level can follow a pass of any other. Passes 0 to R-1 take the
-// words of input row p, passes R to R+3 finish the bottom edge without input.
+// each level keeps its own pass, word and line buffers, so a pass of any
+// level can follow a pass of any other
 module icu_fwd_col #(
     parameter FIRST_LEVEL = 1,
     parameter LAST_LEVEL  = 1,

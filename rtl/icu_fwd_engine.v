@@ -1,10 +1,7 @@
 `include "icu_defs.vh"
 
-// one lifting engine for the levels FIRST_LEVEL to LAST_LEVEL. The front
-// hands the row and column stages one pass at a time: an input row of a
-// level, or a tail pass that finishes a level's bottom edge. Input rows of
-// FIRST_LEVEL come from the input port, those of a coarser level from the
-// low-low FIFO that this engine fills.
+// the front hands out one pass at a time, an input row or a tail pass; the
+// rows of a coarser level come from the low-low FIFO this engine fills
 module icu_fwd_engine #(
     parameter FIRST_LEVEL = 1,
     parameter LAST_LEVEL = 1,

@@ -1,8 +1,6 @@
-// vertical lifting of one column against the rows above, then the band
-// scale. Stage numbers count advancing cycles from the issue of the word.
-// Each row from the line buffers comes in at the stage that first uses it,
-// and each new row goes out at the stage that makes it, so a narrow region
-// needs no wait between passes.
+// each row from the line buffers enters at the stage that first needs it and
+// each new row leaves at the stage that makes it, so the passes of a narrow
+// region follow each other without a wait
 module icu_fwd_lane #(
     parameter NODE_BITS   = 29,
     parameter HIGH_COLUMN = 0

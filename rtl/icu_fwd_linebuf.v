@@ -1,8 +1,6 @@
-// one line buffer of the column engine, a RAM per level. A beat reads in
-// the stage it leaves with read_valid and finds the word in data two
-// advancing cycles later. A write of the same word in the read cycle or in
-// the capture cycle is forwarded, because the RAM returns it too late or
-// not at all. The writer must be at most two stages ahead of the reader.
+// a write of the word in the read cycle or in the capture cycle is
+// forwarded, because the RAM returns it too late or not at all; the writer
+// must therefore be at most two stages ahead of the reader
 module icu_fwd_linebuf #(
     parameter FIRST_LEVEL = 1,
     parameter LAST_LEVEL = 1,

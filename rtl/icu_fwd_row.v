@@ -1,6 +1,5 @@
-// horizontal lifting of whole rows, one word {high, low} per node pair; the
-// level tag rides with every pair, so rows of different levels can follow
-// each other without a gap
+// the level tag rides with every pair, so rows of different levels can
+// follow each other without a gap
 module icu_fwd_row #(
     parameter IN_LANES  = 1,
     parameter NODE_BITS = 29

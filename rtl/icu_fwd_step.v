@@ -1,7 +1,4 @@
-// one horizontal lifting step of the forward transform. AHEAD updates the
-// odd node from even[n] and even[n+1] (even[N] = even[N-1]), otherwise the
-// even node from odd[n-1] and odd[n] (odd[-1] = odd[0]). In 5/3 mode the
-// multiply becomes the predict or update shift of STEP53, or nothing.
+// in 5/3 mode the multiply becomes the predict or update shift, or nothing
 module icu_fwd_step #(
     parameter NODE_BITS = 29,
     parameter TAG_BITS = 3,

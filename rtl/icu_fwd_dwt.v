@@ -88,8 +88,7 @@ module icu_fwd_dwt #(
       .LANES      (LANES),
       .MAX_COLUMNS(MAX_COLUMNS),
       .NODE_BITS  (NODE_BITS),
-      .COEF_BITS  (COEF_BITS),
-      .LOW_DEPTH  (MAX_COLUMNS / 2)
+      .COEF_BITS  (COEF_BITS)
   ) u_first (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -125,8 +124,7 @@ module icu_fwd_dwt #(
       .LANES      (LANES),
       .MAX_COLUMNS(MAX_COLUMNS),
       .NODE_BITS  (NODE_BITS),
-      .COEF_BITS  (COEF_BITS),
-      .QUEUE_DEPTH(MAX_COLUMNS / 4)
+      .COEF_BITS  (COEF_BITS)
   ) u_shared (
       .clk       (clk),
       .rst_n     (rst_n),

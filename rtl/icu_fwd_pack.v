@@ -118,78 +118,37 @@ module icu_fwd_pack #(
   };
   assign hold = !entry_ready || !low_in_ready;
 
-  // a deep queue lets a coarse level run while the finer one holds the output
-  generate
-    if (ENTRY_DEPTH > 16) begin : g_ram_queue
-      icu_fifo_ram #(
-          .WIDTH(ENTRY_BITS),
-          .DEPTH(ENTRY_DEPTH)
-      ) u_entry_ram (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .flush    (flush || start),
-          .in_valid (entry_push),
-          .in_ready (entry_ready),
-          .in_data  (entry_in),
-          .out_valid(entry_valid),
-          .out_ready(entry_pop),
-          .out_data (entry_out),
-          .count    (entry_count)
-      );
-    end else begin : g_flop_queue
-      icu_fifo #(
-          .WIDTH(ENTRY_BITS),
-          .DEPTH(ENTRY_DEPTH)
-      ) u_entry_fifo (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .flush    (flush || start),
-          .in_valid (entry_push),
-          .in_ready (entry_ready),
-          .in_data  (entry_in),
-          .out_valid(entry_valid),
-          .out_ready(entry_pop),
-          .out_data (entry_out),
-          .count    (entry_count)
-      );
-    end
-  endgenerate
+  icu_fifo #(
+      .WIDTH(ENTRY_BITS),
+      .DEPTH(ENTRY_DEPTH)
+  ) u_entry_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush || start),
+      .in_valid (entry_push),
+      .in_ready (entry_ready),
+      .in_data  (entry_in),
+      .out_valid(entry_valid),
+      .out_ready(entry_pop),
+      .out_data (entry_out),
+      .count    (entry_count)
+  );
 
-  generate
-    if (LOW_DEPTH > 16) begin : g_ram_low
-      icu_fifo_ram #(
-          .WIDTH(3 + LOW_BITS),
-          .DEPTH(LOW_DEPTH)
-      ) u_low_ram (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .flush    (flush || start),
-          .in_valid (push_low),
-          .in_ready (low_in_ready),
-          .in_data  ({in_level, in_low_node}),
-          .out_valid(low_valid),
-          .out_ready(low_ready),
-          .out_data ({low_level, low_data}),
-          .count    (low_count)
-      );
-    end else begin : g_flop_low
-      icu_fifo #(
-          .WIDTH(3 + LOW_BITS),
-          .DEPTH(LOW_DEPTH)
-      ) u_low_fifo (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .flush    (flush || start),
-          .in_valid (push_low),
-          .in_ready (low_in_ready),
-          .in_data  ({in_level, in_low_node}),
-          .out_valid(low_valid),
-          .out_ready(low_ready),
-          .out_data ({low_level, low_data}),
-          .count    (low_count)
-      );
-    end
-  endgenerate
+  icu_fifo #(
+      .WIDTH(3 + LOW_BITS),
+      .DEPTH(LOW_DEPTH)
+  ) u_low_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush || start),
+      .in_valid (push_low),
+      .in_ready (low_in_ready),
+      .in_data  ({in_level, in_low_node}),
+      .out_valid(low_valid),
+      .out_ready(low_ready),
+      .out_data ({low_level, low_data}),
+      .count    (low_count)
+  );
 
   // beat serializer
   reg  second_phase_reg;

@@ -1,30 +1,5 @@
 `include "icu_defs.vh"
 
-// Tree-order address of one quad, two cycles after in_valid.
-//
-// A quad below the top level is addressed by its level, band and quad
-// position (in_qrow, in_qcol), which covers subband rows 2*in_qrow and
-// 2*in_qrow+1 and columns 2*in_qcol and 2*in_qcol+1. Quad 0 of a block is
-// addressed with in_level = cfg_levels (any band) and the block row and block
-// column in in_qrow and in_qcol, which is also the position of its four
-// coefficients in the coarsest subbands.
-//
-// | port       | dir | width          | meaning                                   |
-// |------------|-----|----------------|-------------------------------------------|
-// | cfg_width  | in  | 12             | segment width W, stable while in use      |
-// | cfg_levels | in  | 3              | levels L (1..4), stable while in use      |
-// | in_valid   | in  | 1              | request                                   |
-// | in_level   | in  | 3              | level of the quad (1..L)                  |
-// | in_band    | in  | 2              | band (HL, LH, HH below the top level)     |
-// | in_qrow    | in  | 5              | quad row, or block row at the top level   |
-// | in_qcol    | in  | 11             | quad column, or block column at the top   |
-// | out_valid  | out | 1              | in_valid delayed by two cycles            |
-// | out_bank   | out | 2              | bank, v mod LANES                         |
-// | out_addr   | out | COEF_ADDR_BITS | word address inside the bank              |
-// | out_v      | out | 2              | sub-stream                                |
-// | out_block  | out | 14             | block number b                            |
-// | out_local  | out | 12             | local block i of the sub-stream           |
-// | out_quad   | out | 6              | quad q inside the block                   |
 module icu_tree_addr #(
     parameter LANES = 4,
     parameter MAX_COLUMNS = 2048,
@@ -58,21 +33,13 @@ module icu_tree_addr #(
   localparam COL_BITS = 11;
   localparam STRIDE_BITS = LOCAL_BITS + 1;
 
-  // stage 1: block coordinates and quad
-  wire top_level = (in_level == cfg_levels);
-  wire [1:0] depth = cfg_levels[1:0] - in_level[1:0] - 2'd1;
-  wire [ROW_BITS-1:0] block_row = top_level ? in_qrow : (in_qrow >> depth);
-  wire [COL_BITS-1:0] block_col = top_level ? in_qcol : (in_qcol >> depth);
-  wire [`ICU_WIDTH_BITS-1:0] width_blocks = cfg_width >> cfg_levels;
-  wire [COL_BITS-1:0] blocks_per_row = width_blocks[COL_BITS-1:0];
-  wire [BLOCK_BITS-1:0] block = block_row * blocks_per_row + {{(BLOCK_BITS - COL_BITS) {1'b0}}, block_col};
+  // segment geometry, registered because it depends on the configuration only
+  reg [COL_BITS-1:0] blocks_per_row_reg;
+  reg [STRIDE_BITS-1:0] stride_reg;
+  reg [STRIDE_BITS-1:0] stride_3_reg;
+  reg [1:0] levels_reg;
 
-  // low quad position bits inside the band, interleaved row over column
-  wire [1:0] low_row = in_qrow[1:0] & ~(2'b11 << depth);
-  wire [1:0] low_col = in_qcol[1:0] & ~(2'b11 << depth);
-  wire [3:0] morton = {low_row[1], low_col[1], low_row[0], low_col[0]};
-  wire [QUAD_BITS-1:0] band_quad = ({4'd0, in_band} << {depth, 1'b0}) | {2'd0, morton};
-  wire [QUAD_BITS-1:0] quad = top_level ? {QUAD_BITS{1'b0}} : band_quad;
+  wire [`ICU_WIDTH_BITS-1:0] width_blocks = cfg_width >> cfg_levels;
 
   // sub-stream stride S = ceil(nblocks / 4) = ceil(8W / 4^L)
   wire [15:0] eight_width = {1'b0, cfg_width, 3'd0};
@@ -82,12 +49,30 @@ module icu_tree_addr #(
   wire [STRIDE_BITS-1:0] stride = stride_wide[STRIDE_BITS-1:0];
   wire unused_stride = &{1'b0, stride_wide[15:STRIDE_BITS], width_blocks[`ICU_WIDTH_BITS-1]};
 
+  always @(posedge clk) begin
+    blocks_per_row_reg <= width_blocks[COL_BITS-1:0];
+    stride_reg <= stride;
+    stride_3_reg <= stride + {stride[STRIDE_BITS-2:0], 1'b0};
+    levels_reg <= cfg_levels[1:0] - 2'd1;
+  end
+
+  // stage 1: block coordinates and quad
+  wire top_level = (in_level == cfg_levels);
+  wire [1:0] depth = cfg_levels[1:0] - in_level[1:0] - 2'd1;
+  wire [ROW_BITS-1:0] block_row = top_level ? in_qrow : (in_qrow >> depth);
+  wire [COL_BITS-1:0] block_col = top_level ? in_qcol : (in_qcol >> depth);
+  wire [BLOCK_BITS-1:0] block = block_row * blocks_per_row_reg + {{(BLOCK_BITS - COL_BITS) {1'b0}}, block_col};
+
+  // low quad position bits inside the band, interleaved row over column
+  wire [1:0] low_row = in_qrow[1:0] & ~(2'b11 << depth);
+  wire [1:0] low_col = in_qcol[1:0] & ~(2'b11 << depth);
+  wire [3:0] morton = {low_row[1], low_col[1], low_row[0], low_col[0]};
+  wire [QUAD_BITS-1:0] band_quad = ({4'd0, in_band} << {depth, 1'b0}) | {2'd0, morton};
+  wire [QUAD_BITS-1:0] quad = top_level ? {QUAD_BITS{1'b0}} : band_quad;
+
   reg valid_1_reg;
   reg [BLOCK_BITS-1:0] block_1_reg;
   reg [QUAD_BITS-1:0] quad_1_reg;
-  reg [STRIDE_BITS-1:0] stride_1_reg;
-  reg [STRIDE_BITS-1:0] stride_3_1_reg;
-  reg [1:0] levels_1_reg;
 
   always @(posedge clk) begin
     if (!rst_n) valid_1_reg <= 1'b0;
@@ -96,10 +81,7 @@ module icu_tree_addr #(
 
   always @(posedge clk) begin
     block_1_reg <= block;
-    quad_1_reg <= quad;
-    stride_1_reg <= stride;
-    stride_3_1_reg <= stride + {stride[STRIDE_BITS-2:0], 1'b0};
-    levels_1_reg <= cfg_levels[1:0] - 2'd1;
+    quad_1_reg  <= quad;
   end
 
   // stage 2: sub-stream, local block, word address
@@ -112,15 +94,15 @@ module icu_tree_addr #(
   always @(*) begin
     case (lane_group)
       2'd0: group_base = {STRIDE_BITS{1'b0}};
-      2'd1: group_base = stride_1_reg;
-      2'd2: group_base = {stride_1_reg[STRIDE_BITS-2:0], 1'b0};
-      default: group_base = stride_3_1_reg;
+      2'd1: group_base = stride_reg;
+      2'd2: group_base = {stride_reg[STRIDE_BITS-2:0], 1'b0};
+      default: group_base = stride_3_reg;
     endcase
   end
 
   wire [STRIDE_BITS-1:0] tree_index = group_base + {1'b0, local_block};
   wire unused_index = &{1'b0, tree_index};
-  wire [COEF_ADDR_BITS-1:0] tree_base = tree_index[COEF_ADDR_BITS-1:0] << {levels_1_reg, 1'b0};
+  wire [COEF_ADDR_BITS-1:0] tree_base = tree_index[COEF_ADDR_BITS-1:0] << {levels_reg, 1'b0};
   wire [COEF_ADDR_BITS-1:0] addr = tree_base | {{(COEF_ADDR_BITS - QUAD_BITS) {1'b0}}, quad_1_reg};
 
   reg valid_2_reg;

@@ -119,6 +119,8 @@ module icu_tree_addr_chk #(
       in_valid |-> in_level >= 3'd1 && in_level <= cfg_levels);
   request_band: assert property (@(posedge clk) disable iff (!rst_n)
       in_valid && in_level != cfg_levels |-> in_band != 2'd0);
+  config_held: assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid |-> $stable(cfg_width) && $stable(cfg_levels));
   answer_latency: assert property (@(posedge clk) disable iff (!rst_n)
       ##2 out_valid == $past(in_valid, 2));
 

@@ -68,6 +68,8 @@ async def addresses_match_model(dut):
         geo = tree.geometry(width, levels)
         dut.cfg_width.value = width
         dut.cfg_levels.value = levels
+        # the geometry is registered inside, so it is held for a cycle before the first request
+        await RisingEdge(dut.clk)
         pending = []
         cycle = 0
         requests = 400
@@ -118,6 +120,7 @@ async def map_is_one_to_one(dut):
     for width, levels in ((16, 4), (48, 4), (80, 3), (48, 2), (32, 1), (144, 4)):
         dut.cfg_width.value = width
         dut.cfg_levels.value = levels
+        await RisingEdge(dut.clk)
         requests = [(levels, "LL", r, c) for r in range(ROWS >> levels) for c in range(width >> levels)]
         for level in range(1, levels):
             for band in BANDS[1:]:
@@ -147,9 +150,7 @@ async def map_is_one_to_one(dut):
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_tree_addr(build, monkeypatch):
-    # the runner refuses a relative results file while this variable is set
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+def test_tree_addr(build):
     params = BUILD_PARAMS[build]
     run(
         name=f"tree_addr_{build}",

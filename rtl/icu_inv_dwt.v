@@ -38,64 +38,57 @@ module icu_inv_dwt #(
   localparam RETURN_LATENCY = 5;
   localparam BEAT_BITS = `ICU_WIDTH_BITS + 5;
   localparam NODE_BITS = SAMPLE_BITS + 15;
+  localparam LL_BITS = SAMPLE_BITS + 9;
+  localparam SHARED = LEVELS - 1;
+  localparam COUNT_BITS = `ICU_WIDTH_BITS + 2;
+  // the output fifo holds every pair in flight, so the engine never stalls
+  localparam OUT_DEPTH = 64;
   localparam [COEF_BITS:0] OFFSET_12 = 1 << 11;
   localparam [COEF_BITS:0] OFFSET_16 = 1 << 15;
   localparam [COEF_BITS:0] MAXIMUM_12 = (1 << 12) - 1;
   localparam [COEF_BITS:0] MAXIMUM_16 = (1 << 16) - 1;
+  localparam [NODE_BITS-1:0] SAMPLE_HALF = 1 << 7;
 
   // segment control
   reg running_reg;
   reg done_reg;
   reg ecc_error_reg;
+  reg mode53_reg;
+  reg bits16_reg;
+  reg [2:0] levels_reg;
+  reg [LEVELS*COUNT_BITS-1:0] words_reg;
+  reg [BEAT_BITS-1:0] last_beat_reg;
 
-  // per level, both filters; the filter of the segment requests and streams
+  integer index;
+  integer region_index;
+
+  always @(posedge clk) begin
+    if (start) begin
+      mode53_reg <= !cfg_filter;
+      bits16_reg <= cfg_bits16;
+      levels_reg <= cfg_levels;
+      // beats of the segment: 32 * W / SAMPLES_PER_CLOCK
+      last_beat_reg <= ({cfg_width, 5'd0} >> (OUT_LANES - 1)) - 1'b1;
+      for (index = 0; index < LEVELS; index = index + 1)
+        words_reg[index*COUNT_BITS+:COUNT_BITS] <= {2'd0, cfg_width >> (index + 1)};
+    end
+  end
+
+  // coefficient fetch per level
   wire [LEVELS-1:0] req_valid;
   reg [LEVELS-1:0] req_grant;
   wire [LEVELS*2-1:0] req_band;
   wire [LEVELS*5-1:0] req_qrow;
   wire [LEVELS*11-1:0] req_qcol;
   wire [LEVELS-1:0] ret_valid;
-  wire [LEVELS-1:0] level_busy;
-  wire [LEVELS:0] low_valid;
-  wire [LEVELS:0] low_ready;
-  wire [(LEVELS+1)*COEF_BITS-1:0] low_data;
-  wire [LEVELS:0] node_valid;
-  wire [LEVELS:0] node_ready;
-  wire [(LEVELS+1)*NODE_BITS-1:0] node_data;
-  wire level1_valid;
-  wire level1_ready;
-  wire [OUT_LANES*COEF_BITS-1:0] level1_data;
-
-  assign low_valid[LEVELS] = 1'b0;
-  assign low_data[LEVELS*COEF_BITS+:COEF_BITS] = {COEF_BITS{1'b0}};
-  assign node_valid[LEVELS] = 1'b0;
-  assign node_data[LEVELS*NODE_BITS+:NODE_BITS] = {NODE_BITS{1'b0}};
+  wire [LEVELS-1:0] fetch_busy;
+  wire [LEVELS-1:0] word_valid;
+  wire [LEVELS-1:0] word_take;
+  wire [LEVELS*4*COEF_BITS-1:0] word_data;
 
   genvar level;
   generate
-    for (level = 1; level <= LEVELS; level = level + 1) begin : g_level
-      localparam LEVEL_LANES = (level == 1) ? OUT_LANES : 1;
-      localparam OUT_BITS_97 = (level == 1) ? COEF_BITS : NODE_BITS;
-      localparam DEPTH = MAX_COLUMNS >> level;
-      localparam ADDR_BITS = $clog2(DEPTH);
-      localparam PAIR_53 = 2 * COEF_BITS;
-      localparam PAIR_97 = 2 * NODE_BITS;
-      wire                               level_start = start && (cfg_levels >= level);
-      wire                               word_valid;
-      wire                               word_take_53;
-      wire                               word_take_97;
-      wire [            4*COEF_BITS-1:0] word_data;
-      wire                               fetch_busy;
-      wire                               busy_53;
-      wire                               busy_97;
-      wire                               out_valid_53;
-      wire                               out_ready_53;
-      wire [  LEVEL_LANES*COEF_BITS-1:0] out_data_53;
-      wire                               out_valid_97;
-      wire                               out_ready_97;
-      wire [LEVEL_LANES*OUT_BITS_97-1:0] out_data_97;
-
-      // coefficients of this level from the reconstruction buffer
+    for (level = 1; level <= LEVELS; level = level + 1) begin : g_fetch
       icu_inv_fetch #(
           .LEVEL      (level),
           .MAX_COLUMNS(MAX_COLUMNS),
@@ -104,7 +97,7 @@ module icu_inv_dwt #(
       ) u_fetch (
           .clk       (clk),
           .rst_n     (rst_n),
-          .start     (level_start),
+          .start     (start && (cfg_levels >= level)),
           .flush     (flush),
           .cfg_width (cfg_width),
           .cfg_top   (cfg_levels == level),
@@ -117,145 +110,282 @@ module icu_inv_dwt #(
           .req_qcol  (req_qcol[(level-1)*11+:11]),
           .ret_valid (ret_valid[level-1]),
           .ret_quad  (yr_quad),
-          .word_valid(word_valid),
-          .word_take (cfg_filter ? word_take_97 : word_take_53),
-          .word_data (word_data),
-          .busy      (fetch_busy)
+          .word_valid(word_valid[level-1]),
+          .word_take (word_take[level-1]),
+          .word_data (word_data[(level-1)*4*COEF_BITS+:4*COEF_BITS]),
+          .busy      (fetch_busy[level-1])
       );
-
-      // one set of line buffers per level, used by the filter of the segment
-      wire                 buffer_re_53;
-      wire [ADDR_BITS-1:0] buffer_raddr_53;
-      wire [2*PAIR_53-1:0] buffer_rdata_53;
-      wire [          1:0] buffer_we_53;
-      wire [ADDR_BITS-1:0] buffer_waddr_53;
-      wire [2*PAIR_53-1:0] buffer_wdata_53;
-      wire                 buffer_re_97;
-      wire [ADDR_BITS-1:0] buffer_raddr_97;
-      wire [5*PAIR_97-1:0] buffer_rdata;
-      wire [          4:0] buffer_we_97;
-      wire [ADDR_BITS-1:0] buffer_waddr_97;
-      wire [5*PAIR_97-1:0] buffer_wdata_97;
-      wire [5*PAIR_97-1:0] buffer_wdata_53_wide;
-
-      genvar ram;
-      for (ram = 0; ram < 2; ram = ram + 1) begin : g_ram_53
-        assign buffer_rdata_53[ram*PAIR_53+:PAIR_53] = buffer_rdata[ram*PAIR_97+:PAIR_53];
-        assign buffer_wdata_53_wide[ram*PAIR_97+:PAIR_97] = {
-          {(PAIR_97 - PAIR_53) {1'b0}}, buffer_wdata_53[ram*PAIR_53+:PAIR_53]
-        };
-      end
-      assign buffer_wdata_53_wide[2*PAIR_97+:3*PAIR_97] = {(3 * PAIR_97) {1'b0}};
-
-      icu_dwt_linebuf #(
-          .DEPTH(DEPTH),
-          .WIDTH(PAIR_97),
-          .COUNT(5)
-      ) u_buffer (
-          .clk  (clk),
-          .re   (cfg_filter ? buffer_re_97 : buffer_re_53),
-          .raddr(cfg_filter ? buffer_raddr_97 : buffer_raddr_53),
-          .rdata(buffer_rdata),
-          .we   (cfg_filter ? buffer_we_97 : {3'b000, buffer_we_53}),
-          .waddr(cfg_filter ? buffer_waddr_97 : buffer_waddr_53),
-          .wdata(cfg_filter ? buffer_wdata_97 : buffer_wdata_53_wide)
-      );
-
-      icu_inv53_level #(
-          .LEVEL      (level),
-          .OUT_LANES  (LEVEL_LANES),
-          .MAX_COLUMNS(MAX_COLUMNS),
-          .SAMPLE_BITS(SAMPLE_BITS),
-          .COEF_BITS  (COEF_BITS)
-      ) u_level_53 (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .start       (level_start && !cfg_filter),
-          .flush       (flush),
-          .cfg_width   (cfg_width),
-          .cfg_top     (cfg_levels == level),
-          .cfg_bits16  (cfg_bits16),
-          .word_valid  (word_valid && !cfg_filter),
-          .word_take   (word_take_53),
-          .word_data   (word_data),
-          .low_valid   (low_valid[level]),
-          .low_ready   (low_ready[level]),
-          .low_data    (low_data[level*COEF_BITS+:COEF_BITS]),
-          .out_valid   (out_valid_53),
-          .out_ready   (out_ready_53),
-          .out_data    (out_data_53),
-          .busy        (busy_53),
-          .buffer_re   (buffer_re_53),
-          .buffer_raddr(buffer_raddr_53),
-          .buffer_rdata(buffer_rdata_53),
-          .buffer_we   (buffer_we_53),
-          .buffer_waddr(buffer_waddr_53),
-          .buffer_wdata(buffer_wdata_53)
-      );
-
-      icu_inv97_level #(
-          .LEVEL      (level),
-          .OUT_LANES  (LEVEL_LANES),
-          .MAX_COLUMNS(MAX_COLUMNS),
-          .SAMPLE_BITS(SAMPLE_BITS),
-          .COEF_BITS  (COEF_BITS),
-          .NODE_BITS  (NODE_BITS)
-      ) u_level_97 (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .start       (level_start && cfg_filter),
-          .flush       (flush),
-          .cfg_width   (cfg_width),
-          .cfg_top     (cfg_levels == level),
-          .cfg_bits16  (cfg_bits16),
-          .word_valid  (word_valid && cfg_filter),
-          .word_take   (word_take_97),
-          .word_data   (word_data),
-          .low_valid   (node_valid[level]),
-          .low_ready   (node_ready[level]),
-          .low_data    (node_data[level*NODE_BITS+:NODE_BITS]),
-          .out_valid   (out_valid_97),
-          .out_ready   (out_ready_97),
-          .out_data    (out_data_97),
-          .busy        (busy_97),
-          .buffer_re   (buffer_re_97),
-          .buffer_raddr(buffer_raddr_97),
-          .buffer_rdata(buffer_rdata),
-          .buffer_we   (buffer_we_97),
-          .buffer_waddr(buffer_waddr_97),
-          .buffer_wdata(buffer_wdata_97)
-      );
-
-      assign level_busy[level-1] = fetch_busy || busy_53 || busy_97;
-
-      if (level == 1) begin : g_samples
-        assign level1_valid = cfg_filter ? out_valid_97 : out_valid_53;
-        assign out_ready_53 = level1_ready && !cfg_filter;
-        assign out_ready_97 = level1_ready && cfg_filter;
-        assign level1_data = cfg_filter ? out_data_97 : out_data_53;
-        assign low_valid[0] = 1'b0;
-        assign low_ready[0] = 1'b0;
-        assign low_data[0+:COEF_BITS] = {COEF_BITS{1'b0}};
-        assign node_valid[0] = 1'b0;
-        assign node_ready[0] = 1'b0;
-        assign node_data[0+:NODE_BITS] = {NODE_BITS{1'b0}};
-      end else begin : g_low
-        assign low_valid[level-1] = out_valid_53;
-        assign out_ready_53 = low_ready[level-1];
-        assign low_data[(level-1)*COEF_BITS+:COEF_BITS] = out_data_53;
-        assign node_valid[level-1] = out_valid_97;
-        assign out_ready_97 = node_ready[level-1];
-        assign node_data[(level-1)*NODE_BITS+:NODE_BITS] = out_data_97;
-      end
     end
   endgenerate
+
+  // LL regions handed from level j + 1 to level j, three rows each
+  wire [SHARED-1:0] region_valid;
+  wire [SHARED-1:0] region_take;
+  wire [SHARED*LL_BITS-1:0] region_data;
+  wire [SHARED*COUNT_BITS-1:0] region_count;
+  wire [SHARED-1:0] region_ready;
+  reg [SHARED-1:0] region_push;
+  reg [LL_BITS-1:0] region_node;
+  reg [SHARED*COUNT_BITS-1:0] reserved_reg;
+
+  genvar region;
+  generate
+    for (region = 1; region <= SHARED; region = region + 1) begin : g_region
+      localparam DEPTH = 3 * (MAX_COLUMNS >> region);
+      wire [$clog2(DEPTH+1)-1:0] count;
+
+      icu_fifo_ram #(
+          .WIDTH(LL_BITS),
+          .DEPTH(DEPTH)
+      ) u_rows (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .flush    (flush || start),
+          .in_valid (region_push[region-1]),
+          .in_ready (region_ready[region-1]),
+          .in_data  (region_node),
+          .out_valid(region_valid[region-1]),
+          .out_ready(region_take[region-1]),
+          .out_data (region_data[(region-1)*LL_BITS+:LL_BITS]),
+          .count    (count)
+      );
+
+      assign region_count[(region-1)*COUNT_BITS+:COUNT_BITS] = {{(COUNT_BITS - $clog2(DEPTH + 1)) {1'b0}}, count};
+    end
+  endgenerate
+
+  // level 1 engine
+  wire engine_take_word;
+  wire engine_take_low;
+  wire engine_valid;
+  wire engine_last;
+  wire [2*NODE_BITS-1:0] engine_data;
+  wire engine_emit;
+  wire engine_credit;
+  wire unused_engine_context;
+  wire [1:0] unused_engine_rows;
+  wire unused_engine_room;
+  wire unused_engine_start;
+  wire unused_engine_pair_context;
+  wire unused_engine_emits;
+
+  icu_inv_engine #(
+      .MAX_COLUMNS   (MAX_COLUMNS),
+      .SAMPLE_BITS   (SAMPLE_BITS),
+      .COEF_BITS     (COEF_BITS),
+      .NODE_BITS     (NODE_BITS),
+      .LL_BITS       (LL_BITS),
+      .FIRST_LEVEL   (1),
+      .CONTEXTS      (1),
+      .CONTEXT_BITS  (1),
+      .ISSUE_INTERVAL(3 - OUT_LANES),
+      .BYPASS        (0)
+  ) u_level_1 (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (start),
+      .flush       (flush),
+      .cfg_width   (cfg_width),
+      .cfg_levels  (cfg_levels),
+      .cfg_filter  (cfg_filter),
+      .word_valid  (word_valid[0]),
+      .word_take   (engine_take_word),
+      .word_data   (word_data[0+:4*COEF_BITS]),
+      .low_valid   (region_valid[0]),
+      .low_take    (engine_take_low),
+      .low_data    (region_data[0+:LL_BITS]),
+      .pair_ok     (1'b1),
+      .need_rows   (unused_engine_rows),
+      .need_room   (unused_engine_room),
+      .pair_start  (unused_engine_start),
+      .pair_context(unused_engine_pair_context),
+      .pair_emits  (unused_engine_emits),
+      .emit_credit (engine_credit),
+      .emit_issue  (engine_emit),
+      .out_valid   (engine_valid),
+      .out_last    (engine_last),
+      .out_context (unused_engine_context),
+      .out_data    (engine_data)
+  );
+
+  // shared engine of levels 2 to 4
+  wire [SHARED-1:0] shared_take;
+  wire [SHARED-1:0] shared_low_valid = {1'b0, region_valid[SHARED-1:1]};
+  wire [SHARED-1:0] shared_low_take;
+  wire [SHARED*LL_BITS-1:0] shared_low_data = {{LL_BITS{1'b0}}, region_data[LL_BITS+:(SHARED-1)*LL_BITS]};
+  wire [SHARED-1:0] pair_ok;
+  wire [2*SHARED-1:0] need_rows;
+  wire [SHARED-1:0] need_room;
+  wire pair_start;
+  wire [1:0] pair_context;
+  wire pair_emits;
+  wire shared_valid;
+  wire shared_last;
+  wire [1:0] shared_context;
+  wire [2*NODE_BITS-1:0] shared_data;
+  wire unused_shared_emit;
+
+  assign region_take = {shared_low_take[SHARED-2:0], engine_take_low};
+
+  icu_inv_engine #(
+      .MAX_COLUMNS   (MAX_COLUMNS),
+      .SAMPLE_BITS   (SAMPLE_BITS),
+      .COEF_BITS     (COEF_BITS),
+      .NODE_BITS     (NODE_BITS),
+      .LL_BITS       (LL_BITS),
+      .FIRST_LEVEL   (2),
+      .CONTEXTS      (SHARED),
+      .CONTEXT_BITS  (2),
+      .ISSUE_INTERVAL(2),
+      .BYPASS        (1)
+  ) u_shared (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (start),
+      .flush       (flush),
+      .cfg_width   (cfg_width),
+      .cfg_levels  (cfg_levels),
+      .cfg_filter  (cfg_filter),
+      .word_valid  (word_valid[LEVELS-1:1]),
+      .word_take   (shared_take),
+      .word_data   (word_data[4*COEF_BITS+:SHARED*4*COEF_BITS]),
+      .low_valid   (shared_low_valid),
+      .low_take    (shared_low_take),
+      .low_data    (shared_low_data),
+      .pair_ok     (pair_ok),
+      .need_rows   (need_rows),
+      .need_room   (need_room),
+      .pair_start  (pair_start),
+      .pair_context(pair_context),
+      .pair_emits  (pair_emits),
+      .emit_credit (1'b1),
+      .emit_issue  (unused_shared_emit),
+      .out_valid   (shared_valid),
+      .out_last    (shared_last),
+      .out_context (shared_context),
+      .out_data    (shared_data)
+  );
+
+  assign word_take = {shared_take, engine_take_word};
+
+  // a level starts a row pair only with its input rows present and room
+  // for its two output rows, so the shared engine never waits on itself
+  genvar slot;
+  generate
+    for (slot = 0; slot < SHARED; slot = slot + 1) begin : g_pair
+      wire [COUNT_BITS-1:0] row_words = words_reg[(slot+1)*COUNT_BITS+:COUNT_BITS];
+      wire [COUNT_BITS-1:0] out_words = words_reg[slot*COUNT_BITS+:COUNT_BITS];
+      wire [1:0] rows = need_rows[2*slot+:2];
+      wire [COUNT_BITS-1:0] needed = (rows == 2'd2) ? {row_words[COUNT_BITS-2:0], 1'b0} :
+          (rows == 2'd1) ? row_words : {COUNT_BITS{1'b0}};
+      localparam CAPACITY_NODES = 3 * (MAX_COLUMNS >> (slot + 1));
+      localparam [COUNT_BITS-1:0] CAPACITY = CAPACITY_NODES[COUNT_BITS-1:0];
+      wire [COUNT_BITS-1:0] used = region_count[slot*COUNT_BITS+:COUNT_BITS] +
+          reserved_reg[slot*COUNT_BITS+:COUNT_BITS];
+      wire room_ok = !need_room[slot] || (used + {out_words[COUNT_BITS-2:0], 1'b0} <= CAPACITY);
+      wire input_ok;
+      if (slot < SHARED - 1) begin : g_input
+        assign input_ok = (levels_reg == slot + 2) ||
+            (region_count[(slot+1)*COUNT_BITS+:COUNT_BITS] >= needed);
+      end else begin : g_top
+        assign input_ok = 1'b1;
+        wire unused_needed = &{1'b0, needed};
+      end
+      assign pair_ok[slot] = input_ok && room_ok;
+      wire unused_words = &{1'b0, row_words[COUNT_BITS-1], out_words[COUNT_BITS-1]};
+    end
+  endgenerate
+
+  // shared engine output: LL region saturation, then one node a cycle
+  wire [2*LL_BITS-1:0] region_pair;
+  genvar column;
+  generate
+    for (column = 0; column < 2; column = column + 1) begin : g_region_sat
+      wire [NODE_BITS-1:0] limited;
+
+      icu_dwt_sat #(
+          .VALUE_BITS(NODE_BITS)
+      ) u_sat (
+          .magnitude_bits(mode53_reg ? (bits16_reg ? 5'd17 : 5'd13) : (bits16_reg ? 5'd24 : 5'd20)),
+          .in_value      (shared_data[column*NODE_BITS+:NODE_BITS]),
+          .out_value     (limited)
+      );
+
+      assign region_pair[column*LL_BITS+:LL_BITS] = limited[LL_BITS-1:0];
+      wire unused_limited = &{1'b0, limited[NODE_BITS-1:LL_BITS]};
+    end
+  endgenerate
+
+  reg sat_valid_reg;
+  reg [1:0] sat_context_reg;
+  reg [2*LL_BITS-1:0] sat_pair_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || start) sat_valid_reg <= 1'b0;
+    else sat_valid_reg <= shared_valid;
+  end
+
+  always @(posedge clk) begin
+    sat_context_reg <= shared_context;
+    sat_pair_reg <= region_pair;
+  end
+
+  wire pairs_valid;
+  wire pairs_pop;
+  wire [2+2*LL_BITS-1:0] pairs_data;
+  wire pairs_ready;
+  wire [3:0] unused_pairs_count;
+  reg second_reg;
+
+  icu_fifo #(
+      .WIDTH(2 + 2 * LL_BITS),
+      .DEPTH(8)
+  ) u_pairs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush || start),
+      .in_valid (sat_valid_reg),
+      .in_ready (pairs_ready),
+      .in_data  ({sat_context_reg, sat_pair_reg}),
+      .out_valid(pairs_valid),
+      .out_ready(pairs_pop),
+      .out_data (pairs_data),
+      .count    (unused_pairs_count)
+  );
+
+  assign pairs_pop = pairs_valid && second_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || start) second_reg <= 1'b0;
+    else if (pairs_valid) second_reg <= !second_reg;
+  end
+
+  always @(*) begin
+    region_push = {SHARED{1'b0}};
+    region_push[pairs_data[2*LL_BITS+:2]] = pairs_valid;
+    region_node = second_reg ? pairs_data[LL_BITS+:LL_BITS] : pairs_data[0+:LL_BITS];
+  end
+
+  // room claimed by started row pairs, returned node by node
+  always @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      reserved_reg <= {(SHARED * COUNT_BITS) {1'b0}};
+    end else begin
+      for (region_index = 0; region_index < SHARED; region_index = region_index + 1) begin
+        reserved_reg[region_index*COUNT_BITS+:COUNT_BITS] <= reserved_reg[region_index*COUNT_BITS+:COUNT_BITS] +
+            ((pair_start && pair_emits && pair_context == region_index[1:0]) ?
+            {words_reg[(region_index+1)*COUNT_BITS+:COUNT_BITS-2], 2'b00} : {COUNT_BITS{1'b0}}) -
+            {{(COUNT_BITS - 1) {1'b0}}, region_push[region_index]};
+      end
+    end
+  end
 
   // buffer read arbiter, coarser levels first
   reg [2:0] grant_level;
   reg [1:0] grant_band;
   reg [4:0] grant_qrow;
   reg [10:0] grant_qcol;
-  integer index;
+  integer candidate;
 
   always @(*) begin
     req_grant   = {LEVELS{1'b0}};
@@ -263,13 +393,13 @@ module icu_inv_dwt #(
     grant_band  = req_band[0+:2];
     grant_qrow  = req_qrow[0+:5];
     grant_qcol  = req_qcol[0+:11];
-    for (index = LEVELS - 1; index >= 0; index = index - 1) begin
-      if (req_valid[index] && req_grant == {LEVELS{1'b0}}) begin
-        req_grant   = {{(LEVELS - 1) {1'b0}}, 1'b1} << index;
-        grant_level = index[2:0] + 3'd1;
-        grant_band  = req_band[index*2+:2];
-        grant_qrow  = req_qrow[index*5+:5];
-        grant_qcol  = req_qcol[index*11+:11];
+    for (candidate = LEVELS - 1; candidate >= 0; candidate = candidate - 1) begin
+      if (req_valid[candidate] && req_grant == {LEVELS{1'b0}}) begin
+        req_grant   = {{(LEVELS - 1) {1'b0}}, 1'b1} << candidate;
+        grant_level = candidate[2:0] + 3'd1;
+        grant_band  = req_band[candidate*2+:2];
+        grant_qrow  = req_qrow[candidate*5+:5];
+        grant_qcol  = req_qcol[candidate*11+:11];
       end
     end
   end
@@ -321,22 +451,26 @@ module icu_inv_dwt #(
 
   assign ret_valid = tag_reg[RETURN_LATENCY-1];
 
-  // level shift back, clamp, output register
-  reg out_valid_reg;
-  reg out_last_reg;
-  reg [OUT_LANES*SAMPLE_BITS-1:0] out_data_reg;
-  reg [BEAT_BITS-1:0] beat_reg;
-  wire load = !out_valid_reg || out_ready;
-  wire [OUT_LANES*SAMPLE_BITS-1:0] clamped;
-
-  assign level1_ready = load && running_reg;
+  // level 1 samples: round the 9/7 nodes, shift back, clamp
+  reg round_valid_reg;
+  reg [2*COEF_BITS-1:0] round_reg;
+  reg clamp_valid_reg;
+  reg [2*SAMPLE_BITS-1:0] clamp_reg;
+  wire [2*SAMPLE_BITS-1:0] clamped;
 
   genvar lane;
   generate
-    for (lane = 0; lane < OUT_LANES; lane = lane + 1) begin : g_lane
-      wire [COEF_BITS-1:0] value = level1_data[lane*COEF_BITS+:COEF_BITS];
-      wire [COEF_BITS:0] offset = cfg_bits16 ? OFFSET_16 : OFFSET_12;
-      wire [COEF_BITS:0] maximum = cfg_bits16 ? MAXIMUM_16 : MAXIMUM_12;
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
+      wire [NODE_BITS-1:0] node = engine_data[lane*NODE_BITS+:NODE_BITS];
+      wire [NODE_BITS-1:0] rounded = node + SAMPLE_HALF;
+      wire [COEF_BITS-1:0] coefficient = mode53_reg ? node[COEF_BITS-1:0] : rounded[8+:COEF_BITS];
+      wire unused_round = &{1'b0, rounded[7:0], rounded[NODE_BITS-1:8+COEF_BITS], node[NODE_BITS-1:COEF_BITS]};
+
+      always @(posedge clk) round_reg[lane*COEF_BITS+:COEF_BITS] <= coefficient;
+
+      wire [COEF_BITS-1:0] value = round_reg[lane*COEF_BITS+:COEF_BITS];
+      wire [COEF_BITS:0] offset = bits16_reg ? OFFSET_16 : OFFSET_12;
+      wire [COEF_BITS:0] maximum = bits16_reg ? MAXIMUM_16 : MAXIMUM_12;
       wire [COEF_BITS:0] shifted = {value[COEF_BITS-1], value} + offset;
       wire below = shifted[COEF_BITS];
       wire above = !below && (shifted > maximum);
@@ -346,24 +480,90 @@ module icu_inv_dwt #(
     end
   endgenerate
 
-  // beats of the segment: 32 * W / SAMPLES_PER_CLOCK
-  wire [BEAT_BITS-1:0] total_beats = {cfg_width, 5'd0} >> (OUT_LANES - 1);
-  wire beat_last = (beat_reg == total_beats - 1'b1);
-  wire take = level1_valid && level1_ready;
+  always @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      round_valid_reg <= 1'b0;
+      clamp_valid_reg <= 1'b0;
+    end else begin
+      round_valid_reg <= engine_valid;
+      clamp_valid_reg <= round_valid_reg;
+    end
+  end
+
+  always @(posedge clk) clamp_reg <= clamped;
+
+  // sample pairs in flight from issue to the fifo
+  wire samples_valid;
+  wire samples_pop;
+  wire [2*SAMPLE_BITS-1:0] samples_data;
+  wire [$clog2(OUT_DEPTH+1)-1:0] samples_count;
+  wire samples_ready;
+  reg [$clog2(OUT_DEPTH+1)-1:0] flight_reg;
+
+  icu_fifo #(
+      .WIDTH(2 * SAMPLE_BITS),
+      .DEPTH(OUT_DEPTH)
+  ) u_samples (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush || start),
+      .in_valid (clamp_valid_reg),
+      .in_ready (samples_ready),
+      .in_data  (clamp_reg),
+      .out_valid(samples_valid),
+      .out_ready(samples_pop),
+      .out_data (samples_data),
+      .count    (samples_count)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || start) flight_reg <= {($clog2(OUT_DEPTH + 1)) {1'b0}};
+    else flight_reg <= flight_reg + {{($clog2(OUT_DEPTH + 1) - 1) {1'b0}}, engine_emit} -
+        {{($clog2(OUT_DEPTH + 1) - 1) {1'b0}}, clamp_valid_reg};
+  end
+
+  assign engine_credit = ({1'b0, flight_reg} + {1'b0, samples_count} < OUT_DEPTH);
+
+  // output register, one or two samples a beat
+  reg out_valid_reg;
+  reg out_last_reg;
+  reg [OUT_LANES*SAMPLE_BITS-1:0] out_data_reg;
+  reg [BEAT_BITS-1:0] beat_reg;
+  reg half_reg;
+  wire load = !out_valid_reg || out_ready;
+  wire take = samples_valid && load && running_reg;
+  wire [OUT_LANES*SAMPLE_BITS-1:0] beat_data;
+
+  generate
+    if (OUT_LANES == 2) begin : g_pair_out
+      assign beat_data   = samples_data;
+      assign samples_pop = take;
+      wire unused_half = &{1'b0, half_reg};
+    end else begin : g_single_out
+      assign beat_data   = half_reg ? samples_data[SAMPLE_BITS+:SAMPLE_BITS] : samples_data[0+:SAMPLE_BITS];
+      assign samples_pop = take && half_reg;
+    end
+  endgenerate
+
+  wire beat_last = (beat_reg == last_beat_reg);
 
   always @(posedge clk) begin
     if (!rst_n || flush || start) begin
       out_valid_reg <= 1'b0;
       beat_reg <= {BEAT_BITS{1'b0}};
+      half_reg <= 1'b0;
     end else begin
       if (load) out_valid_reg <= take;
-      if (take) beat_reg <= beat_reg + 1'b1;
+      if (take) begin
+        beat_reg <= beat_reg + 1'b1;
+        half_reg <= !half_reg;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (take) begin
-      out_data_reg <= clamped;
+      out_data_reg <= beat_data;
       out_last_reg <= beat_last;
     end
   end
@@ -390,7 +590,9 @@ module icu_inv_dwt #(
   assign done = done_reg;
   assign ecc_error = ecc_error_reg;
 
-  wire unused = &{1'b0, addr_v, addr_block, addr_local, addr_quad, level_busy, low_valid[0], low_ready[LEVELS],
-      low_data[0+:COEF_BITS], node_valid[0], node_ready[LEVELS], node_data[0+:NODE_BITS]};
+  wire unused = &{1'b0, addr_v, addr_block, addr_local, addr_quad, fetch_busy, engine_last, shared_last,
+      unused_engine_context, unused_engine_rows, unused_engine_room, unused_engine_start,
+      unused_engine_pair_context, unused_engine_emits, unused_shared_emit, pairs_ready, unused_pairs_count,
+      samples_ready, region_ready, region_valid[SHARED-1], shared_low_take[SHARED-1]};
 
 endmodule

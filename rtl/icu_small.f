@@ -26,15 +26,13 @@ icu_fwd97_level.v
 icu_fwd97_row.v
 icu_fwd_dwt.v
 icu_hdr_check.v
-icu_inv53_col.v
-icu_inv53_level.v
-icu_inv53_row.v
-icu_inv97_col.v
-icu_inv97_lane.v
-icu_inv97_level.v
-icu_inv97_row.v
+icu_inv_col.v
 icu_inv_dwt.v
+icu_inv_engine.v
 icu_inv_fetch.v
+icu_inv_lane.v
+icu_inv_row.v
+icu_inv_step.v
 icu_job_queue.v
 icu_lane_buffer.v
 icu_lift97_ahead.v

@@ -15,12 +15,10 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 from icu_sim import BUILD_PARAMS, CHECKERS, RTL, run  # noqa: E402
 
-SOURCES = ["icu_inv_dwt.v", "icu_inv_fetch.v", "icu_inv53_level.v", "icu_inv53_col.v", "icu_inv53_row.v",
-           "icu_inv97_level.v", "icu_inv97_col.v", "icu_inv97_row.v", "icu_inv97_lane.v", "icu_lift97_mul.v",
-           "icu_lift97_ahead.v", "icu_lift97_back.v", "icu_dwt_delay.v", "icu_dwt_sat.v", "icu_dwt_linebuf.v",
+SOURCES = ["icu_inv_dwt.v", "icu_inv_fetch.v", "icu_inv_engine.v", "icu_inv_col.v", "icu_inv_lane.v",
+           "icu_inv_row.v", "icu_inv_step.v", "icu_lift97_mul.v", "icu_dwt_delay.v", "icu_dwt_sat.v",
            "icu_tree_addr.v", "icu_fifo.v", "icu_fifo_ram.v", "icu_ram_1r1w.v"]
-CHECKER_FILES = ("icu_inv_dwt_chk.sv", "icu_inv53_level_chk.sv", "icu_inv_fetch_chk.sv",
-                 "icu_inv97_level_chk.sv")
+CHECKER_FILES = ("icu_inv_dwt_chk.sv", "icu_inv_fetch_chk.sv", "icu_tree_addr_chk.sv")
 GENERATORS = ("all_zero_coefficients", "all_zero_samples", "checkerboard", "gradient", "edges", "texture",
               "periodic64", "noise")
 READ_LATENCY = 3
@@ -91,8 +89,9 @@ async def reset(dut):
     await RisingEdge(dut.clk)
 
 
-async def run_segment(dut, params, case, log, uncorr_read=None, release_reset=False, filt="53"):
-    """Reconstruct one segment from its buffer image and compare every sample; returns cycles start to done."""
+async def run_segment(dut, params, case, log, uncorr_read=None, release_reset=False, filt="53", usage=None):
+    """Reconstruct one segment from its buffer image and compare every sample; returns cycles start to done.
+    With a usage dict, also records the cycles of the level-1 engine's first and last issue and its issue count."""
     from icu_model.dwt import inverse
     from icu_model.tree import ram_image, to_tree
 
@@ -157,6 +156,10 @@ async def run_segment(dut, params, case, log, uncorr_read=None, release_reset=Fa
                     f"{case}: sample row {index // width} col {index % width} got {got} expected {expected[index]}"
             received += 1
             assert int(dut.out_last.value) == int(received == beats), f"{case}: out_last wrong at beat {received}"
+        if usage is not None and int(dut.u_level_1.issue.value):
+            usage.setdefault("first", cycles)
+            usage["last"] = cycles
+            usage["issues"] = usage.get("issues", 0) + 1
         if int(dut.done.value):
             done_seen = True
             assert int(dut.ecc_error.value) == int(ecc_expected), f"{case}: ecc_error flag"
@@ -241,26 +244,32 @@ async def inv_reset_mid_segment(dut):
 
 
 @cocotb.test()
-async def inv_full_rate(dut):
-    """Segments without backpressure, to measure samples per clock."""
+async def inv_rates(dut):
+    """Samples per clock of both filters at widths 16, 128 and the build's largest, at one level and with every level
+    active; the level-1 engine must issue a word every ISSUE_INTERVAL cycles once it has started."""
     params = BUILD_PARAMS[os.environ["ICU_BUILD"]]
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     await reset(dut)
     bits = params["SAMPLE_BITS"]
+    interval = 3 - params["SAMPLES_PER_CLOCK"]
     for filt in ("53", "97"):
-        for width in (128, params["MAX_COLUMNS"]):
+        for width in (16, 128, params["MAX_COLUMNS"]):
             for levels in (1, 4):
-                await run_segment(dut, params, (width, levels, bits, "noise", 3, 0, 1.0), dut._log, filt=filt)
+                usage = {}
+                cycles = await run_segment(dut, params, (width, levels, bits, "noise", 3, 0, 1.0), dut._log,
+                                           filt=filt, usage=usage)
+                busy = usage["issues"] * interval / (usage["last"] - usage["first"] + 1)
+                dut._log.info("rate %s W=%d L=%d: %.3f samples/clock over the segment, level-1 engine busy %.3f",
+                              filt, width, levels, 32 * width / cycles, busy)
+                assert busy >= 0.97, f"{filt} W={width} L={levels}: level-1 engine busy only {busy:.3f}"
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_inv_dwt(monkeypatch, build):
-    # the runner refuses the relative results file name of run() while PYTEST_CURRENT_TEST is set
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+def test_inv_dwt(build):
     params = BUILD_PARAMS[build]
     run(name=f"inv_dwt_{build}", toplevel="icu_inv_dwt", sources=[RTL / name for name in SOURCES] +
         [CHECKERS / name for name in CHECKER_FILES],
         test_module="test_inv_dwt", module_dir=Path(__file__).parent,
         parameters={"LANES": params["LANES"], "SAMPLES_PER_CLOCK": params["SAMPLES_PER_CLOCK"],
                     "MAX_COLUMNS": params["MAX_COLUMNS"], "SAMPLE_BITS": params["SAMPLE_BITS"]},
-        checkers=False, extra_env={"ICU_BUILD": build})
+        checkers=False, extra_env={"ICU_BUILD": build}, testcase=os.environ.get("ICU_INV_TESTCASE"))

@@ -47,7 +47,8 @@ module icu_inv_col #(
 
   always @(posedge clk) begin
     control_reg[1] <= {issue_context, issue_addr, issue_kind};
-    for (stage = 2; stage <= LAST_STAGE; stage = stage + 1) control_reg[stage] <= control_reg[stage-1];
+    for (stage = 2; stage <= LAST_STAGE; stage = stage + 1)
+    control_reg[stage] <= control_reg[stage-1];
   end
 
   function [CONTEXT_BITS-1:0] context_at;
@@ -211,7 +212,8 @@ module icu_inv_col #(
 
   always @(posedge clk) begin
     if (!rst_n || clear) out_valid_reg <= 1'b0;
-    else out_valid_reg <= valid_reg[LAST_STAGE] && (last_kind[KIND_EMIT_EVEN] || last_kind[KIND_EMIT_ODD]);
+    else
+      out_valid_reg <= valid_reg[LAST_STAGE] && (last_kind[KIND_EMIT_EVEN] || last_kind[KIND_EMIT_ODD]);
   end
 
   always @(posedge clk) begin

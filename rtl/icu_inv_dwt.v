@@ -34,8 +34,8 @@ module icu_inv_dwt #(
 
   localparam LEVELS = `ICU_MAX_LEVELS;
   localparam OUT_LANES = SAMPLES_PER_CLOCK;
-  // tree address (2) and buffer read (3)
-  localparam RETURN_LATENCY = 5;
+  // grant (1), tree address (2) and buffer read (3)
+  localparam RETURN_LATENCY = 6;
   localparam BEAT_BITS = `ICU_WIDTH_BITS + 5;
   localparam NODE_BITS = SAMPLE_BITS + 15;
   localparam LL_BITS = SAMPLE_BITS + 9;
@@ -56,6 +56,7 @@ module icu_inv_dwt #(
   reg mode53_reg;
   reg bits16_reg;
   reg [2:0] levels_reg;
+  reg [`ICU_WIDTH_BITS-1:0] width_reg;
   reg [LEVELS*COUNT_BITS-1:0] words_reg;
   reg [BEAT_BITS-1:0] last_beat_reg;
 
@@ -67,10 +68,11 @@ module icu_inv_dwt #(
       mode53_reg <= !cfg_filter;
       bits16_reg <= cfg_bits16;
       levels_reg <= cfg_levels;
+      width_reg <= cfg_width;
       // beats of the segment: 32 * W / SAMPLES_PER_CLOCK
       last_beat_reg <= ({cfg_width, 5'd0} >> (OUT_LANES - 1)) - 1'b1;
       for (index = 0; index < LEVELS; index = index + 1)
-        words_reg[index*COUNT_BITS+:COUNT_BITS] <= {2'd0, cfg_width >> (index + 1)};
+      words_reg[index*COUNT_BITS+:COUNT_BITS] <= {2'd0, cfg_width >> (index + 1)};
     end
   end
 
@@ -89,20 +91,24 @@ module icu_inv_dwt #(
   genvar level;
   generate
     for (level = 1; level <= LEVELS; level = level + 1) begin : g_fetch
+      localparam FETCH_DEPTH = ((MAX_COLUMNS >> (level + 1)) < 8) ? 8 : (MAX_COLUMNS >> (level + 1));
+      // level 1 reads an even band row right after the cached odd row, so its
+      // word fifo holds three quarters of a row rather than half
       icu_inv_fetch #(
           .LEVEL      (level),
           .MAX_COLUMNS(MAX_COLUMNS),
           .SAMPLE_BITS(SAMPLE_BITS),
-          .COEF_BITS  (COEF_BITS)
+          .COEF_BITS  (COEF_BITS),
+          .DEPTH      ((level == 1) ? 3 * MAX_COLUMNS / 8 : FETCH_DEPTH)
       ) u_fetch (
           .clk       (clk),
           .rst_n     (rst_n),
           .start     (start && (cfg_levels >= level)),
           .flush     (flush),
-          .cfg_width (cfg_width),
-          .cfg_top   (cfg_levels == level),
-          .cfg_filter(cfg_filter),
-          .cfg_bits16(cfg_bits16),
+          .cfg_width (width_reg),
+          .cfg_top   (levels_reg == level),
+          .cfg_filter(!mode53_reg),
+          .cfg_bits16(bits16_reg),
           .req_valid (req_valid[level-1]),
           .req_grant (req_grant[level-1]),
           .req_band  (req_band[(level-1)*2+:2]),
@@ -150,7 +156,9 @@ module icu_inv_dwt #(
           .count    (count)
       );
 
-      assign region_count[(region-1)*COUNT_BITS+:COUNT_BITS] = {{(COUNT_BITS - $clog2(DEPTH + 1)) {1'b0}}, count};
+      assign region_count[(region-1)*COUNT_BITS+:COUNT_BITS] = {
+        {(COUNT_BITS - $clog2(DEPTH + 1)) {1'b0}}, count
+      };
     end
   endgenerate
 
@@ -212,7 +220,9 @@ module icu_inv_dwt #(
   wire [SHARED-1:0] shared_take;
   wire [SHARED-1:0] shared_low_valid = {1'b0, region_valid[SHARED-1:1]};
   wire [SHARED-1:0] shared_low_take;
-  wire [SHARED*LL_BITS-1:0] shared_low_data = {{LL_BITS{1'b0}}, region_data[LL_BITS+:(SHARED-1)*LL_BITS]};
+  wire [SHARED*LL_BITS-1:0] shared_low_data = {
+    {LL_BITS{1'b0}}, region_data[LL_BITS+:(SHARED-1)*LL_BITS]
+  };
   wire [SHARED-1:0] pair_ok;
   wire [2*SHARED-1:0] need_rows;
   wire [SHARED-1:0] need_room;
@@ -307,8 +317,8 @@ module icu_inv_dwt #(
           .VALUE_BITS(NODE_BITS)
       ) u_sat (
           .magnitude_bits(mode53_reg ? (bits16_reg ? 5'd17 : 5'd13) : (bits16_reg ? 5'd24 : 5'd20)),
-          .in_value      (shared_data[column*NODE_BITS+:NODE_BITS]),
-          .out_value     (limited)
+          .in_value(shared_data[column*NODE_BITS+:NODE_BITS]),
+          .out_value(limited)
       );
 
       assign region_pair[column*LL_BITS+:LL_BITS] = limited[LL_BITS-1:0];
@@ -380,12 +390,21 @@ module icu_inv_dwt #(
     end
   end
 
-  // buffer read arbiter, coarser levels first
+  // buffer read arbiter. Coarser levels go first until the level-1 engine
+  // starts, so that the LL regions fill early, and level 1 goes first after
+  // that, because its even band rows need 1.5 reads a word.
+  reg level1_started_reg;
   reg [2:0] grant_level;
   reg [1:0] grant_band;
   reg [4:0] grant_qrow;
   reg [10:0] grant_qcol;
   integer candidate;
+  integer order;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || start) level1_started_reg <= 1'b0;
+    else if (engine_take_word) level1_started_reg <= 1'b1;
+  end
 
   always @(*) begin
     req_grant   = {LEVELS{1'b0}};
@@ -393,7 +412,8 @@ module icu_inv_dwt #(
     grant_band  = req_band[0+:2];
     grant_qrow  = req_qrow[0+:5];
     grant_qcol  = req_qcol[0+:11];
-    for (candidate = LEVELS - 1; candidate >= 0; candidate = candidate - 1) begin
+    for (order = 0; order < LEVELS; order = order + 1) begin
+      candidate = level1_started_reg ? order : LEVELS - 1 - order;
       if (req_valid[candidate] && req_grant == {LEVELS{1'b0}}) begin
         req_grant   = {{(LEVELS - 1) {1'b0}}, 1'b1} << candidate;
         grant_level = candidate[2:0] + 3'd1;
@@ -404,7 +424,24 @@ module icu_inv_dwt #(
     end
   end
 
-  wire        any_grant = |req_grant;
+  reg grant_valid_reg;
+  reg [2:0] grant_level_reg;
+  reg [1:0] grant_band_reg;
+  reg [4:0] grant_qrow_reg;
+  reg [10:0] grant_qcol_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || start) grant_valid_reg <= 1'b0;
+    else grant_valid_reg <= |req_grant;
+  end
+
+  always @(posedge clk) begin
+    grant_level_reg <= grant_level;
+    grant_band_reg  <= grant_band;
+    grant_qrow_reg  <= grant_qrow;
+    grant_qcol_reg  <= grant_qcol;
+  end
+
   wire        addr_valid;
   wire [ 1:0] addr_v;
   wire [13:0] addr_block;
@@ -418,13 +455,13 @@ module icu_inv_dwt #(
   ) u_tree_addr (
       .clk       (clk),
       .rst_n     (rst_n),
-      .cfg_width (cfg_width),
-      .cfg_levels(cfg_levels),
-      .in_valid  (any_grant),
-      .in_level  (grant_level),
-      .in_band   (grant_band),
-      .in_qrow   (grant_qrow),
-      .in_qcol   (grant_qcol),
+      .cfg_width (width_reg),
+      .cfg_levels(levels_reg),
+      .in_valid  (grant_valid_reg),
+      .in_level  (grant_level_reg),
+      .in_band   (grant_band_reg),
+      .in_qrow   (grant_qrow_reg),
+      .in_qcol   (grant_qcol_reg),
       .out_valid (addr_valid),
       .out_bank  (yr_bank),
       .out_addr  (yr_addr),
@@ -518,8 +555,12 @@ module icu_inv_dwt #(
 
   always @(posedge clk) begin
     if (!rst_n || flush || start) flight_reg <= {($clog2(OUT_DEPTH + 1)) {1'b0}};
-    else flight_reg <= flight_reg + {{($clog2(OUT_DEPTH + 1) - 1) {1'b0}}, engine_emit} -
-        {{($clog2(OUT_DEPTH + 1) - 1) {1'b0}}, clamp_valid_reg};
+    else
+      flight_reg <= flight_reg + {{($clog2(
+          OUT_DEPTH + 1
+      ) - 1) {1'b0}}, engine_emit} - {{($clog2(
+          OUT_DEPTH + 1
+      ) - 1) {1'b0}}, clamp_valid_reg};
   end
 
   assign engine_credit = ({1'b0, flight_reg} + {1'b0, samples_count} < OUT_DEPTH);

@@ -21,8 +21,8 @@ module icu_inv_engine #(
     input wire [                2:0] cfg_levels,
     input wire                       cfg_filter,
 
-    input  wire [           CONTEXTS-1:0] word_valid,
-    output wire [           CONTEXTS-1:0] word_take,
+    input  wire [            CONTEXTS-1:0] word_valid,
+    output wire [            CONTEXTS-1:0] word_take,
     input  wire [CONTEXTS*4*COEF_BITS-1:0] word_data,
 
     input  wire [        CONTEXTS-1:0] low_valid,
@@ -72,7 +72,7 @@ module icu_inv_engine #(
       mode53_reg <= !cfg_filter;
       levels_reg <= cfg_levels;
       for (index = 0; index < CONTEXTS; index = index + 1)
-        words_reg[index*WORD_BITS+:WORD_BITS] <= cfg_width[`ICU_WIDTH_BITS-1:FIRST_LEVEL] >> index;
+      words_reg[index*WORD_BITS+:WORD_BITS] <= cfg_width[`ICU_WIDTH_BITS-1:FIRST_LEVEL] >> index;
     end
   end
 
@@ -148,7 +148,8 @@ module icu_inv_engine #(
       word_reg <= {WORD_BITS{1'b0}};
       wait_reg <= 1'b0;
       pass_reg <= {(CONTEXTS * PASS_BITS) {1'b0}};
-      for (level_index = 0; level_index < CONTEXTS; level_index = level_index + 1) active_reg[level_index] <= ({1'b0, cfg_levels} >= FIRST_LEVEL[3:0] + level_index[3:0]);
+      for (level_index = 0; level_index < CONTEXTS; level_index = level_index + 1)
+      active_reg[level_index] <= ({1'b0, cfg_levels} >= FIRST_LEVEL[3:0] + level_index[3:0]);
     end else begin
       if (begin_pair) begin
         running_reg <= 1'b1;
@@ -203,7 +204,7 @@ module icu_inv_engine #(
 
   always @(*) begin
     for (band = 0; band < 4; band = band + 1)
-      nodes[band*N+:N] = {{(N - COEF_BITS) {word[(band+1)*COEF_BITS-1]}}, word[band*COEF_BITS+:COEF_BITS]} <<
+    nodes[band*N+:N] = {{(N - COEF_BITS) {word[(band+1)*COEF_BITS-1]}}, word[band*COEF_BITS+:COEF_BITS]} <<
           ((band == 0) ? top_shift : detail_shift);
   end
 

@@ -25,10 +25,10 @@ module icu_inv_row #(
   localparam signed [17:0] DELTA = 18'sd116264;
   localparam STEPS = 4;
 
-  wire [        STEPS:0] valid;
-  wire [        STEPS:0] first;
-  wire [        STEPS:0] last;
-  wire [(STEPS+1)*TAG_BITS-1:0] tag;
+  wire [                STEPS:0] valid;
+  wire [                STEPS:0] first;
+  wire [                STEPS:0] last;
+  wire [ (STEPS+1)*TAG_BITS-1:0] tag;
   wire [(STEPS+1)*NODE_BITS-1:0] even;
   wire [(STEPS+1)*NODE_BITS-1:0] odd;
 
@@ -72,9 +72,9 @@ module icu_inv_row #(
   endgenerate
 
   assign out_valid = valid[STEPS];
-  assign out_last = last[STEPS];
-  assign out_tag = tag[STEPS*TAG_BITS+:TAG_BITS];
-  assign out_data = {odd[STEPS*NODE_BITS+:NODE_BITS], even[STEPS*NODE_BITS+:NODE_BITS]};
+  assign out_last  = last[STEPS];
+  assign out_tag   = tag[STEPS*TAG_BITS+:TAG_BITS];
+  assign out_data  = {odd[STEPS*NODE_BITS+:NODE_BITS], even[STEPS*NODE_BITS+:NODE_BITS]};
 
   wire unused_first = &{1'b0, first[STEPS]};
 

@@ -38,6 +38,7 @@ module icu_tree_addr #(
   reg [STRIDE_BITS-1:0] stride_reg;
   reg [STRIDE_BITS-1:0] stride_3_reg;
   reg [1:0] levels_reg;
+  reg [2:0] top_level_reg;
 
   wire [`ICU_WIDTH_BITS-1:0] width_blocks = cfg_width >> cfg_levels;
 
@@ -54,11 +55,12 @@ module icu_tree_addr #(
     stride_reg <= stride;
     stride_3_reg <= stride + {stride[STRIDE_BITS-2:0], 1'b0};
     levels_reg <= cfg_levels[1:0] - 2'd1;
+    top_level_reg <= cfg_levels;
   end
 
   // stage 1: block coordinates and quad
-  wire top_level = (in_level == cfg_levels);
-  wire [1:0] depth = cfg_levels[1:0] - in_level[1:0] - 2'd1;
+  wire top_level = (in_level == top_level_reg);
+  wire [1:0] depth = top_level_reg[1:0] - in_level[1:0] - 2'd1;
   wire [ROW_BITS-1:0] block_row = top_level ? in_qrow : (in_qrow >> depth);
   wire [COL_BITS-1:0] block_col = top_level ? in_qcol : (in_qcol >> depth);
   wire [BLOCK_BITS-1:0] block = block_row * blocks_per_row_reg + {{(BLOCK_BITS - COL_BITS) {1'b0}}, block_col};

@@ -1,4 +1,4 @@
-"""Inverse 5/3 transform against the reference model, fed from a model of the reconstruction buffer."""
+"""Inverse transform of both filters against the reference model, fed from a model of the reconstruction buffer."""
 
 import os
 import random
@@ -18,7 +18,8 @@ from icu_sim import BUILD_PARAMS, CHECKERS, RTL, run  # noqa: E402
 SOURCES = ["icu_inv_dwt.v", "icu_inv_fetch.v", "icu_inv_engine.v", "icu_inv_col.v", "icu_inv_lane.v",
            "icu_inv_row.v", "icu_inv_step.v", "icu_lift97_mul.v", "icu_dwt_delay.v", "icu_dwt_sat.v",
            "icu_tree_addr.v", "icu_fifo.v", "icu_fifo_ram.v", "icu_ram_1r1w.v"]
-CHECKER_FILES = ("icu_inv_dwt_chk.sv", "icu_inv_fetch_chk.sv", "icu_tree_addr_chk.sv")
+CHECKER_FILES = ("icu_inv_dwt_chk.sv", "icu_inv_engine_chk.sv", "icu_inv_fetch_chk.sv", "icu_tree_addr_chk.sv",
+                 "icu_fifo_chk.sv", "icu_fifo_ram_chk.sv")
 GENERATORS = ("all_zero_coefficients", "all_zero_samples", "checkerboard", "gradient", "edges", "texture",
               "periodic64", "noise")
 READ_LATENCY = 3
@@ -156,10 +157,20 @@ async def run_segment(dut, params, case, log, uncorr_read=None, release_reset=Fa
                     f"{case}: sample row {index // width} col {index % width} got {got} expected {expected[index]}"
             received += 1
             assert int(dut.out_last.value) == int(received == beats), f"{case}: out_last wrong at beat {received}"
-        if usage is not None and int(dut.u_level_1.issue.value):
-            usage.setdefault("first", cycles)
-            usage["last"] = cycles
-            usage["issues"] = usage.get("issues", 0) + 1
+        if usage is not None:
+            engine = dut.u_level_1
+            if int(engine.issue.value):
+                usage.setdefault("first", cycles)
+                usage["last"] = cycles
+                usage["issues"] = usage.get("issues", 0) + 1
+            waiting = int(engine.running_reg.value) and not int(engine.wait_reg.value) and int(engine.consume.value)
+            if waiting and "first" in usage:
+                if not int(engine.word_valid.value):
+                    usage["no_word"] = usage.get("no_word", 0) + 1
+                    usage.setdefault("waits_at", []).append(cycles - usage["first"])
+                elif not int(engine.current_top.value) and not int(engine.low_valid.value):
+                    usage["no_low"] = usage.get("no_low", 0) + 1
+                    usage.setdefault("waits_at", []).append(cycles - usage["first"])
         if int(dut.done.value):
             done_seen = True
             assert int(dut.ecc_error.value) == int(ecc_expected), f"{case}: ecc_error flag"
@@ -246,22 +257,33 @@ async def inv_reset_mid_segment(dut):
 @cocotb.test()
 async def inv_rates(dut):
     """Samples per clock of both filters at widths 16, 128 and the build's largest, at one level and with every level
-    active; the level-1 engine must issue a word every ISSUE_INTERVAL cycles once it has started."""
+    active. Once the level-1 engine has taken its first two band rows it must issue a word every ISSUE_INTERVAL
+    cycles to the end of the segment, so the shared engine and the buffer reads keep up with it."""
     params = BUILD_PARAMS[os.environ["ICU_BUILD"]]
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     await reset(dut)
     bits = params["SAMPLE_BITS"]
     interval = 3 - params["SAMPLES_PER_CLOCK"]
+    only = os.environ.get("ICU_RATE_CASE")
     for filt in ("53", "97"):
         for width in (16, 128, params["MAX_COLUMNS"]):
             for levels in (1, 4):
+                if only and only != f"{filt},{width},{levels}":
+                    continue
                 usage = {}
                 cycles = await run_segment(dut, params, (width, levels, bits, "noise", 3, 0, 1.0), dut._log,
                                            filt=filt, usage=usage)
                 busy = usage["issues"] * interval / (usage["last"] - usage["first"] + 1)
-                dut._log.info("rate %s W=%d L=%d: %.3f samples/clock over the segment, level-1 engine busy %.3f",
-                              filt, width, levels, 32 * width / cycles, busy)
-                assert busy >= 0.97, f"{filt} W={width} L={levels}: level-1 engine busy only {busy:.3f}"
+                dut._log.info("rate %s W=%d L=%d: %.3f samples/clock over the segment, level-1 engine busy %.3f, "
+                              "waiting %d cycles for coefficients and %d for the LL region", filt, width, levels,
+                              32 * width / cycles, busy, usage.get("no_word", 0), usage.get("no_low", 0))
+                waits = usage.get("waits_at", [])
+                if waits:
+                    dut._log.info("level-1 waits from cycle %d to %d after its first issue", waits[0], waits[-1])
+                first_passes = 2 * (width // 2) * interval
+                assert not waits or waits[-1] < first_passes, \
+                    f"{filt} W={width} L={levels}: level-1 engine waits at cycle {waits[-1]} after its first issue"
+                assert busy >= 0.99, f"{filt} W={width} L={levels}: level-1 engine busy only {busy:.3f}"
 
 
 @pytest.mark.parametrize("build", ["large", "small"])

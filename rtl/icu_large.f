@@ -21,25 +21,22 @@ icu_enc_search.v
 icu_enc_visit.v
 icu_fifo.v
 icu_fifo_ram.v
-icu_fwd53_col.v
-icu_fwd53_level.v
-icu_fwd53_pack.v
-icu_fwd53_row.v
-icu_fwd97_col.v
-icu_fwd97_lane.v
-icu_fwd97_level.v
-icu_fwd97_row.v
+icu_fwd_col.v
 icu_fwd_dwt.v
+icu_fwd_engine.v
+icu_fwd_lane.v
+icu_fwd_linebuf.v
+icu_fwd_pack.v
+icu_fwd_row.v
+icu_fwd_step.v
 icu_hdr_check.v
-icu_inv53_col.v
-icu_inv53_level.v
-icu_inv53_row.v
-icu_inv97_col.v
-icu_inv97_lane.v
-icu_inv97_level.v
-icu_inv97_row.v
+icu_inv_col.v
 icu_inv_dwt.v
+icu_inv_engine.v
 icu_inv_fetch.v
+icu_inv_lane.v
+icu_inv_row.v
+icu_inv_step.v
 icu_job_queue.v
 icu_lane_buffer.v
 icu_lift97_ahead.v

@@ -40,8 +40,9 @@ module icu_enc_search #(
   localparam CHUNK_INDEX_BITS = (ADDRESS_BITS > CHUNK_BITS) ? (ADDRESS_BITS - CHUNK_BITS) : 1;
   localparam SUMMARIES = KINDS * MASKS;
 
-  reg [WORDS-1:0] map_reg[0:KINDS-1];
-  reg [CHUNKS-1:0] summary_reg[0:SUMMARIES-1];
+  // flat vectors, so that synthesis keeps them as flip-flops rather than inferring a memory
+  reg [KINDS*WORDS-1:0] map_reg;
+  reg [SUMMARIES*CHUNKS-1:0] summary_reg;
 
   // lowest set bit, as eight groups of eight to keep the tree shallow
   function automatic [2:0] first_of_eight;
@@ -117,8 +118,8 @@ module icu_enc_search #(
   wire [CHUNK_INDEX_BITS-1:0] find_chunk = chunk_of(find_address);
   wire [CHUNK_BITS-1:0] find_bit = find_position[CHUNK_BITS-1:0];
   wire [CHUNK-1:0] find_mask_bits = cfg_masks[find_mask*CHUNK+:CHUNK];
-  wire [WORDS-1:0] find_map = map_reg[find_kind];
-  wire [CHUNKS-1:0] find_summary = summary_reg[find_kind*MASKS+{30'd0, find_mask}];
+  wire [WORDS-1:0] find_map = map_reg[find_kind*WORDS+:WORDS];
+  wire [CHUNKS-1:0] find_summary = summary_reg[(find_kind*MASKS+{30'd0, find_mask})*CHUNKS+:CHUNKS];
 
   wire [CHUNK-1:0] current_hits = find_end ? {CHUNK{1'b0}} : (chunk_bits(
       find_map, find_chunk
@@ -150,7 +151,7 @@ module icu_enc_search #(
 
   // written bit of one word
   wire [ADDRESS_BITS-1:0] lookup_address = address_of(lookup_slot, lookup_position);
-  assign lookup_written = map_reg[2][lookup_address];
+  assign lookup_written = map_reg[2*WORDS+lookup_address];
 
   // a chunk with this clock's write and set applied
   wire [ADDRESS_BITS-1:0] write_address = address_of(write_slot, write_position);
@@ -187,32 +188,36 @@ module icu_enc_search #(
   reg [CHUNK-1:0] set_chunk_next[0:KINDS-1];
   always @(*) begin
     for (c = 0; c < KINDS; c = c + 1) begin
-      write_chunk_next[c] = updated(chunk_bits(map_reg[c], write_chunk), write_chunk, c);
-      set_chunk_next[c]   = updated(chunk_bits(map_reg[c], set_chunk), set_chunk, c);
+      write_chunk_next[c] = updated(chunk_bits(map_reg[c*WORDS+:WORDS], write_chunk), write_chunk, c);
+      set_chunk_next[c]   = updated(chunk_bits(map_reg[c*WORDS+:WORDS], set_chunk), set_chunk, c);
     end
   end
 
+  // bit positions in the flat maps
+  wire [31:0] write_index = {{(32 - ADDRESS_BITS) {1'b0}}, write_address};
+  wire [31:0] write_chunk_index = {{(32 - CHUNK_INDEX_BITS) {1'b0}}, write_chunk};
+  wire [31:0] set_chunk_index = {{(32 - CHUNK_INDEX_BITS) {1'b0}}, set_chunk};
+
   integer k;
   integer m;
-  integer s;
   integer b;
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      for (k = 0; k < KINDS; k = k + 1) map_reg[k] <= {WORDS{1'b0}};
-      for (s = 0; s < SUMMARIES; s = s + 1) summary_reg[s] <= {CHUNKS{1'b0}};
+      map_reg <= {(KINDS * WORDS) {1'b0}};
+      summary_reg <= {(SUMMARIES * CHUNKS) {1'b0}};
     end else begin
       for (k = 0; k < KINDS; k = k + 1) begin
-        if (write_valid) map_reg[k][write_address] <= write_bits[k];
+        if (write_valid) map_reg[k*WORDS+write_index] <= write_bits[k];
         for (m = 0; m < MASKS; m = m + 1) begin
           if (write_valid)
-            summary_reg[k*MASKS+m][write_chunk] <= |(write_chunk_next[k] & cfg_masks[m*CHUNK+:CHUNK]);
+            summary_reg[(k*MASKS+m)*CHUNKS+write_chunk_index] <= |(write_chunk_next[k] & cfg_masks[m*CHUNK+:CHUNK]);
           if (set_valid)
-            summary_reg[k*MASKS+m][set_chunk] <= |(set_chunk_next[k] & cfg_masks[m*CHUNK+:CHUNK]);
+            summary_reg[(k*MASKS+m)*CHUNKS+set_chunk_index] <= |(set_chunk_next[k] & cfg_masks[m*CHUNK+:CHUNK]);
         end
       end
       if (set_valid) begin
         for (b = 0; b < 4; b = b + 1) begin
-          if (set_mask[b]) map_reg[1][set_targets[b]] <= 1'b1;
+          if (set_mask[b]) map_reg[WORDS+set_targets[b]] <= 1'b1;
         end
       end
     end

@@ -15,16 +15,12 @@ module icu_dec_buffer_chk #(
     input wire [$clog2(DEPTH+1)-1:0] stored_reg
 );
 
-  // checks start with the first reset, not with the random power-up state
-  reg reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-
   // a word read from the macro always finds room in the output queue
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read_pending_reg && !flush |-> queue_in_ready);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stored_reg <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) read_pending_reg && !flush |-> queue_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) stored_reg <= DEPTH);
 
   // output handshake
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n)
                    out_valid && !out_ready && !flush |=> out_valid && out_data == $past(
       out_data
   ));

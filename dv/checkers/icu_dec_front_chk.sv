@@ -27,29 +27,25 @@ module icu_dec_front_chk (
 
   localparam [4:0] FR_FIELD = 5'd4;
 
-  // checks start with the first reset, not with the random power-up state
-  reg reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-
   // read command handshake
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
                    strm_cmd_valid && !strm_cmd_ready |=> strm_cmd_valid && $stable(
       {strm_cmd_addr, strm_cmd_bytes}
   ));
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) strm_cmd_valid |-> strm_cmd_bytes != 16'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) strm_cmd_valid |-> strm_cmd_bytes != 16'd0);
 
   // words are taken only when present, and never past the available length
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) head_pop |-> head_valid);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) advance |-> {word_index_reg, 4'd0} + 24'd16 < {1'b0, cfg_length[22:0]} ||
+  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) advance |-> {word_index_reg, 4'd0} + 24'd16 < {1'b0, cfg_length[22:0]} ||
                    cfg_length > 32'h007F_FFFF);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) part_push |-> cut_length <= sub_part_max);
+  assert property (@(posedge clk) disable iff (!rst_n) part_push |-> cut_length <= sub_part_max);
 
   // fields are read only at a width the bound allows
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) state_reg == FR_FIELD |-> code_reg <= geo_field_bits);
+  assert property (@(posedge clk) disable iff (!rst_n) state_reg == FR_FIELD |-> code_reg <= geo_field_bits);
 
   // a job starts idle and ends with one of the decoder's status codes
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) start |-> state_reg == 5'd0);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> state_reg == 5'd0);
+  assert property (@(posedge clk) disable iff (!rst_n)
                    done |-> status == 8'h00 || status == 8'h01 || status == 8'h11 || status == 8'h13 || status == 8'h14);
 
 endmodule

@@ -12,8 +12,9 @@ Each property is also written as concurrent SVA in a bound checker, so every sim
 | Harness | Checker (SVA) | Unit under proof |
 |---|---|---|
 | `icu_tree_addr_formal.v` | `dv/checkers/icu_tree_addr_chk.sv` | two copies of `icu_tree_addr` |
-| `icu_enc_lane_formal.v`, `icu_enc_lane_prop.v`, `icu_state_rules_prop.v` | `dv/checkers/icu_formal_rules_chk.sv` | `icu_enc_lane` |
-| `icu_dec_lane_formal.v`, `icu_dec_lane_prop.v`, `icu_state_rules_prop.v` | `dv/checkers/icu_formal_rules_chk.sv` | `icu_dec_lane` |
+| `icu_enc_rules_formal.v`, `icu_state_rules_prop.v` | `dv/checkers/icu_enc_lane_chk.sv`, `dv/checkers/icu_formal_rules_chk.sv` | `icu_enc_decode` and `icu_enc_visit` (rules) |
+| `icu_enc_lane_formal.v`, `icu_enc_lane_prop.v`, `icu_state_rules_prop.v` | as above | `icu_enc_lane` (table, reach) |
+| `icu_dec_lane_formal.v`, `icu_dec_lane_prop.v` | `dv/checkers/icu_dec_decide_chk.sv`, `dv/checkers/icu_dec_lane_chk.sv` | `icu_dec_decide` (rules), `icu_dec_lane` (table, reach) |
 
 ## Tree address map
 
@@ -46,34 +47,21 @@ The cover tasks show that two positions sharing one quad word, the last word of 
 
 ## State-table rules
 
-The rules are checked at the state write-back of each lane: the word a visit read (old), the word under decision (stage), each clock of a multi-clock decision (step) and the word written back (new).
-A word is well formed when every significant node is reached (so each node is in exactly one state), `TYPE_B` appears only on an entry with grandchildren, and entry 0 is never `IDLE`.
+The rules are those of the Chimes-ICU interface specification, section Coding: each node and each set is in exactly one state, a significance bit is never cleared, a set state only moves forward, group sets are never `IDLE`, and an entry leaves `IDLE` only when the set above it splits (a group set for entries 1 to 3, the L set of entry q div 4 otherwise).
+A table word is well formed when its entries and group states keep these rules for their place in the tree (entry 0 holds no set, `TYPE_B` only on an entry with grandchildren, a node reached only when its set has split).
 
-| Property | SVA | Statement |
-|---|---|---|
-| same entry | `stage_entry` | the entry under decision is the one that was loaded |
-| forward | `stage_forward`, `step_forward`, `write_forward` | the set state never decreases, `IDLE` is never left by the entry's own visit, and no significance bit is cleared |
-| one state | `stage_one_state`, `step_one_state`, `write_one_state` | a well-formed old word gives a well-formed new word |
-| tests | `pending_reached`, `pending_d_set`, `pending_l_set` | significance tests still pending in a visit are on reached nodes, the D test only on `TYPE_A`, the L test only on `TYPE_B` (decoder) |
-| loaded word | `load_one_state` | every word a visit reads is well formed |
-
-Grandchildren follow from the quad index of the entry (entry 0 when L is 2 or more, entry q below `4^(L-2)` otherwise), not from the lane's own decode.
-In the encoder the decision takes one clock and the word is written the clock after the entry retires, so the old word moves to a second stage on retire.
-In the decoder a visit lasts several clocks and writes in its last one.
-
-| Task | Lane parameters | Engine | Mode and depth | Notes |
+| Task | Unit and parameters | Engine | Mode and depth | Statement |
 |---|---|---|---|---|
-| `icu_enc_lane.sby rules` | LANES 4, LANE 0, MAX_COLUMNS 64, SAMPLE_BITS 12 | smtbmc bitwuzla | k-induction, depth 4 | every input free, geometry free and held, geometry register checked two clocks after reset |
-| `icu_dec_lane.sby rules` | LANES 4, MAX_COLUMNS 64, SAMPLE_BITS 12, BUFFER_WORDS 16 | smtbmc bitwuzla | k-induction, depth 4 | every input free, including the written flags of the reconstruction buffer |
-| `icu_enc_lane.sby table` | as `rules` | smtbmc yices | BMC from reset, depth 24 | adds `load_one_state` |
-| `icu_dec_lane.sby table` | as `rules`, written flags modelled as the reconstruction store reports them | smtbmc yices | BMC from reset, depth 24 | adds `load_one_state` |
-| `reach` of both lanes | as `table` | smtbmc yices | cover, depth 24 | the first write-back is reached (encoder clock 16, decoder clock 19), and the decoder reads a written entry again at clock 23 |
+| `icu_enc_lane.sby rules` | `icu_enc_decode` and `icu_enc_visit` fed any well-formed table and group words, any phase and level count | smtbmc bitwuzla | k-induction, depth 2 | every element visit of a well-formed word gives a well-formed word, states move forward, no significance bit is cleared, and a child word is activated only by a split |
+| `icu_enc_lane.sby table` | whole lane, LANES 4, MAX_COLUMNS 64, SAMPLE_BITS 12 | smtbmc yices | BMC from reset, depth 16 | every word the lane reads is well formed |
+| `icu_enc_lane.sby reach` | as `table` | smtbmc yices | cover, depth 16 | a group word write-back is reached |
+| `icu_dec_lane.sby rules` | `icu_dec_decide` of a lane with LANES 4, MAX_COLUMNS 64, every input free | smtbmc bitwuzla | k-induction, depth 4 | a visit whose loaded word is well formed keeps it well formed at every clock, refinement changes no state, and a split comes only from an L decision of a `TYPE_B` set |
+| `icu_dec_lane.sby table` | whole lane, as `rules` | smtbmc yices | BMC from reset, depth 14 | every word read is well formed |
+| `icu_dec_lane.sby reach` | as `table` | smtbmc yices | cover, depth 24 | a load, a write-back and a split are reached |
 
-The `rules` proofs are unbounded and hold for any content of the state RAM, so they cover every write-back of every segment.
-Together with the lazily initialised words (well formed by construction) they give the table invariants as long as every read returns the last word written to its entry.
-That read-after-write coherence is only checked by the bounded `table` runs and by `load_one_state` in simulation.
-Within depth 24 the decoder reads one written entry again, while the encoder reads only words that were never written, so its bounded run checks the initial words and the first write-backs.
-Neither proof covers the rule across entries (an entry leaves `IDLE` only when its parent's L set splits), which simulation checks against the reference model.
+The `rules` proofs are unbounded and hold for any content of the state and group RAMs, so they cover every visit of every segment.
+They give the table invariants as long as every read returns the last word written to its address, which is checked only by the bounded `table` runs and by the bound checkers in simulation.
+Neither bounded run reaches a re-read of a written word, and the rule across words (a child word leaves `IDLE` only after its parent's split) is checked in simulation by the bound checkers and against the reference model.
 
 ## Writing harnesses
 

@@ -121,27 +121,27 @@ A test named in the last column is in the repository; where a row says the test 
      - Group sets over four blocks overlapped the root set of entry 0. When the HL group set split, node 1 needed a state while nodes 2 and 3 stayed grouped, and quad 0 had one reached flag, so node 2 could be listed twice or node 1 not at all.
      - serious
      - The group sets replace the root set. Entry 0 holds no set, and nodes 1 to 3 and their sets are reached only through the group set of their band.
-     - ``test_state_invariants_every_pass`` and ``test_one_band_one_block`` (model, L = 1 to 4, each band); lane tests and state-rule proofs of the group table are still to be written.
+     - ``test_state_invariants_every_pass`` and ``test_one_band_one_block`` (model, L = 1 to 4, each band); ``lane_directed`` (encoder lane) and ``directed_sets`` (decoder lane), which compare the state and group tables with the model; the ``rules`` proofs of both lanes in ``make formal``.
    * - R22
      - The look-ahead fetch chose the next table word before a split in the last word of a level phase had set its child word's summary bit, so the new entries were skipped in that plane and the decoder lost sync.
      - serious
      - A split sets its child word's summary bit when the decision is made, and the search is repeated after the last set decision of a phase, a step and a pass.
-     - ``test_split_in_last_word`` and ``test_found_in_last_entry`` (model, cases ``split_in_last_word`` and ``found_in_last_entry``); lane and top-level runs of these cases on both builds are still to be written.
+     - ``test_split_in_last_word`` and ``test_found_in_last_entry`` (model, cases ``split_in_last_word`` and ``found_in_last_entry``); the same cases in ``lane_directed`` (encoder lane) and ``directed_sets`` (decoder lane) on both builds. Top-level runs of these cases are not written.
    * - R23
      - A cut-pass field width taken from the whole parts was known only when the slowest lane finished the pass, so every lane had to finish the cut pass.
      - serious
      - The cut pass's width code and part room depend on the room alone, and the prefix property sets every width code and length field aside.
-     - ``test_budget_and_prefix``, ``test_prefix_inside_one_pass``, ``test_cut_room_steps`` and ``test_cut_pass_lengths`` (model); the throughput run showing lanes stopping at the cut is still to be written.
+     - ``test_budget_and_prefix``, ``test_prefix_inside_one_pass``, ``test_cut_room_steps`` and ``test_cut_pass_lengths`` (model); ``stage_inside_pass`` and ``stage_ladder`` (assembler with lanes, prefix property with every width code and field set aside), whose checker asserts that the lanes are stopped only in a cut pass. No throughput run reports the cut separately.
    * - R24
      - The worst-case part counted only D and L sets (37,760 bits at 32 by 2048), so a lane buffer of that size hung in mid-pass and a field check at that figure rejected valid streams.
      - serious
      - One formula, ``P_v = n_v * T(L) + G_v * U(L)`` (37,856 bits at 32 by 2048 and L = 4), sizes the lane buffers, the geometry bound and the field check.
-     - ``test_every_set_first_pass`` (model, magnitudes 32 to 63 made by the inverse 5/3, at 32 by 2048 with 16-bit samples, 32 by 1024 with 12-bit samples and 32 by 128) and ``test_worst_case_part``.
+     - ``test_every_set_first_pass`` (model, magnitudes 32 to 63 made by the inverse 5/3, at 32 by 2048 with 16-bit samples, 32 by 1024 with 12-bit samples and 32 by 128) and ``test_worst_case_part``; ``lane_worst_case`` (encoder lane, full width on both builds) and ``stage_worst_part`` (assembler, each part equal to ``P_v`` and the width code at w).
    * - R25
      - A table word of four ``TYPE_B`` entries that all split needed four child-word writes and its own write-back on the 1R1W port, which is 0.8 decisions per clock.
      - lesser
      - A per-word activation flag in flip-flops makes a split write no RAM, and the child word's entries read as ``TYPE_A`` on their first read.
-     - The lane rate report on a segment where whole words split in one plane is still to be written.
+     - ``lane_directed`` codes a segment where every D set of a word splits in one plane, and ``directed_sets`` decodes one where every L set of a block splits; the rate of such a segment is reported by ``lane_directed_rate``, which is known to fail (README).
    * - R26
      - Compact length fields were estimated at about 0.9 dB at 32 by 128 and 0.5 bits per sample, against the 0.3 dB scan-order target.
      - lesser
@@ -156,14 +156,14 @@ A test named in the last column is in the repository; where a row says the test 
      - Lane buffers sized by the earlier figures (37,760 bits, and 75,520 for the small build's lane) were below the new worst-case part (37,856 and 75,712), so the worst-case segment hung.
      - serious
      - Lane buffers and decoder input buffers are sized by ``P_v``.
-     - ``test_every_set_first_pass`` (model) gives the part sizes; the worst-case run on both builds is still to be written.
+     - ``test_every_set_first_pass`` (model) gives the part sizes; ``lane_worst_case`` and ``stage_worst_part`` run the worst-case segment at full width on both builds.
    * - R29
      - A group split made entry β of four blocks ``TYPE_A`` in one decision, which is four table words. A per-word activation flag would also have activated entries 0, 2 and 3 and listed D(2) twice, and writing the words costs three extra clocks per split.
      - lesser
      - Entry β reads as ``TYPE_A`` while it is stored ``IDLE`` and its group set is ``DONE``, so a split writes only the group word. The lane bypasses a word rewritten within its pipeline depth.
-     - ``test_one_band_one_block`` (model); the lane state comparison and a rate report where every group set splits in one plane are still to be written.
+     - ``test_one_band_one_block`` (model); ``lane_directed`` and ``directed_sets`` compare the lanes' state and group tables with the model. A rate report where every group set splits in one plane is not written.
    * - R30
      - A decoder lane's group table kept the ``DONE`` states of the previous segment, so a second segment at the same levels lost sync in its first pass.
      - lesser
      - The group table is initialised lazily at the start of every segment, like the state table.
-     - Two segments back to back in one decoder lane at L = 1 and L = 2 are still to be written.
+     - ``directed_sets`` and ``levels_and_widths`` (decoder lane) run many segments back to back in one lane at L = 1 to 4 and compare the group tables with the model; a case whose first segment splits every group set is not written.

@@ -131,7 +131,7 @@ A test named in the last column is in the repository; where a row says the test 
      - A cut-pass field width taken from the whole parts was known only when the slowest lane finished the pass, so every lane had to finish the cut pass.
      - serious
      - The cut pass's width code and part room depend on the room alone, and the prefix property sets every width code and length field aside.
-     - ``test_budget_and_prefix``, ``test_prefix_inside_one_pass``, ``test_cut_room_steps`` and ``test_cut_pass_lengths`` (model); ``stage_inside_pass`` and ``stage_ladder`` (assembler with lanes, prefix property with every width code and field set aside), whose checker asserts that the lanes are stopped only in a cut pass. No throughput run reports the cut separately.
+     - ``test_budget_and_prefix``, ``test_prefix_inside_one_pass``, ``test_cut_room_steps`` and ``test_cut_pass_lengths`` (model); ``stage_inside_pass`` and ``stage_ladder`` (assembler with lanes, prefix property with every width code and field set aside), whose checker asserts that the lanes are stopped only under a budget. No throughput run reports the cut separately.
    * - R24
      - The worst-case part counted only D and L sets (37,760 bits at 32 by 2048), so a lane buffer of that size hung in mid-pass and a field check at that figure rejected valid streams.
      - serious

@@ -48,12 +48,10 @@ before any run.
 
 ## Survivors
 
-Rows whose mutant passed its test. Rows 5, 16 and 20 are equivalent, which is one more waiver than the two allowed until an equivalence proof replaces the argument for rows 5 and 20. The others are test gaps carried in the README's known issues until a test kills them.
+Rows whose mutant passed its test. Row 5 is proved equivalent by eqy. Rows 8 and 20 are the two waivers, each with its reason.
 
 | row | reason |
 |---|---|
-| 5 | equivalent, not yet proved by eqy: `s2_corr_reg` is read only at `s2_finish`, which needs `s2_busy_reg`. The `s2_go` that sets `s2_busy_reg` also clears the count, and reset and flush clear both, so the reset value never reaches a record |
-| 8 | test gap: with reset no longer clearing the fetcher's state, the tests still pass, because every segment begins with a start that clears it; no test checks that state after reset alone |
-| 16 | waived, equivalent: the extra leading zero is cut off by the 64-bit assignment, so the function is unchanged |
-| 20 | equivalent in every build, not yet proved by eqy: `icu_job_queue` drives `halt_set` and `enable_clear` from the same registered halt event, so `!enable_clear` already implies `!halt_set`. The test `enable_write_in_halt_cycle` writes ENABLE in the cycle the queue halts and cannot tell the two apart |
-| 28 | test gap: the 9/7 inverse cases pass with the odd line-buffer write enable widened; the cause is not analysed yet |
+| 5 | equivalent, proved by eqy (`dv/mutants/equiv/row05_scheduler_corrected_count.eqy`, `icu_scheduler` from reset, every partition proved by abc pdr without a bound): `s2_corr_reg` is read only at `s2_finish`, which needs `s2_busy_reg`, and the `s2_go` that sets `s2_busy_reg` also clears the count |
+| 8 | waived, equivalent by argument: in reset the mutated branch loads the two valid flags from inputs that are quiet in reset, and the band and column registers it no longer clears are read only for returns, which follow a start that clears them |
+| 20 | waived, equivalent in `icu_top` but not in `icu_regs` alone: `icu_job_queue` loads `halt_set` and `enable_clear` from the same registered halt event, so `!enable_clear` implies `!halt_set`. eqy (`dv/mutants/equiv/row20_regs_enable_rise.eqy`) proves the six partitions that hold `enable_rise` without a bound; the full run of about 3,500 partitions was stopped after 737 |

@@ -1,4 +1,4 @@
-"""Forward 5/3 transform against the reference model, band by band."""
+"""Forward 5/3 and 9/7 transform against the reference model, band by band."""
 
 import os
 import random
@@ -15,13 +15,12 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 from icu_sim import BUILD_PARAMS, CHECKERS, RTL, run  # noqa: E402
 
-SOURCES = ["icu_fwd_dwt.v", "icu_fwd53_level.v", "icu_fwd53_row.v", "icu_fwd53_col.v", "icu_fwd53_pack.v",
-           "icu_fwd97_level.v", "icu_fwd97_row.v", "icu_fwd97_col.v", "icu_fwd97_lane.v", "icu_lift97_mul.v",
-           "icu_lift97_ahead.v", "icu_lift97_back.v", "icu_dwt_delay.v", "icu_dwt_linebuf.v", "icu_fifo.v",
-           "icu_ram_1r1w.v"]
+SOURCES = ["icu_fwd_dwt.v", "icu_fwd_engine.v", "icu_fwd_row.v", "icu_fwd_step.v", "icu_fwd_col.v",
+           "icu_fwd_lane.v", "icu_fwd_linebuf.v", "icu_fwd_pack.v", "icu_lift97_mul.v", "icu_dwt_delay.v",
+           "icu_fifo.v", "icu_fifo_ram.v", "icu_ram_1r1w.v"]
 BAND_NAMES = ("LL", "HL", "LH", "HH")
-CHECKER_FILES = ("icu_fwd_dwt_chk.sv", "icu_fwd53_level_chk.sv", "icu_fwd53_pack_chk.sv",
-                 "icu_fwd97_level_chk.sv")
+CHECKER_FILES = ("icu_fwd_dwt_chk.sv", "icu_fwd_engine_chk.sv", "icu_fwd_pack_chk.sv", "icu_fifo_chk.sv",
+                 "icu_fifo_ram_chk.sv")
 GENERATORS = ("all_zero_coefficients", "all_zero_samples", "checkerboard", "gradient", "edges", "texture",
               "periodic64", "noise")
 
@@ -247,16 +246,56 @@ async def fwd_full_rate(dut):
     await reset(dut)
     bits = params["SAMPLE_BITS"]
     for filt in ("53", "97"):
-        for width in (128, params["MAX_COLUMNS"]):
+        for width in (16, 128, min(2048, params["MAX_COLUMNS"])):
             for levels in (1, 4):
                 await run_segment(dut, params["SAMPLES_PER_CLOCK"], bits, (width, levels, bits, "noise", 3, 1.0, 0.0),
                                   dut._log, filt=filt)
 
 
+async def watch_first_engine(dut, counts):
+    """Count the cycles in which the level-1 engine waits for the shared engine, and those it waits for the output."""
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.u_first.hold.value):
+            if not int(dut.u_first.u_pack.low_in_ready.value):
+                counts["held"] += 1
+            else:
+                counts["output"] += 1
+        if int(dut.first_busy.value) and int(dut.u_shared.unit_busy_reg.value) and \
+                int(dut.u_shared.unit_level_reg.value) == 3:
+            counts["all_levels"] += 1
+
+
+@cocotb.test()
+async def fwd_keeps_up(dut):
+    """At full input rate the shared engine of levels 2 to 4 never holds up level 1.
+
+    Each level trails the one above by two row pairs, so level 4 starts only after the last low-low row of level 1.
+    The tightest stretch is the end of level 1, whose tail passes hand on low-low rows at a sample per clock while
+    levels 2 and 3 both have rows waiting.
+    """
+    build = os.environ["ICU_BUILD"]
+    params = BUILD_PARAMS[build]
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    await reset(dut)
+    bits = params["SAMPLE_BITS"]
+    counts = {"held": 0, "output": 0, "all_levels": 0}
+    cocotb.start_soon(watch_first_engine(dut, counts))
+    for filt in ("53", "97"):
+        for width in (128, params["MAX_COLUMNS"]):
+            counts.update(held=0, output=0, all_levels=0)
+            await run_segment(dut, params["SAMPLES_PER_CLOCK"], bits, (width, 4, bits, "texture", 5, 1.0, 0.0),
+                              dut._log, filt=filt)
+            dut._log.info("keep-up %s W=%d: level 1 held by the shared engine %d cycles and by the output port %d "
+                          "cycles, level 3 lifted %d cycles while level 1 was still busy", filt, width, counts["held"],
+                          counts["output"], counts["all_levels"])
+            assert counts["all_levels"] > 0, f"{filt} W={width}: level 3 never ran beside level 1"
+            assert counts["held"] == 0, f"{filt} W={width}: level 1 held by levels 2 to 4 for {counts['held']} cycles"
+
+
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_fwd_dwt(monkeypatch, build):
-    # the runner refuses the relative results file name of run() while PYTEST_CURRENT_TEST is set
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+def test_fwd_dwt(build):
     params = BUILD_PARAMS[build]
     run(name=f"fwd_dwt_{build}", toplevel="icu_fwd_dwt", sources=[RTL / name for name in SOURCES] +
         [CHECKERS / name for name in CHECKER_FILES],

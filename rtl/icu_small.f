@@ -7,13 +7,18 @@ icu_dec_buffer.v
 icu_dec_front.v
 icu_dec_lane.v
 icu_dec_visit.v
+icu_dec_decide.v
+icu_dec_update.v
 icu_desc_check.v
 icu_dwt_delay.v
 icu_dwt_linebuf.v
 icu_dwt_sat.v
 icu_enc_geometry.v
 icu_enc_lane.v
-icu_enc_scan.v
+icu_enc_decode.v
+icu_enc_emit.v
+icu_enc_search.v
+icu_enc_visit.v
 icu_fifo.v
 icu_fifo_ram.v
 icu_fwd_col.v

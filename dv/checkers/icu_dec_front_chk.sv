@@ -12,7 +12,7 @@ module icu_dec_front_chk (
     input wire [15:0] strm_cmd_bytes,
     input wire        strm_data_valid,
     input wire        strm_data_ready,
-    input wire [ 3:0] state_reg,
+    input wire [ 4:0] state_reg,
     input wire        head_pop,
     input wire        head_valid,
     input wire        advance,
@@ -20,8 +20,12 @@ module icu_dec_front_chk (
     input wire        part_push,
     input wire [15:0] cut_length,
     input wire [15:0] sub_part_max,
-    input wire [18:0] word_index_reg
+    input wire [18:0] word_index_reg,
+    input wire [ 4:0] code_reg,
+    input wire [ 4:0] geo_field_bits
 );
+
+  localparam [4:0] FR_FIELD = 5'd4;
 
   // checks start with the first reset, not with the random power-up state
   reg reset_seen = 1'b0;
@@ -40,8 +44,11 @@ module icu_dec_front_chk (
                    cfg_length > 32'h007F_FFFF);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) part_push |-> cut_length <= sub_part_max);
 
+  // fields are read only at a width the bound allows
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) state_reg == FR_FIELD |-> code_reg <= geo_field_bits);
+
   // a job starts idle and ends with one of the decoder's status codes
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) start |-> state_reg == 4'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) start |-> state_reg == 5'd0);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    done |-> status == 8'h00 || status == 8'h01 || status == 8'h11 || status == 8'h13 || status == 8'h14);
 

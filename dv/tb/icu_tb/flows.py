@@ -50,17 +50,9 @@ async def expect_int_status(env, mask, value, what):
     return seen
 
 
-def parse_pass_starts(stream, build_geometry=spec.geometry_w):
-    """Body bit offsets of each pass of an unbudgeted stream, read from its length fields."""
-    width = int.from_bytes(stream[4:6], "little")
-    levels = stream[3] >> 1 & 7
-    n_top, final = stream[10], stream[11]
-    w, _ = build_geometry(width, levels)
-    bits = "".join(f"{byte:08b}" for byte in stream[spec.HEADER_BYTES:-spec.CRC_BYTES])
-    starts = []
-    pos = 0
-    for _ in range(max(n_top - final, 0)):
-        starts.append(pos)
-        lengths = [int(bits[pos + v * w:pos + (v + 1) * w], 2) for v in range(4)]
-        pos += 4 * w + sum(lengths)
-    return starts, w
+def stream_parts(stream, build):
+    """Status and the part bits of every pass present, read with the model's parser."""
+    from icu_model import stream as model_stream
+    status, _, _, info = model_stream.parse_stream(bytes(stream), complete=True, build=build, decode=False)
+    parts = "".join("".join(map(str, part)) for passes in info.passes for part in passes)
+    return status, parts, len(info.passes)

@@ -107,7 +107,7 @@ HEADER_BYTES = 16
 CRC_BYTES = 4
 MIN_BUDGET = HEADER_BYTES + CRC_BYTES
 SYNC = 0x5A1C
-FORMAT_VERSION = 1
+FORMAT_VERSION = 2
 JOB_ENCODE = 0
 JOB_DECODE = 1
 
@@ -135,26 +135,17 @@ def roundup16(value):
     return (value + 15) & ~15
 
 
-def geometry_w(width, levels):
-    """Length-field width w and per-sub-stream part limits (Stream format)."""
-    nblocks = 32 * width // 4 ** levels
-    per_block = 2 * 4 ** levels + 4 ** (levels - 1) + (4 ** (levels - 2) if levels >= 2 else 0)
-    s = (nblocks + 3) // 4
-    counts = [0, 0, 0, 0]
-    for b in range(nblocks):
-        digits, x = 0, b
-        while x:
-            digits += x % 4
-            x //= 4
-        counts[digits % 4] += 1
-    part_max = [n * per_block for n in counts]
-    return (s * per_block).bit_length(), part_max
+def stream_geometry(width, levels):
+    """Width code bits c, length-field bound w and largest part P_v of each sub-stream."""
+    from icu_model import tree
+    geo = tree.geometry(width, levels)
+    return geo.code_bits, geo.w, [geo.part_max(v) for v in range(4)]
 
 
 def worst_stream_bytes(width, levels, bits, budget):
-    """Worst-case stream size used by the ring-fit descriptor check."""
+    """Worst-case stream size, rounded up to a beat, that the ring-fit check compares with OUT_SIZE - 16."""
     if budget:
         return roundup16(budget)
-    w, part_max = geometry_w(width, levels)
-    body_bits = mag_bits(bits) * (4 * w + sum(part_max))
+    code, w, part_max = stream_geometry(width, levels)
+    body_bits = mag_bits(bits) * (code + 4 * w + sum(part_max))
     return roundup16(HEADER_BYTES + CRC_BYTES + (body_bits + 7) // 8)

@@ -335,6 +335,17 @@ async def top_descriptor_errors(dut):
     over = driver.expect(driver.encode_job(samples, budget=driver.out_size - 16 + 1), spec.ST_DESC_ERROR)
     await driver.run([too_big, fits, over], 1_000_000)
     await driver.check_final_pointers()
+
+    # unbudgeted worst case exactly at the ring limit, then one beat over it
+    samples = segment(env, "texture", 32)
+    worst = spec.worst_stream_bytes(32, 4, bits, 0)
+    for out_size, status in ((worst + 16, None), (worst, spec.ST_DESC_ERROR)):
+        await env.apb.write(spec.CTRL, 0)
+        driver.out_size = out_size
+        await driver.configure()
+        job = driver.expect(driver.encode_job(samples, decode_back=False), status)
+        await driver.run([job], 1_000_000)
+        await driver.check_final_pointers()
     env.finish()
 
 

@@ -1,5 +1,6 @@
 """Top-level tests: decode-only jobs, abort, the budget ladder and throughput."""
 
+import zlib
 from pathlib import Path
 
 import cocotb
@@ -7,7 +8,7 @@ import pytest
 
 from icu_tb import expect, launch, spec
 from icu_tb.driver import DQ_BASE, OUT_BASE
-from icu_tb.flows import bring_up, parse_pass_starts, record_write_cycle, segment
+from icu_tb.flows import bring_up, record_write_cycle, segment, stream_parts
 from icu_tb.params import Case, params
 from icu_tb.samples import flat
 
@@ -45,10 +46,9 @@ async def top_decode_prefix(dut):
     env, driver = await bring_up(dut, dq_size=64, cq_size=64)
     stream, info = model_stream(env, "texture", budget=900)
     full, _ = model_stream(env, "edges", budget=0, final=3)
-    w = spec.geometry_w(128, 4)[0]
     body = spec.HEADER_BYTES
-    first_part = body + (4 * w) // 8 + 2
-    lengths = sorted({0, 1, 8, 15, 16, 17, body + 1, body + (4 * w) // 8 - 1, first_part, 200, 450, 700,
+    fields_end = body + info.field_spans[0][1] // 8
+    lengths = sorted({0, 1, 8, 15, 16, 17, body + 1, fields_end - 1, fields_end, fields_end + 2, 200, 450, 700,
                       len(stream) - 5, len(stream) - 4, len(stream) - 3, len(stream) - 2, len(stream) - 1})
     jobs = []
     for length in lengths:
@@ -75,7 +75,7 @@ async def top_decode_corrupt_header(dut):
     mag = spec.mag_bits(bits)
     corruptions = [
         ("sync low byte", 0, 0x1D, 1), ("sync high byte", 1, 0x5B, 1), ("version 0", 2, 0, 1),
-        ("version 2", 2, 2, 1), ("reserved bits of byte 3", 3, stream[3] | 0x80, 1),
+        ("version 1", 2, 1, 1), ("version 3", 2, 3, 1), ("reserved bits of byte 3", 3, stream[3] | 0x80, 1),
         ("levels 0", 3, stream[3] & ~0xE, 1), ("levels 5", 3, (stream[3] & ~0xE) | 5 << 1, 1),
         ("levels 7", 3, (stream[3] & ~0xE) | 7 << 1, 1),
         ("width 0", 4, 0, 2), ("width 8", 4, 8, 2), ("width 40", 4, 40, 2),
@@ -105,35 +105,64 @@ async def top_decode_corrupt_header(dut):
     env.finish()
 
 
-def set_length_field(stream, sub, value, flip_bit=None):
-    """Rewrite (or flip one bit of) length field `sub` of the first pass."""
-    width = int.from_bytes(stream[4:6], "little")
-    levels = stream[3] >> 1 & 7
-    w, _ = spec.geometry_w(width, levels)
-    bits = [int(b) for byte in stream[spec.HEADER_BYTES:] for b in f"{byte:08b}"]
-    start = sub * w
-    if flip_bit is None:
-        bits[start:start + w] = [int(b) for b in f"{value:0{w}b}"]
+def rewrite_fields(stream, info, lengths=None, width=None, flip_bit=None, fix_crc=False):
+    """Stream whose first pass has new length fields at a new width code, or one field bit flipped."""
+    code = spec.stream_geometry(int.from_bytes(stream[4:6], "little"), stream[3] >> 1 & 7)[0]
+    start, end = info.field_spans[0]
+    bits = [int(b) for byte in stream[spec.HEADER_BYTES:-spec.CRC_BYTES] for b in f"{byte:08b}"]
+    bits = bits[:info.body_bits]
+    old_width = info.pass_widths[0]
+    old_lengths = []
+    for v in range(4):
+        field = bits[start + code + v * old_width:start + code + (v + 1) * old_width]
+        old_lengths.append(int("".join(map(str, field)) or "0", 2))
+    if flip_bit is not None:
+        bits[start + code + old_width + flip_bit] ^= 1
     else:
-        bits[start + flip_bit] ^= 1
+        lengths = old_lengths if lengths is None else lengths
+        width = old_width if width is None else width
+        fields = [int(b) for b in f"{width:0{code}b}"]
+        for length in lengths:
+            fields += [int(b) for b in f"{length:0{width}b}"] if width else []
+        bits = bits[:start] + fields + bits[end:]
+    bits += [0] * (-len(bits) % 8)
     body = bytes(int("".join(map(str, bits[k:k + 8])), 2) for k in range(0, len(bits), 8))
-    return stream[:spec.HEADER_BYTES] + body
+    crc = stream[-spec.CRC_BYTES:]
+    if fix_crc:
+        crc = zlib.crc32(stream[:spec.HEADER_BYTES] + body).to_bytes(4, "little")
+    return stream[:spec.HEADER_BYTES] + body + crc
 
 
 @cocotb.test()
 async def top_decode_length_fields(dut):
     env, driver = await bring_up(dut, dq_size=32, cq_size=32)
-    stream, _ = model_stream(env, "texture", budget=0, final=2)
-    _, part_max = spec.geometry_w(128, 4)
-    w = spec.geometry_w(128, 4)[0]
+    stream, info = model_stream(env, "texture", budget=0, final=2)
+    code, w, part_max = spec.stream_geometry(128, 4)
+    width = info.pass_widths[0]
+    env.check(width >= 2, f"first pass of the test stream has width code {width}")
     jobs = []
+
+    # a length above P_v, written at the smallest width that holds it
     for sub in range(4):
-        oversized = set_length_field(stream, sub, part_max[sub] + 1)
+        lengths = [0, 0, 0, 0]
+        lengths[sub] = part_max[sub] + 1
+        oversized = rewrite_fields(stream, info, lengths, width=lengths[sub].bit_length())
         jobs.append(driver.expect(driver.decode_job(oversized, complete=False), spec.ST_STREAM_ERROR))
-    jobs.append(driver.expect(driver.decode_job(set_length_field(stream, 0, (1 << w) - 1), complete=True),
-                              spec.ST_STREAM_ERROR))
-    for bit in (w - 1, w // 2, 0):
-        flipped = set_length_field(stream, 1, 0, flip_bit=bit)
+    jobs.append(driver.expect(driver.decode_job(rewrite_fields(stream, info, [(1 << w) - 1] * 4, width=w),
+                                                complete=True), spec.ST_STREAM_ERROR))
+
+    # width codes above w
+    for code_value in range(w + 1, min(1 << code, w + 3)):
+        bad = rewrite_fields(stream, info, [0, 0, 0, 0], width=code_value)
+        jobs.append(driver.expect(driver.decode_job(bad, complete=False), spec.ST_STREAM_ERROR))
+
+    # the same lengths at the widest width code, with a CRC that matches: decodes like the original
+    wide = rewrite_fields(stream, info, width=w, fix_crc=True)
+    jobs.append(driver.expect(driver.decode_job(wide, complete=True), spec.ST_OK))
+    jobs.append(driver.expect(driver.decode_job(wide, complete=False), spec.ST_OK))
+
+    for bit in (width - 1, width // 2, 0):
+        flipped = rewrite_fields(stream, info, flip_bit=bit)
         job = driver.expect(driver.decode_job(flipped, complete=True))
         env.check(job.expected.status == spec.ST_STREAM_ERROR, f"model accepts a flipped length bit {bit}")
         jobs.append(job)
@@ -252,15 +281,6 @@ async def top_abort_mid_segment(dut):
 
 
 # budget ladder
-def masked_bits(stream, starts, w):
-    """Body bits with the cut pass's length fields set aside, as a string."""
-    body = "".join(f"{byte:08b}" for byte in stream[spec.HEADER_BYTES:-spec.CRC_BYTES])
-    room = len(body)
-    cut = max((s for s in starts if s <= room), default=0)
-    hide = range(cut, min(cut + 4 * w, room))
-    return "".join("x" if k in hide else bit for k, bit in enumerate(body))
-
-
 @cocotb.test()
 async def top_budget_ladder(dut):
     env, driver = await bring_up(dut, dq_size=32, cq_size=32)
@@ -268,22 +288,27 @@ async def top_budget_ladder(dut):
     budgets = [20, 21, 23, 24, 25, 30, 40, 64, 100, 177, 256, 400, 640, 1000, 1600, 0]
     jobs = [driver.encode_job(samples, budget=b, decode_back=(k % 3 == 0), tag=0x777) for k, b in enumerate(budgets)]
     await driver.run(jobs, 6_000_000)
-    streams = {job.budget: job.ring_stream for job in jobs if job.ring_stream}
+    streams = {job.budget: (job.ring_stream, job.record) for job in jobs if job.ring_stream and job.record}
     env.check(len(streams) == len(budgets), "not every budget gave a committed stream")
-    full = streams.get(0)
-    if full:
-        starts, w = parse_pass_starts(full)
-        full_bits = "".join(f"{byte:08b}" for byte in full[spec.HEADER_BYTES:-spec.CRC_BYTES])
-        for budget, stream in sorted(streams.items()):
-            if not budget:
-                continue
+
+    # parts at each budget are a bit prefix of the parts at the next larger budget
+    ladder = sorted((b for b in streams if b), key=int) + ([0] if 0 in streams else [])
+    previous = None
+    for budget in ladder:
+        stream, record = streams[budget]
+        status, parts, passes = stream_parts(stream, env.build)
+        env.check(status == spec.ST_OK, f"budget {budget}: the committed stream parses with status 0x{status:02x}")
+        env.check(stream[:12] == streams[ladder[-1]][0][:12], f"budget {budget}: header differs outside the budget")
+        if budget:
             env.check(len(stream) <= budget, f"budget {budget}: stream of {len(stream)} bytes")
-            env.check(stream[:12] == full[:12], f"budget {budget}: header differs outside the budget field")
-            mine = masked_bits(stream, starts, w)
-            for k, bit in enumerate(mine):
-                if bit != "x" and k < len(full_bits) and bit != full_bits[k]:
-                    env.error(f"budget {budget}: body bit {k} differs from the unbudgeted stream")
-                    break
+            env.check(not record.cut or len(stream) == budget,
+                      f"budget {budget}: cut stream of {len(stream)} bytes")
+        if previous:
+            smaller, smaller_parts, smaller_passes = previous
+            env.check(parts.startswith(smaller_parts),
+                      f"budget {budget}: parts are not a continuation of the parts at budget {smaller}")
+            env.check(passes >= smaller_passes, f"budget {budget}: {passes} passes, {smaller_passes} at {smaller}")
+        previous = (budget, parts, passes)
     env.finish()
 
 

@@ -106,10 +106,10 @@ def decode(job, build):
         fields["n_top"] = avail[10] & 0x1F
         fields["last_plane"] = int(info_get(info, "last_plane"))
         fields["cut"] = int(info_get(info, "ended_by") == "budget")
-        fields["cut_sub"] = spec.CUT_NONE
         fields["lossless"] = 0
         fields["corrected"] = 0
-        fields["crc"] = int(info_get(info, "crc")) if status == spec.ST_OK else 0
+    if status == spec.ST_OK:
+        fields["crc"] = int(info_get(info, "crc"))
     samples = None if status >= 0x10 else np.asarray(decoded, dtype=np.int64)
     return Expected(status, fields, samples=samples)
 

@@ -4,6 +4,8 @@ from dataclasses import dataclass
 
 import pytest
 
+MAXPLANE_OVERWRITE = "the max-plane checker reports a child word overwritten before its parent read it (L = 1 and 2)"
+
 
 @dataclass
 class Case:

@@ -19,6 +19,7 @@ CASES = {
     "top_reset_first_cycle": Case(builds=("small", "large")),
     "top_reset_mid_fetch": Case(builds=("small", "large")),
     "top_descriptor_errors": Case(builds=("small", "large")),
+    "top_ring_fit_worst_case": Case(builds=("small", "large")),
     "top_record_order": Case(builds=("small", "large")),
     "top_completion_ring_full": Case(),
     "top_s1_buffers": Case(),
@@ -335,16 +336,27 @@ async def top_descriptor_errors(dut):
     over = driver.expect(driver.encode_job(samples, budget=driver.out_size - 16 + 1), spec.ST_DESC_ERROR)
     await driver.run([too_big, fits, over], 1_000_000)
     await driver.check_final_pointers()
+    env.finish()
 
-    # unbudgeted worst case exactly at the ring limit, then one beat over it
+
+@cocotb.test()
+async def top_ring_fit_worst_case(dut):
+    env, driver = await bring_up(dut)
+    bits = env.params["SAMPLE_BITS"]
     samples = segment(env, "texture", 32)
     worst = spec.worst_stream_bytes(32, 4, bits, 0)
-    for out_size, status in ((worst + 16, None), (worst, spec.ST_DESC_ERROR)):
+
+    # a roomy ring, then the unbudgeted worst case one beat over the ring limit and exactly at it
+    for out_size, status in ((8192, None), (worst, spec.ST_DESC_ERROR), (worst + 16, None)):
         await env.apb.write(spec.CTRL, 0)
         driver.out_size = out_size
         await driver.configure()
         job = driver.expect(driver.encode_job(samples, decode_back=False), status)
-        await driver.run([job], 1_000_000)
+        try:
+            await driver.run([job], 300_000)
+        except AssertionError as error:
+            env.error(f"OUT_SIZE {out_size} (worst case {worst} bytes): {error}")
+            break
         await driver.check_final_pointers()
     env.finish()
 

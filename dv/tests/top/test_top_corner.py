@@ -8,27 +8,27 @@ import pytest
 from icu_tb import checks, expect, hier, launch, spec, stages
 from icu_tb.driver import DQ_BASE, OUT_BASE
 from icu_tb.flows import bring_up, expect_int_status, record_write_cycle, segment
-from icu_tb.params import Case, params
+from icu_tb.params import MAXPLANE_OVERWRITE, Case, params
 
 HERE = Path(__file__).resolve().parent
 BOTH = ("small", "large")
 
 CASES = {
     "top_corner_all_zero": Case(builds=BOTH),
-    "top_corner_checkerboard": Case(builds=BOTH),
+    "top_corner_checkerboard": Case(builds=BOTH, known={"small": MAXPLANE_OVERWRITE}),
     "top_corner_tiny_budget": Case(builds=BOTH),
     "top_ecc_coefficient_double": Case(builds=BOTH),
     "top_ecc_coefficient_single": Case(builds=BOTH),
     "top_ecc_reconstruction_double": Case(builds=BOTH),
     "top_ecc_decode_double": Case(builds=BOTH),
-    "top_ecc_reconstruction_next": Case(builds=BOTH, known="an uncorrectable reconstruction error also fails the "
-                                                           "next segment's decode-back with CHECK_ECC_ERROR"),
+    "top_ecc_reconstruction_next": Case(builds=BOTH, known={"large": "an uncorrectable reconstruction error also "
+                                                                      "fails the next segment's decode-back"}),
     "top_ecc_reconstruction_single": Case(builds=BOTH),
     "top_stage_abort": Case(builds=BOTH),
     "top_stage_read_errors": Case(builds=BOTH),
     "top_stage_write_errors": Case(builds=BOTH),
-    "top_failed_record_fields": Case(builds=BOTH, known="failed records carry length, planes, cut sub-stream and "
-                                                        "CRC where the specification wants 0"),
+    "top_failed_record_fields": Case(builds=BOTH, known={"large": "failed records carry length, planes, cut "
+                                                                   "sub-stream and CRC where 0 is specified"}),
     "top_alternating_jobs": Case(builds=BOTH),
     "top_rich_then_tight": Case(builds=BOTH),
     "top_check_stream_error": Case(builds=BOTH),

@@ -15,7 +15,8 @@ from icu_tb.samples import flat
 HERE = Path(__file__).resolve().parent
 
 CASES = {
-    "top_decode_prefix": Case(builds=("small", "large")),
+    "top_decode_prefix": Case(builds=("small", "large"), known="decode records carry cut sub-stream 4 after a "
+                              "budget cut and a CRC for a TRUNCATED prefix, where 7 and 0 are specified"),
     "top_decode_corrupt_header": Case(builds=("small", "large")),
     "top_decode_length_fields": Case(),
     "top_decode_flat_and_empty": Case(),
@@ -60,6 +61,13 @@ async def top_decode_prefix(dut):
     jobs.append(driver.expect(driver.decode_job(full, length=len(full) - 1)))
     # the stream followed by unrelated bytes, no complete flag: the CRC follows the final pass
     jobs.append(driver.expect(driver.decode_job(full + bytes(64), complete=False)))
+
+    # decode records carry cut sub-stream 7, and a prefix carries no CRC
+    for job in jobs:
+        if job.expected.status < 0x10:
+            job.expected.fields["cut_sub"] = spec.CUT_NONE
+        if job.expected.status == spec.ST_TRUNCATED:
+            job.expected.fields["crc"] = 0
     await driver.run(jobs, 4_000_000)
     statuses = {job.record.status for job in jobs if job.record}
     env.check({spec.ST_OK, spec.ST_TRUNCATED, spec.ST_HEADER_ERROR} <= statuses,

@@ -4,7 +4,7 @@ from dataclasses import dataclass
 
 import pytest
 
-MAXPLANE_OVERWRITE = "the max-plane checker reports a child word overwritten before its parent read it (L = 1 and 2)"
+MAXPLANE_OVERWRITE = "the max-plane checker fires child_not_overwritten during ingest and stops the simulation"
 
 
 @dataclass

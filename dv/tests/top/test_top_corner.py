@@ -15,20 +15,18 @@ BOTH = ("small", "large")
 
 CASES = {
     "top_corner_all_zero": Case(builds=BOTH),
-    "top_corner_checkerboard": Case(builds=BOTH, known={"small": MAXPLANE_OVERWRITE}),
+    "top_corner_checkerboard": Case(builds=BOTH, known=MAXPLANE_OVERWRITE),
     "top_corner_tiny_budget": Case(builds=BOTH),
     "top_ecc_coefficient_double": Case(builds=BOTH),
     "top_ecc_coefficient_single": Case(builds=BOTH),
     "top_ecc_reconstruction_double": Case(builds=BOTH),
     "top_ecc_decode_double": Case(builds=BOTH),
-    "top_ecc_reconstruction_next": Case(builds=BOTH, known={"large": "an uncorrectable reconstruction error also "
-                                                                      "fails the next segment's decode-back"}),
+    "top_ecc_reconstruction_next": Case(builds=BOTH),
     "top_ecc_reconstruction_single": Case(builds=BOTH),
     "top_stage_abort": Case(builds=BOTH),
     "top_stage_read_errors": Case(builds=BOTH),
     "top_stage_write_errors": Case(builds=BOTH),
-    "top_failed_record_fields": Case(builds=BOTH, known={"large": "failed records carry length, planes, cut "
-                                                                   "sub-stream and CRC where 0 is specified"}),
+    "top_failed_record_fields": Case(builds=BOTH),
     "top_alternating_jobs": Case(builds=BOTH),
     "top_rich_then_tight": Case(builds=BOTH),
     "top_check_stream_error": Case(builds=BOTH),

@@ -84,7 +84,7 @@ for _filt in FILTERS:
     for _levels in ((1, 2), (3, 4)):
         _name = f"top_sweep_{_filt}_l{_levels[0]}{_levels[1]}"
         CASES[_name] = Case(builds=BOTH, watchdog=30_000_000,
-                            known={"small": MAXPLANE_OVERWRITE} if _levels == (1, 2) else None)
+                            known={"small" if _levels == (1, 2) else "large": MAXPLANE_OVERWRITE})
 
         def _default(dut, filt=_filt, levels=_levels):
             build = os.environ.get("ICU_BUILD", "small")

@@ -54,5 +54,5 @@ def stream_parts(stream, build):
     """Status and the part bits of every pass present, read with the model's parser."""
     from icu_model import stream as model_stream
     status, _, _, info = model_stream.parse_stream(bytes(stream), complete=True, build=build, decode=False)
-    parts = "".join("".join(map(str, part)) for passes in info.passes for part in passes)
+    parts = "".join("".join(map(str, part)) for pass_parts in info.passes for part in pass_parts)
     return status, parts, len(info.passes)

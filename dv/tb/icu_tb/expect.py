@@ -104,6 +104,10 @@ def decode(job, build):
     if status < 0x10:
         fields["length"] = int(info_get(info, "consumed"))
         fields["n_top"] = avail[10] & 0x1F
+        fields["last_plane"] = int(info_get(info, "last_plane"))
+        fields["cut"] = int(info_get(info, "ended_by") == "budget")
+        fields["lossless"] = 0
+        fields["corrected"] = 0
     if status == spec.ST_OK:
         fields["crc"] = int(info_get(info, "crc"))
     samples = None if status >= 0x10 else np.asarray(decoded, dtype=np.int64)

@@ -4,6 +4,8 @@ from dataclasses import dataclass
 
 import pytest
 
+MAXPLANE_OVERWRITE = "the max-plane checker fires child_not_overwritten during ingest and stops the simulation"
+
 
 @dataclass
 class Case:

@@ -1,10 +1,10 @@
 #!/usr/bin/env python3
 """Apply each row of table.md to a copy of the repository and run its test.
 
-A failing test kills the mutant, and so do the testbench's cycle watchdog and a checker assertion. Every test is first
-run on the unchanged RTL. The run fails when a mutant survives without a reason in the survivor list, and also when a
-row cannot be judged: its line is gone, it does not build, its run passes the wall-clock limit, or its test fails on
-the unchanged RTL. Rows run only from a table that is committed unchanged.
+A failing test kills the mutant, and so do the testbench's cycle watchdog and a checker assertion. A run stopped by the
+wall-clock limit is no kill, so that mutant survives. Every test is first run on the unchanged RTL. The run fails when
+a mutant survives without a reason in the survivor list, and also when a row cannot be judged: its line is gone, it
+does not build, or its test fails on the unchanged RTL. Rows run only from a table that is committed unchanged.
 """
 
 import argparse
@@ -144,8 +144,9 @@ def main():
             return mutant, problem
         outcome, output = run_test(repo, mutant["test"], WORK / f"row{mutant['row']}" / "build", args.timeout)
         (WORK / f"row{mutant['row']}" / "log.txt").write_text(output)
+        # a run stopped by the wall-clock limit is no kill, so its mutant survives
         verdict = {"failed": "killed", "watchdog": "killed (watchdog)", "assertion": "killed (assertion)",
-                   "passed": "SURVIVED"}.get(outcome, outcome)
+                   "passed": "SURVIVED", "timeout": "SURVIVED"}.get(outcome, outcome)
         if verdict == "SURVIVED" and mutant["row"] in known:
             verdict = f"survived, listed: {known[mutant['row']]}"
         return mutant, verdict

@@ -90,7 +90,10 @@ coverage: tools-test
 	if [ "$(COVERAGE)" != 1 ] || [ -z "$(filter test,$(MAKECMDGOALS))" ]; then \
 	  $(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
 	fi; \
-	$(PYTHON) dv/coverage/report.py $(if $(filter 1,$(COVERAGE_WAIVERS)),--waivers) || status=1; \
+	verdict=0; $(PYTHON) dv/coverage/report.py $(if $(filter 1,$(COVERAGE_WAIVERS)),--waivers) || verdict=1; \
+	if [ $$verdict -ne 0 ] && [ "$(COVERAGE_ADVISORY)" = 1 ]; then \
+	  echo "coverage: FAIL, reported only because COVERAGE_ADVISORY=1"; \
+	elif [ $$verdict -ne 0 ]; then status=1; fi; \
 	exit $$status
 
 psnr:

@@ -57,4 +57,4 @@ Rows whose mutant passed its test, or whose run reached the wall-clock limit. Ro
 | 20 | waived, equivalent in `icu_top` but not in `icu_regs` alone: `icu_job_queue` loads `halt_set` and `enable_clear` from the same registered halt event, so `!enable_clear` implies `!halt_set`. eqy (`dv/mutants/equiv/row20_regs_enable_rise.eqy`) proves the six partitions that hold `enable_rise` without a bound; the full run of about 3,500 partitions was stopped after 737 |
 | 35 | equivalent, proved by eqy (`dv/mutants/equiv/row35_dec_update_valid_reset.eqy`, `icu_dec_update` from reset, abc pdr without a bound): the narrower zero constant is zero-extended to the register's width, so the reset value is unchanged |
 | 37 | test gap: the mutated loop never ends within one evaluation, so the simulation stalls inside one clock, no cycle watchdog or check can fire and the run ends at the wall-clock limit, which is no kill |
-| 38 | test gap: the length-field limit at L = 1 then takes the L = 2 branch; no decoder test checks a field just above the part bound at L = 1 |
+| 38 | test gap: the part bound then takes the L = 4 formula at L = 1 and the L = 1 formula at L = 2, and the row's test (`corrupted_headers`) has no stream at L = 1 or 2 with a field near the bound |

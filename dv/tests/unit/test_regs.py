@@ -585,7 +585,7 @@ async def ring_fit(dut):
     params = BUILD_PARAMS[bench.build]
     cases = []
     for width, levels, bits16 in [(128, 4, 0), (2048, 4, 1), (1024, 1, 0), (48, 4, 0), (80, 3, 1), (16, 2, 0),
-                                  (1008, 4, 0), (336, 1, 1)]:
+                                  (1008, 4, 0), (336, 1, 1), (32, 4, 0), (32, 4, 1)]:
         if width > params["MAX_COLUMNS"] or (bits16 and params["SAMPLE_BITS"] != 16):
             continue
         cases.append((width, levels, bits16))

@@ -154,6 +154,9 @@ class Driver:
         await self.apb.write(spec.OUT_BASE, OUT_BASE)
         await self.apb.write(spec.OUT_SIZE, self.out_size)
         await self.apb.write(spec.OUT_RPTR, 0)
+        # a size write clears only the indices the unit owns, so the tails of an earlier set-up go too
+        await self.apb.write(spec.DQ_TAIL, 0)
+        await self.apb.write(spec.CQ_TAIL, 0)
         await self.apb.write(spec.INT_ENABLE, int_enable)
         if enable:
             await self.apb.write(spec.CTRL, spec.CTRL_ENABLE)

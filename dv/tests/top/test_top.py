@@ -19,8 +19,7 @@ CASES = {
     "top_reset_first_cycle": Case(builds=("small", "large")),
     "top_reset_mid_fetch": Case(builds=("small", "large")),
     "top_descriptor_errors": Case(builds=("small", "large")),
-    "top_ring_fit_worst_case": Case(builds=("small", "large"), known="the driver reconfigures the rings without "
-                                    "clearing DQ_TAIL and CQ_TAIL, so the completion ring stays full"),
+    "top_ring_fit_worst_case": Case(builds=("small", "large")),
     "top_record_order": Case(builds=("small", "large"), known={"large": MAXPLANE_OVERWRITE}),
     "top_completion_ring_full": Case(),
     "top_s1_buffers": Case(),

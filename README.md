@@ -159,7 +159,7 @@ The top-level cases that still fail are marked as known to fail and listed below
 - The specification does not say what a decode destination holds after an abort in S4; the top-level tests accept the rows written before the abort.
 - `make pnr` covers `icu_regs` only, and the gate-level reset check in Icarus has not been run (the platform's `fakeregfile` simulation models carry the one-port pin list).
 - Decode records carry cut sub-stream 4 after a budget cut, and a CRC on `TRUNCATED` prefixes, where the specification gives 7 and 0 (`top_decode_prefix`, strict xfail on both builds).
-- The max-plane checker's `child_not_overwritten` assertion fires during ingest at the top level, at L = 1 and 2 on the small build and L = 3 and 4 on the large build, and stops the simulation (`top_corner_checkerboard`, `top_sweep_53_l12`, `top_sweep_97_l12`, `top_record_order`, `top_sweep_53_l34`, `top_sweep_97_l34`, the large encode of `test_top_cross_build`; strict xfail). The order in which the new forward engines deliver parents and children can overrun the tree writer's child table, so coefficients of such segments may be wrong.
+- The max-plane checker's `child_not_overwritten` assertion fires during ingest at the top level, at L = 1 and 2 on the small build and L = 3 and 4 on the large build, and stops the simulation (`top_corner_checkerboard`, `top_sweep_53_l12`, `top_sweep_97_l12`, `top_record_order`, `top_sweep_53_l34`, `top_sweep_97_l34`, the large encode of `test_top_cross_build`; strict xfail). The forward transform's output port always favours the level-1 engine, so on narrow segments level 1 runs more rows ahead of its parents than the tree writer's child table holds, and coefficients of such segments may be wrong. Holding the transform input while a coarse beat waits cleared the small-build cases in a trial, but it has not been run on the large build or through the throughput runs, so it is not in the design.
 - Mutant rows 4, 14, 15, 37, 38 and 41 survive (survivor table of `dv/mutants/table.md`): five of them reach the wall-clock limit because their tests have no cycle watchdog that ends a stalled unit first (row 37 stalls the simulation inside one clock), and no decoder test checks a length field near its bound at L = 1 or 2.
 - `make coverage` runs in CI and prints its figures, but CI does not fail on them yet, because the known-gap list of `dv/coverage/waivers.md` has not been filled from a complete run of the current design.
 - `make synth` is built (every unit synthesized alone with its instance's parameters, linked under the top and timed), but has not run to the end on either build; the figures above are per-unit runs.

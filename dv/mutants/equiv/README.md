@@ -10,7 +10,7 @@ The depth of 20 in the scripts is used only by engines that need a bound and doe
 ## Running
 
 ```
-export ICU_BUILD_DIR=/work/build/<name>
+export ICU_BUILD_DIR=$PWD/build
 .venv/bin/python dv/mutants/equiv/prove.py 5 20
 ```
 

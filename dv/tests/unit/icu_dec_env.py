@@ -36,6 +36,44 @@ def params():
     return BUILDS[build_name()]
 
 
+async def read_y_buffer(dut, lanes, coef_bits, words_per_bank, buf):
+    """Every quad of reconstruction buffer `buf` through the inverse-transform port, as signed tuples."""
+    await FallingEdge(dut.clk)
+    dut.yr_buf.value = buf
+    dut.wr_buf.value = 1 - buf
+    requests = [(bank, addr) for bank in range(lanes) for addr in range(words_per_bank)]
+    out = {bank: [None] * words_per_bank for bank in range(lanes)}
+    pending = []
+    index = 0
+    tick = 0
+    while index < len(requests) or pending:
+        if index < len(requests):
+            bank, addr = requests[index]
+            dut.yr_en.value = 1
+            dut.yr_bank.value = bank
+            dut.yr_addr.value = addr
+            pending.append((tick + 3, bank, addr))
+            index += 1
+        else:
+            dut.yr_en.value = 0
+        await ReadOnly()
+        while pending and pending[0][0] <= tick:
+            _, bank, addr = pending.pop(0)
+            raw = int(dut.yr_quad.value)
+            quad = []
+            for j in range(4):
+                value = (raw >> (j * coef_bits)) & ((1 << coef_bits) - 1)
+                if value >> (coef_bits - 1):
+                    value -= 1 << coef_bits
+                quad.append(value)
+            out[bank][addr] = tuple(quad)
+        await FallingEdge(dut.clk)
+        tick += 1
+    dut.yr_en.value = 0
+    dut.wr_buf.value = buf
+    return out
+
+
 class StreamRequester:
     """Raw requester of the read DMA: commands in, 16-byte beats out in command order."""
 
@@ -194,43 +232,8 @@ class DecEnv:
 
     async def read_y(self, words_per_bank, buf=None):
         """Every quad of one buffer through the inverse-transform port, as signed tuples."""
-        dut = self.dut
-        buf = self.wr_buf if buf is None else buf
-        await FallingEdge(dut.clk)
-        dut.yr_buf.value = buf
-        dut.wr_buf.value = 1 - buf
-        requests = [(bank, addr) for bank in range(self.lanes) for addr in range(words_per_bank)]
-        out = {bank: [None] * words_per_bank for bank in range(self.lanes)}
-        pending = []
-        index = 0
-        cb = self.coef_bits
-        tick = 0
-        while index < len(requests) or pending:
-            if index < len(requests):
-                bank, addr = requests[index]
-                dut.yr_en.value = 1
-                dut.yr_bank.value = bank
-                dut.yr_addr.value = addr
-                pending.append((tick + 3, bank, addr))
-                index += 1
-            else:
-                dut.yr_en.value = 0
-            await ReadOnly()
-            while pending and pending[0][0] <= tick:
-                _, bank, addr = pending.pop(0)
-                raw = int(dut.yr_quad.value)
-                quad = []
-                for j in range(4):
-                    value = (raw >> (j * cb)) & ((1 << cb) - 1)
-                    if value >> (cb - 1):
-                        value -= 1 << cb
-                    quad.append(value)
-                out[bank][addr] = tuple(quad)
-            await FallingEdge(dut.clk)
-            tick += 1
-        dut.yr_en.value = 0
-        dut.wr_buf.value = buf
-        return out
+        return await read_y_buffer(self.dut, self.lanes, self.coef_bits, words_per_bank,
+                                   self.wr_buf if buf is None else buf)
 
 
 def make_segment(name, width, bits, filt, levels, seed, final=0):

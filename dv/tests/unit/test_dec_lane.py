@@ -13,6 +13,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from icu_sim import BUILD_PARAMS, ROOT, RTL, run  # noqa: E402
+from icu_dec_env import read_y_buffer  # noqa: E402
 
 PERIOD_NS = 2
 WORD_BITS = 128
@@ -199,43 +200,7 @@ class LaneEnv:
 
     async def read_y(self, words_per_bank):
         """Every quad of the lanes' buffer through the inverse-transform port, as signed tuples."""
-        dut = self.dut
-        buf = self.wr_buf
-        await FallingEdge(dut.clk)
-        dut.yr_buf.value = buf
-        dut.wr_buf.value = 1 - buf
-        requests = [(bank, addr) for bank in range(self.lanes) for addr in range(words_per_bank)]
-        out = {bank: [None] * words_per_bank for bank in range(self.lanes)}
-        pending = []
-        cb = self.coef_bits
-        tick = 0
-        index = 0
-        while index < len(requests) or pending:
-            if index < len(requests):
-                bank, addr = requests[index]
-                dut.yr_en.value = 1
-                dut.yr_bank.value = bank
-                dut.yr_addr.value = addr
-                pending.append((tick + 3, bank, addr))
-                index += 1
-            else:
-                dut.yr_en.value = 0
-            await ReadOnly()
-            while pending and pending[0][0] <= tick:
-                _, bank, addr = pending.pop(0)
-                raw = int(dut.yr_quad.value)
-                quad = []
-                for j in range(4):
-                    value = (raw >> (j * cb)) & ((1 << cb) - 1)
-                    if value >> (cb - 1):
-                        value -= 1 << cb
-                    quad.append(value)
-                out[bank][addr] = tuple(quad)
-            await FallingEdge(dut.clk)
-            tick += 1
-        dut.yr_en.value = 0
-        dut.wr_buf.value = buf
-        return out
+        return await read_y_buffer(self.dut, self.lanes, self.coef_bits, words_per_bank, self.wr_buf)
 
     def tables(self, geo):
         """Set states, significance and group sets as the lanes hold them, unwritten words resolved."""

@@ -7,6 +7,8 @@ PYTHON ?= $(if $(wildcard .venv/bin/python),.venv/bin/python,python3)
 PYTEST_ARGS ?= -n auto -m "not slow"
 TEST_DIRS ?= dv/tests
 COVERAGE ?= 0
+# a command-line COVERAGE would otherwise reach the simulators' environment, where cocotb reads it
+unexport COVERAGE
 COVERAGE_WAIVERS ?= 0
 FORMAL_ARGS ?=
 BUILD_DIR ?= build

@@ -102,7 +102,9 @@ def run(name, toplevel, sources, test_module, module_dir, parameters=None, testc
         if str(path) not in sys.path:
             sys.path.insert(0, str(path))
 
-    env = {}
+    # COVERAGE=1 on the make command line reaches this environment; cocotb would read it as a request
+    # for Python coverage of the testbench, which is not installed, so that request is switched off here
+    env = {"COCOTB_USER_COVERAGE": "0"}
     if timeout_cycles is not None:
         env["ICU_WATCHDOG_CYCLES"] = str(timeout_cycles)
     env.update(extra_env or {})

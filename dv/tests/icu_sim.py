@@ -62,6 +62,17 @@ def _gate_bind(build_dir, toplevel, clock, reset):
     return path
 
 
+def _compile_flags(makeflags):
+    """MAKEFLAGS for the model's compile: -O1 for the evaluation code and the runtime, -O0 for the rest.
+
+    Variables reach the runner's make only through MAKEFLAGS. At -Os or -O1, each construction and coverage
+    file of the top level took minutes to compile, against seconds at -O0.
+    """
+    words = (makeflags or "").split()
+    words += [] if "--" in words else ["--"]
+    return " ".join(words + ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"])
+
+
 def run(name, toplevel, sources, test_module, module_dir, parameters=None, testcase=None,
         seed=1, checkers=True, plusargs=(), extra_env=None, timeout_cycles=None, clock="clk", reset="rst_n"):
     """Compile `sources` (plus the bound checkers) and run `test_module` found in `module_dir`.
@@ -82,20 +93,27 @@ def run(name, toplevel, sources, test_module, module_dir, parameters=None, testc
         "-Wno-fatal",
         "-Wno-lint",
         "-Wno-style",
-        "-CFLAGS", "-O1",
     ]
     if COVERAGE:
         build_args += ["--coverage-line", "--coverage-user"]
     runner = get_runner("verilator")
-    runner.build(
-        sources=srcs,
-        includes=[RTL],
-        hdl_toplevel=toplevel,
-        parameters=parameters or {},
-        build_args=build_args,
-        build_dir=build_dir,
-        timescale=("1ns", "1ps"),
-    )
+    makeflags = os.environ.get("MAKEFLAGS")
+    os.environ["MAKEFLAGS"] = _compile_flags(makeflags)
+    try:
+        runner.build(
+            sources=srcs,
+            includes=[RTL],
+            hdl_toplevel=toplevel,
+            parameters=parameters or {},
+            build_args=build_args,
+            build_dir=build_dir,
+            timescale=("1ns", "1ps"),
+        )
+    finally:
+        if makeflags is None:
+            del os.environ["MAKEFLAGS"]
+        else:
+            os.environ["MAKEFLAGS"] = makeflags
 
     # the runner hands this process's sys.path to the simulator as PYTHONPATH
     for path in reversed([Path(module_dir), *PYTHON_DIRS]):

@@ -44,17 +44,6 @@ Both builds write the same stream for the same segment.
 - APB4 registers, descriptor, completion and output rings, one interrupt with enable and write-one-to-clear status, saturating error and job counters, abort.
 - AXI4 128-bit read DMA with four requesters, up to 16 bursts in flight, row strides and 12-bit packed or 16-bit samples.
 - AXI4 128-bit write DMA with per-burst arbitration of the stream, records and decoded samples, and an output ring with a committed write pointer.
-- 5/3 reversible and 9/7 fixed-point lifting with orthonormal band scaling, 1 to 4 levels, widths from 16 to `MAX_COLUMNS` in steps of 16, `SAMPLES_PER_CLOCK` samples per clock.
-- Tree-order coefficient buffers with SECDED, built-in max-plane tables, double buffering.
-- Encoder lanes with lazily initialised state tables and summary bitmaps, four sub-streams per pass, exact byte budgets, CRC-32.
-- Decoder lanes that rebuild the state tables and reconstruct at interval midpoints, decode-back of every encode stream from the output ring, and decode-only jobs with header, length-field and CRC checks.
-- Inverse transforms bit-exact with the forward path, and a quality monitor giving maximum absolute error and the 48-bit sum of squared errors.
-
-## Features
-
-- APB4 registers, descriptor, completion and output rings, one interrupt with enable and write-one-to-clear status, saturating error and job counters, abort.
-- AXI4 128-bit read DMA with four requesters, up to 16 bursts in flight, row strides and 12-bit packed or 16-bit samples.
-- AXI4 128-bit write DMA with per-burst arbitration of the stream, records and decoded samples, and an output ring with a committed write pointer.
 - Forward and inverse transforms with two lifting engines each: one for level 1 at `SAMPLES_PER_CLOCK` samples per clock and one shared by levels 2 to 4 at one sample per clock. Both engines run the reversible 5/3 and the fixed-point 9/7 filter with orthonormal band scaling, and every 9/7 constant multiply is a two-stage shift-and-add tree in canonical signed digits.
 - Tree-order coefficient buffers with SECDED, built-in max-plane tables, double buffering.
 - Encoder and decoder lanes with state tables and group-set tables in 1R1W RAM, per-word search maps in flip-flops, lazy initialisation and a look-ahead that fetches the next word with work while the current one is coded.
@@ -156,9 +145,8 @@ The top-level cases that still fail are marked as known to fail and listed below
 - The state-rule proofs are unbounded for the encoder's word decode and entry visit and for the decoder's decision stage. Read-after-write coherence of the tables is proved only to 16 (encoder) and 14 (decoder) clocks, which reach no re-read of a written word, and the rule that a child word leaves `IDLE` only after its parent's split is checked in simulation only.
 - Mutant row 20 is waived on an argument and a partial eqy run (the six partitions that hold the changed logic), and row 8 on an argument, so both waivers allowed are used.
 - The equivalence proofs of the mutants cover the large build's parameters only.
-- The specification does not say what a decode destination holds after an abort in S4; the top-level tests accept the rows written before the abort.
+- After an abort or an error of a decode job in S4, the top-level tests accept any bursts at the destination; they do not compare the bursts written before the abort with the model's samples.
 - `make pnr` covers `icu_regs` only, and the gate-level reset check in Icarus has not been run (the platform's `fakeregfile` simulation models carry the one-port pin list).
-- Decode records carry cut sub-stream 4 after a budget cut, and a CRC on `TRUNCATED` prefixes, where the specification gives 7 and 0 (`top_decode_prefix`, strict xfail on both builds).
 - The max-plane checker's `child_not_overwritten` assertion fires during ingest at the top level, at L = 1 and 2 on the small build and L = 3 and 4 on the large build, and stops the simulation (`top_corner_checkerboard`, `top_sweep_53_l12`, `top_sweep_97_l12`, `top_record_order`, `top_sweep_53_l34`, `top_sweep_97_l34`, the large encode of `test_top_cross_build`; strict xfail). The forward transform's output port always favours the level-1 engine, so on narrow segments level 1 runs more rows ahead of its parents than the tree writer's child table holds, and coefficients of such segments may be wrong. Holding the transform input while a coarse beat waits cleared the small-build cases in a trial, but it has not been run on the large build or through the throughput runs, so it is not in the design.
 - Mutant rows 4, 14, 15, 37, 38 and 41 survive (survivor table of `dv/mutants/table.md`): five of them reach the wall-clock limit because their tests have no cycle watchdog that ends a stalled unit first (row 37 stalls the simulation inside one clock), and no decoder test checks a length field near its bound at L = 1 or 2.
 - `make coverage` runs in CI and prints its figures, but CI does not fail on them yet, because the known-gap list of `dv/coverage/waivers.md` has not been filled from a complete run of the current design.

@@ -132,7 +132,6 @@ module icu_scheduler #(
     input  wire [`ICU_PLANE_BITS-1:0] dec_n_top,
     input  wire [`ICU_PLANE_BITS-1:0] dec_last_plane,
     input  wire                       dec_cut,
-    input  wire [                2:0] dec_cut_sub,
     input  wire [               31:0] dec_bytes,
     input  wire [               31:0] dec_crc,
 
@@ -560,9 +559,9 @@ module icu_scheduler #(
         n_top_reg[s3_slot_reg] <= dec_n_top;
         last_plane_reg[s3_slot_reg] <= dec_last_plane;
         cut_reg[s3_slot_reg] <= dec_cut;
-        cut_sub_reg[s3_slot_reg] <= dec_cut_sub;
+        cut_sub_reg[s3_slot_reg] <= `ICU_CUT_NONE;
         length_reg[s3_slot_reg] <= dec_bytes;
-        crc_reg[s3_slot_reg] <= dec_crc;
+        crc_reg[s3_slot_reg] <= (dec_status == `ICU_ST_TRUNCATED) ? 32'd0 : dec_crc;
       end
     end
 

@@ -655,7 +655,6 @@ module icu_top #(
       .dec_n_top(dec_n_top),
       .dec_last_plane(dec_last_plane),
       .dec_cut(dec_cut),
-      .dec_cut_sub(dec_cut_sub),
       .dec_bytes(dec_bytes),
       .dec_crc(dec_crc),
       .s4_start(s4_start),
@@ -1181,6 +1180,6 @@ module icu_top #(
   // handshakes the assembler already tracks, and the read requesters' own last flags
   wire unused_top = &{1'b0, halted, queue_wptr, tw_block_count, lane_busy, lane_done, asm_busy, asm_n_top,
                       dec_band, dec_tag, dec_final, dec_budget, src_smp_last, chk_smp_last, inv_out_last,
-                      quality_mismatch};
+                      quality_mismatch, dec_cut_sub};
 
 endmodule

@@ -15,8 +15,7 @@ from icu_tb.samples import flat
 HERE = Path(__file__).resolve().parent
 
 CASES = {
-    "top_decode_prefix": Case(builds=("small", "large"), known="decode records carry cut sub-stream 4 after a "
-                              "budget cut and a CRC for a TRUNCATED prefix, where 7 and 0 are specified"),
+    "top_decode_prefix": Case(builds=("small", "large")),
     "top_decode_corrupt_header": Case(builds=("small", "large")),
     "top_decode_length_fields": Case(),
     "top_decode_flat_and_empty": Case(),

@@ -20,6 +20,7 @@ from icu_sim import BUILD_PARAMS, RTL, run  # noqa: E402
 
 OK, TRUNCATED, READ_ERROR, WRITE_ERROR, HEADER_ERROR, STREAM_ERROR, ECC_ERROR = 0x00, 0x01, 0x11, 0x12, 0x13, 0x14, 0x15
 LOSSLESS_FAULT, CHECK_READ_ERROR, CHECK_ECC_ERROR, CHECK_STREAM_ERROR = 0x20, 0x21, 0x22, 0x23
+CUT_NONE = 7
 OUT_BASE = 0x100000
 SEG_ROWS = 32
 
@@ -69,7 +70,6 @@ class Job:
         self.dec_crc = rng.getrandbits(32)
         self.dec_last_plane = rng.randint(0, 20)
         self.dec_cut = rng.getrandbits(1)
-        self.dec_cut_sub = rng.randint(0, 7)
         if "lossless" not in faults and self.filter == 0 and self.final_plane == 0 and self.cut == 0:
             self.max_error = 0
         self.dec_status = faults.get("dec_status", TRUNCATED if self.decode and rng.random() < 0.3 else OK)
@@ -150,7 +150,7 @@ class SchedulerBench:
                   "y_decode_uncorr", "y_read_corr", "y_read_uncorr", "src_cmd_ready", "src_err", "fwd_done",
                   "tw_done", "tw_n_top", "asm_done", "asm_bytes", "asm_crc", "asm_last_plane", "asm_cut",
                   "asm_cut_sub", "strm_begin", "strm_done", "strm_err", "strm_offset", "dec_done", "dec_status", "dec_width",
-                  "dec_levels", "dec_filter", "dec_bits16", "dec_n_top", "dec_last_plane", "dec_cut", "dec_cut_sub",
+                  "dec_levels", "dec_filter", "dec_bits16", "dec_n_top", "dec_last_plane", "dec_cut",
                   "dec_bytes", "dec_crc", "inv_done", "inv_ecc_error", "chk_cmd_ready", "chk_err", "quality_done",
                   "quality_max_error", "quality_sse", "smp_cmd_ready", "smp_done", "smp_err", "inv_out_valid",
                   "inv_out_data", "quality_in_ready", "pack_in_ready", "out_base"]
@@ -338,7 +338,7 @@ class SchedulerBench:
                                "dec_levels": job.hdr_levels, "dec_filter": job.hdr_filter,
                                "dec_bits16": job.hdr_bits16, "dec_n_top": job.n_top,
                                "dec_last_plane": job.dec_last_plane, "dec_cut": job.dec_cut,
-                               "dec_cut_sub": job.dec_cut_sub, "dec_bytes": job.dec_bytes, "dec_crc": job.dec_crc})
+                               "dec_bytes": job.dec_bytes, "dec_crc": job.dec_crc})
         else:
             width = int(dut.s4_width.value)
             candidates = [j for j in self.jobs if j.runs(4) and j.index not in self.s4_done
@@ -372,10 +372,12 @@ class SchedulerBench:
         e = {"status": status, "corrected": job.corrected}
         if job.decode:
             e.update(offset=0, length=job.dec_bytes if job.runs(3) else 0,
-                     n_top=job.n_top if job.runs(3) else 0, crc=job.dec_crc if job.runs(3) else 0,
+                     n_top=job.n_top if job.runs(3) else 0, crc=0,
                      decode_back_ran=0, lossless=0)
             if job.runs(3):
-                e.update(last_plane=job.dec_last_plane, cut=job.dec_cut, cut_sub=job.dec_cut_sub)
+                # the CRC field only when it was checked, and no cut sub-stream for a decode
+                e.update(last_plane=job.dec_last_plane, cut=job.dec_cut, cut_sub=CUT_NONE,
+                         crc=0 if job.dec_status == TRUNCATED else job.dec_crc)
         else:
             e.update(n_top=job.n_top, decode_back_ran=int(job.runs(3)))
             if job.runs(2):

@@ -692,6 +692,7 @@ Writing 1 to ``CTRL.ABORT`` sets ``STATUS.ABORTING``.
 The unit stops fetching descriptors.
 A fetch whose beats have not all returned completes on the bus, but its descriptor is not consumed and ``DQ_HEAD`` does not advance.
 Bursts in flight complete and their data is dropped.
+A decode job aborted while its samples are written leaves in its destination the bursts issued before the abort took effect, and the rest of the destination unchanged.
 Every consumed descriptor without a record gets an ``ABORTED`` record, in descriptor order.
 A record whose write has started completes as it is.
 The fill pointer returns to ``OUT_WPTR``.

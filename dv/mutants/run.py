@@ -11,8 +11,10 @@ import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -77,11 +79,16 @@ def run_test(repo, test, build_dir, timeout):
     env = dict(os.environ, ICU_BUILD_DIR=str(build_dir))
     command = [sys.executable, "-m", "pytest", "-x", "-q", "--runxfail", "-p", "no:cacheprovider", "-p", "no:xdist",
                test]
-    try:
-        done = subprocess.run(command, cwd=repo, env=env, capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return "timeout", ""
-    output = done.stdout + done.stderr
+    # the test runs in a session of its own, so a time-out also stops the simulator under pytest
+    with subprocess.Popen(command, cwd=repo, env=env, stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True,
+                          start_new_session=True) as done:
+        try:
+            stdout, stderr = done.communicate(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(done.pid, signal.SIGKILL)
+            done.communicate()
+            return "timeout", ""
+    output = stdout + stderr
     if done.returncode == 0:
         return "passed", output
     if "watchdog" in output:
@@ -142,7 +149,9 @@ def main():
         problem = apply(repo, mutant)
         if problem:
             return mutant, problem
+        began = time.monotonic()
         outcome, output = run_test(repo, mutant["test"], WORK / f"row{mutant['row']}" / "build", args.timeout)
+        mutant["seconds"] = round(time.monotonic() - began)
         (WORK / f"row{mutant['row']}" / "log.txt").write_text(output)
         # a run stopped by the wall-clock limit is no kill, so its mutant survives
         verdict = {"failed": "killed", "watchdog": "killed (watchdog)", "assertion": "killed (assertion)",
@@ -154,9 +163,11 @@ def main():
     with ThreadPoolExecutor(args.jobs) as pool:
         results = list(pool.map(one, mutants))
 
-    lines = ["| row | line | operator | result |", "|---|---|---|---|"]
+    lines = ["| row | line | operator | result | seconds |", "|---|---|---|---|---|"]
     for mutant, verdict in results:
-        lines.append(f"| {mutant['row']} | {mutant['file']}:{mutant['line']} | {mutant['operator']} | {verdict} |")
+        seconds = mutant.get("seconds", "")
+        lines.append(f"| {mutant['row']} | {mutant['file']}:{mutant['line']} | {mutant['operator']} | {verdict} "
+                     f"| {seconds} |")
     report = "\n".join(lines)
     (WORK / "results.md").write_text(report + "\n")
     print(report)

@@ -22,6 +22,8 @@ from icu_model.stream import Header, build_stream, parse_stream  # noqa: E402
 STAGE_SOURCES = LANE_SOURCES + ["icu_crc32.v", "icu_assembler.v"]
 STAGE_CHECKERS = LANE_CHECKERS + ["icu_assembler_chk.sv"]
 BEAT_BYTES = 16
+# a lane fills a buffer word at least every 64 decisions, and the slowest sink takes a beat about every 500 clocks
+QUIET_CYCLES = int(os.environ.get("ICU_QUIET_CYCLES", "20000"))
 
 
 def pack_quad(values, coef_bits):
@@ -163,10 +165,19 @@ class StageBench:
         self.sink.reset()
         await self.start(hdr, budget, immediate)
         cycles = 0
+        last = None
+        quiet = 0
         for cycles in range(self.watchdog):
             await RisingEdge(dut.clk)
             if int(dut.done.value):
                 break
+            if cycles % 64 == 63:
+                made = (len(self.sink.data), int(dut.part_progress.value))
+                quiet = quiet + 64 if made == last else 0
+                last = made
+                if quiet >= QUIET_CYCLES:
+                    raise AssertionError(f"watchdog: no lane buffer word or stream beat in {QUIET_CYCLES} cycles "
+                                         f"(budget {budget})")
         else:
             raise AssertionError(f"no done within {self.watchdog} cycles (budget {budget})")
         result = {

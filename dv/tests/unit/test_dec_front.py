@@ -261,6 +261,47 @@ async def stream_errors(dut):
     await decode_and_compare(env, stream + b"\0" * 16, complete=False)
 
 
+def part_limit(blocks, levels):
+    """Largest part of a sub-stream with `blocks` blocks, n * T(L) + ceil(n / 4) * U(L)."""
+    per_block = 2 * 4 ** levels + (4 ** (levels - 1) - 1) + (4 ** (levels - 2) - 1 if levels >= 2 else 0)
+    per_group = 6 if levels >= 2 else 3
+    return blocks * per_block + -(-blocks // 4) * per_group
+
+
+@cocotb.test()
+async def part_bounds(dut):
+    """Length fields exactly at the largest part and one above it at L = 1 and 2, where the bound has the fewest
+    terms; the field at the bound sits in the last pass, so the check passes and the body then runs short."""
+    from icu_dec_env import DecEnv, make_segment
+    from icu_model.spec import ST_STREAM_ERROR
+    from icu_model.tree import geometry
+    env = DecEnv(dut, 12)
+    await env.reset()
+    bits = env.p["SAMPLE_BITS"]
+    for levels, width in ((1, 32), (1, 128), (2, 48), (2, 128)):
+        _, hdr, passes = make_segment("noise", width, bits, "53", levels, 20 + width + levels)
+        geo = geometry(width, levels)
+        last = len(passes) - 1
+        assert last > 0, f"width {width} L {levels}: one pass only"
+        for v in range(4):
+            assert part_limit(geo.counts[v], levels) == geo.part_max(v)
+            assert part_limit(geo.counts[v], levels) + 1 < 1 << geo.w
+
+        def field(at, value):
+            return lambda k, u, length: value(u) if (k, u) == at else length
+
+        for v in (0, 3):
+            limit = part_limit(geo.counts[v], levels)
+            stream = restream(hdr, passes, lambda k, lengths: geo.w, field((last, v), lambda u: limit))
+            _, status, _ = await decode_and_compare(env, stream, complete=False, log=dut._log)
+            assert status != ST_STREAM_ERROR, f"width {width} L {levels}: field {limit} of sub-stream {v} refused"
+        for at in ((0, 1), (last, 3)):
+            limit = part_limit(geo.counts[at[1]], levels)
+            stream = restream(hdr, passes, lambda k, lengths: geo.w, field(at, lambda u: limit + 1))
+            _, status, _ = await decode_and_compare(env, stream, complete=True, log=dut._log)
+            assert status == ST_STREAM_ERROR
+
+
 @cocotb.test()
 async def budget_passes(dut):
     """Budgets at every pass boundary (ignored passes), budgets whose cut pass uses the full width code, L = 1 and
@@ -361,7 +402,7 @@ def tb_parameters(build):
 
 
 TESTS = ["lossless_round_trip", "budget_ladder", "final_planes", "prefixes", "corrupted_headers", "stream_errors",
-         "budget_passes", "ring_wrap_and_read_error", "full_width", "buffer_reuse"]
+         "part_bounds", "budget_passes", "ring_wrap_and_read_error", "full_width", "buffer_reuse"]
 
 
 SLOW_CASES = {("budget_ladder", "large"), ("full_width", "large")}

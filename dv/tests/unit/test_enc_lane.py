@@ -184,6 +184,25 @@ async def wait_done(dut, limit):
     await RisingEdge(dut.clk)
 
 
+# the slowest reader takes a word about every 512 clocks
+QUIET_CYCLES = int(os.environ.get("ICU_QUIET_CYCLES", "20000"))
+
+
+async def guard(dut, parts, decisions):
+    """Fails a segment as soon as the lane makes more parts or decisions than the model, or stops making any
+    decision, part or reader word for QUIET_CYCLES clocks."""
+    last = None
+    quiet = 0
+    while True:
+        await ClockCycles(dut.clk, 64)
+        made = (int(dut.capture_parts.value), int(dut.decision_count.value), int(dut.capture_words.value))
+        assert made[0] <= parts, f"watchdog: {made[0]} parts, the model has {parts}"
+        assert made[1] <= decisions, f"watchdog: {made[1]} decisions, the model has {decisions}"
+        quiet = quiet + 64 if made == last else 0
+        last = made
+        assert quiet < QUIET_CYCLES, f"watchdog: no decision, part or reader word in {QUIET_CYCLES} clocks"
+
+
 class Bench:
     def __init__(self, dut, seed):
         self.dut = dut
@@ -248,9 +267,11 @@ class Bench:
         self.load(nodes, levels, width)
         await start_segment(dut, width, levels, n_top, final)
         finished = cocotb.start_soon(wait_done(dut, self.watchdog))
+        watch = cocotb.start_soon(guard(dut, len(expect), decisions))
         if hold:
             await self.hold_reader()
         await finished
+        watch.cancel()
         for _ in range(self.watchdog // 64):
             if int(dut.capture_parts.value) >= len(expect) and int(dut.reader_state_reg.value) == 0:
                 break

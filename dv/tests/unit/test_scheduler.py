@@ -163,12 +163,23 @@ class SchedulerBench:
         cocotb.start_soon(self.clock_count())
         cocotb.start_soon(self.driver())
 
+    def progress(self):
+        return len(self.retired), sum(len(tags) for tags in self.started.values())
+
     async def clock_count(self):
         limit = int(os.environ.get("ICU_WATCHDOG_CYCLES", "300000"))
+        # a stage unit answers within 200 clocks, so a long quiet spell is a stall
+        quiet_limit = int(os.environ.get("ICU_QUIET_CYCLES", "10000"))
+        last = self.progress()
+        quiet = 0
         while True:
             await RisingEdge(self.dut.clk)
             self.cycle += 1
             assert self.cycle < limit, "watchdog"
+            now = self.progress()
+            quiet = quiet + 1 if now == last else 0
+            last = now
+            assert quiet < quiet_limit, f"watchdog: no stage start or record in {quiet_limit} clocks"
 
     async def reset(self):
         self.dut.rst_n.value = 0

@@ -160,9 +160,25 @@ class Segment:
 
 # drivers
 
+class Progress:
+    """Handshakes seen by the drivers: accepted beats and samples, done pulses and read returns."""
+
+    count = 0
+
+
+# the paced schedule leaves at most about 8,000 clocks before the first beat of a full-width segment
+QUIET_CYCLES = int(os.environ.get("ICU_QUIET_CYCLES", "50000"))
+
+
 async def watchdog(dut, cycles):
+    last = Progress.count
+    quiet = 0
     for _ in range(cycles):
         await RisingEdge(dut.clk)
+        quiet = quiet + 1 if Progress.count == last else 0
+        last = Progress.count
+        if quiet >= QUIET_CYCLES:
+            raise AssertionError(f"watchdog: no beat, done or read return in {QUIET_CYCLES} cycles")
     raise AssertionError(f"watchdog: {cycles} cycles passed")
 
 
@@ -242,6 +258,7 @@ async def write_segment(dut, build, segment, buffer, rng, gap=0.1, stop_after=No
         if int(dut.done.value):
             assert not done_seen, "second done pulse"
             done_seen = True
+            Progress.count += 1
             counts = int(dut.block_count.value)
             result = (int(dut.n_top.value), tuple((counts >> (13 * v)) & 0x1FFF for v in range(4)))
         await RisingEdge(dut.clk)
@@ -249,6 +266,7 @@ async def write_segment(dut, build, segment, buffer, rng, gap=0.1, stop_after=No
         if presenting and ready:
             presenting = False
             index += 1
+            Progress.count += 1
             dut.in_valid.value = 0
             if stats is not None and index == len(beats):
                 stats["beats"] = len(beats)
@@ -301,6 +319,7 @@ async def read_segment(dut, build, segment, buffer, rng, gap=0.2):
                                   f"quad {word:#x} dmax {dmax} gmax {gmax}, seen quad {seen[0]:#x} dmax {seen[1]} "
                                   f"gmax {seen[2]} corr {seen[3]} uncorr {seen[4]}")
                 checked += 1
+                Progress.count += 1
         await RisingEdge(dut.clk)
         cycle += 1
     dut.cr_en.value = 0
@@ -445,6 +464,7 @@ async def read_words(dut, build, buffer, requests):
         results.append(((int(dut.cr_quad.value) >> (bank * quad_bits)) & ((1 << quad_bits) - 1),
                         (int(dut.cr_dmax.value) >> (5 * bank)) & 31, (int(dut.cr_gmax.value) >> (5 * bank)) & 31,
                         (int(dut.cr_corr.value) >> bank) & 1, (int(dut.cr_uncorr.value) >> bank) & 1))
+        Progress.count += 1
         await RisingEdge(dut.clk)
     return results
 
@@ -510,6 +530,7 @@ async def feed_samples(dut, build, segment, buffer, rng, gap=0.1):
         await ReadOnly()
         ready = int(dut.smp_ready.value)
         if int(dut.done.value):
+            Progress.count += 1
             counts = int(dut.block_count.value)
             result = (int(dut.n_top.value), tuple((counts >> (13 * v)) & 0x1FFF for v in range(4)))
             await RisingEdge(dut.clk)
@@ -519,6 +540,7 @@ async def feed_samples(dut, build, segment, buffer, rng, gap=0.1):
         if presenting and ready:
             presenting = False
             index += 1
+            Progress.count += 1
             dut.smp_valid.value = 0
 
 

@@ -22,7 +22,8 @@ from icu_model.stream import Header, build_stream, parse_stream  # noqa: E402
 STAGE_SOURCES = LANE_SOURCES + ["icu_crc32.v", "icu_assembler.v"]
 STAGE_CHECKERS = LANE_CHECKERS + ["icu_assembler_chk.sv"]
 BEAT_BYTES = 16
-# a lane fills a buffer word at least every 64 decisions, and the slowest sink takes a beat about every 500 clocks
+# a lane fills a buffer word at least every 64 decisions or steps its prescan every 4 clocks, and the slowest sink
+# takes a beat about every 500 clocks
 QUIET_CYCLES = int(os.environ.get("ICU_QUIET_CYCLES", "20000"))
 
 
@@ -172,12 +173,13 @@ class StageBench:
             if int(dut.done.value):
                 break
             if cycles % 64 == 63:
-                made = (len(self.sink.data), int(dut.part_progress.value))
+                made = (len(self.sink.data), int(dut.part_progress.value),
+                        [int(dut.g_lane[g].u_lane.scan_block_reg.value) for g in range(self.lanes)])
                 quiet = quiet + 64 if made == last else 0
                 last = made
                 if quiet >= QUIET_CYCLES:
-                    raise AssertionError(f"watchdog: no lane buffer word or stream beat in {QUIET_CYCLES} cycles "
-                                         f"(budget {budget})")
+                    raise AssertionError(f"watchdog: no prescan step, lane buffer word or stream beat in "
+                                         f"{QUIET_CYCLES} cycles (budget {budget})")
         else:
             raise AssertionError(f"no done within {self.watchdog} cycles (budget {budget})")
         result = {

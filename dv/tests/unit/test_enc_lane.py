@@ -184,23 +184,25 @@ async def wait_done(dut, limit):
     await RisingEdge(dut.clk)
 
 
-# the slowest reader takes a word about every 512 clocks
+# the slowest reader takes a word about every 512 clocks, and the prescan moves to the next block every 4
 QUIET_CYCLES = int(os.environ.get("ICU_QUIET_CYCLES", "20000"))
 
 
 async def guard(dut, parts, decisions):
-    """Fails a segment as soon as the lane makes more parts or decisions than the model, or stops making any
-    decision, part or reader word for QUIET_CYCLES clocks."""
+    """Fails a segment as soon as the lane makes more parts or decisions than the model, or makes no decision,
+    part, reader word or prescan step for QUIET_CYCLES clocks."""
     last = None
     quiet = 0
     while True:
         await ClockCycles(dut.clk, 64)
-        made = (int(dut.capture_parts.value), int(dut.decision_count.value), int(dut.capture_words.value))
+        made = (int(dut.capture_parts.value), int(dut.decision_count.value), int(dut.capture_words.value),
+                int(dut.u_lane.scan_block_reg.value))
         assert made[0] <= parts, f"watchdog: {made[0]} parts, the model has {parts}"
         assert made[1] <= decisions, f"watchdog: {made[1]} decisions, the model has {decisions}"
         quiet = quiet + 64 if made == last else 0
         last = made
-        assert quiet < QUIET_CYCLES, f"watchdog: no decision, part or reader word in {QUIET_CYCLES} clocks"
+        assert quiet < QUIET_CYCLES, \
+            f"watchdog: no decision, part, reader word or prescan step in {QUIET_CYCLES} clocks"
 
 
 class Bench:

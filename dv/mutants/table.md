@@ -48,17 +48,12 @@ before any run.
 
 ## Survivors
 
-Rows whose mutant passed its test, or whose run reached the wall-clock limit. Rows 5 and 35 are proved equivalent by eqy. Rows 8 and 20 are the two waivers, each with its reason. Rows 4, 14, 15, 37, 38 and 41 are test gaps carried in the README's known issues until a test kills them.
+Rows whose mutant passed its test, or whose run reached the wall-clock limit. Rows 5 and 35 are proved equivalent by eqy. Rows 8 and 20 are the two waivers, each with its reason. Row 37 is a test gap carried in the README's known issues until a test kills it.
 
 | row | reason |
 |---|---|
-| 4 | test gap: the run reached the wall-clock limit (900 s on a loaded machine) without a kill, because the tree writer then holds itself in reset and no watchdog of `test_tree_writer` ends the wait first |
-| 14 | test gap: the run reached the wall-clock limit (900 s on a loaded machine) without a kill; no watchdog of `test_assembler` ends it first |
-| 15 | test gap: the run reached the wall-clock limit (900 s on a loaded machine) without a kill; the lane then codes one plane without end and no watchdog of `test_enc_lane` ends it first |
-| 41 | test gap: the run reached the wall-clock limit (900 s on a loaded machine) without a kill; a coefficient buffer then stays busy and no watchdog of `test_scheduler` ends the wait first |
 | 5 | equivalent, proved by eqy (`dv/mutants/equiv/row05_scheduler_corrected_count.eqy`, `icu_scheduler` from reset, every partition proved by abc pdr without a bound): `s2_corr_reg` is read only at `s2_finish`, which needs `s2_busy_reg`, and the `s2_go` that sets `s2_busy_reg` also clears the count |
 | 8 | waived, equivalent by argument: in reset the mutated branch loads the two valid flags from inputs that are quiet in reset, and the band and column registers it no longer clears are read only for returns, which follow a start that clears them |
 | 20 | waived, equivalent in `icu_top` but not in `icu_regs` alone: `icu_job_queue` loads `halt_set` and `enable_clear` from the same registered halt event, so `!enable_clear` implies `!halt_set`. eqy (`dv/mutants/equiv/row20_regs_enable_rise.eqy`) proves the six partitions that hold `enable_rise` without a bound; the full run of about 3,500 partitions was stopped after 737 |
 | 35 | equivalent, proved by eqy (`dv/mutants/equiv/row35_dec_update_valid_reset.eqy`, `icu_dec_update` from reset, abc pdr without a bound): the narrower zero constant is zero-extended to the register's width, so the reset value is unchanged |
 | 37 | test gap: the mutated loop never ends within one evaluation, so the simulation stalls inside one clock, no cycle watchdog or check can fire and the run ends at the wall-clock limit, which is no kill |
-| 38 | test gap: the part bound then takes the L = 4 formula at L = 1 and the L = 1 formula at L = 2, and the row's test (`corrupted_headers`) has no stream at L = 1 or 2 with a field near the bound |

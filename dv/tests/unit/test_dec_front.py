@@ -270,8 +270,8 @@ def part_limit(blocks, levels):
 
 @cocotb.test()
 async def part_bounds(dut):
-    """Length fields exactly at the largest part and one above it at L = 1 and 2, where the bound has the fewest
-    terms; the field at the bound sits in the last pass, so the check passes and the body then runs short."""
+    """Length fields exactly at the largest part and one above it, at L = 1 and 2. The field at the bound sits in
+    the last pass, where the check accepts it and the body then runs short."""
     from icu_dec_env import DecEnv, make_segment
     from icu_model.spec import ST_STREAM_ERROR
     from icu_model.tree import geometry

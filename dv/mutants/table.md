@@ -56,4 +56,4 @@ Rows whose mutant passed its test, or whose run reached the wall-clock limit. Ro
 | 8 | waived, equivalent by argument: in reset the mutated branch loads the two valid flags from inputs that are quiet in reset, and the band and column registers it no longer clears are read only for returns, which follow a start that clears them |
 | 20 | waived, equivalent in `icu_top` but not in `icu_regs` alone: `icu_job_queue` loads `halt_set` and `enable_clear` from the same registered halt event, so `!enable_clear` implies `!halt_set`. eqy (`dv/mutants/equiv/row20_regs_enable_rise.eqy`) proves the six partitions that hold `enable_rise` without a bound; the full run of about 3,500 partitions was stopped after 737 |
 | 35 | equivalent, proved by eqy (`dv/mutants/equiv/row35_dec_update_valid_reset.eqy`, `icu_dec_update` from reset, abc pdr without a bound): the narrower zero constant is zero-extended to the register's width, so the reset value is unchanged |
-| 37 | test gap: the mutated loop never ends within one evaluation, so the simulation stalls inside one clock, no cycle watchdog or check can fire and the run ends at the wall-clock limit, which is no kill |
+| 37 | test gap: the mutated loop ends only when its signed index wraps, after 2^31 passes, and both byte swaps of the read window run it in every evaluation of the front end's combinational logic. A decode on the mutant in the decoder bench (`icu_dec_tb`, loaded machine) reached its first clock edge after 326 s and its second after 777 s, so no cycle watchdog or check can fire before the wall-clock limit, which is no kill. Verilator wraps the out-of-range part-select indices into the word, so the loop still leaves the correct byte order and in this simulator the mutant costs only time |

@@ -33,7 +33,7 @@ before any run.
 | 35 | icu_dec_update.v:45 | control | plus_to_minus | `` valid_reg <= {(READ_DELAY + 1) {1'b0}}; `` | `` valid_reg <= {(READ_DELAY - 1) {1'b0}}; `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[small] |
 | 36 | icu_enc_lane.v:459 | data | plus_to_minus | `` for (s = 0; s < SUBS; s = s + 1) begin `` | `` for (s = 0; s < SUBS; s = s - 1) begin `` | dv/tests/unit/test_enc_lane.py::test_enc_lane[small0] |
 | 37 | icu_dec_front.v:215 | data | plus_to_minus | `` for (b = 0; b < 16; b = b + 1) swap_bytes[(15-b)*8+:8] = word[b*8+:8]; `` | `` for (b = 0; b < 16; b = b - 1) swap_bytes[(15-b)*8+:8] = word[b*8+:8]; `` | dv/tests/unit/test_dec_front.py::test_dec_front[lossless_round_trip-small] |
-| 38 | icu_hdr_check.v:177 | data | off_by_one | `` 3'd1: high = n << 3; `` | `` 3'd2: high = n << 3; `` | dv/tests/unit/test_dec_front.py::test_dec_front[corrupted_headers-small] |
+| 38 | icu_hdr_check.v:177 | data | off_by_one | `` 3'd1: high = n << 3; `` | `` 3'd2: high = n << 3; `` | dv/tests/unit/test_dec_front.py::test_dec_front[part_bounds-small] |
 | 39 | icu_read_port.v:77 | data | swap_constant | `` assign row_len = (beats_left_reg < {{(ROW_BEAT_BITS - LEN_BITS) {1'b0}}, MAX_LEN}) ? `` | `` assign row_len = (beats_left_reg < {{(ROW_BEAT_BITS - LEN_BITS) {1'b1}}, MAX_LEN}) ? `` | dv/tests/unit/test_read_dma.py::test_read_dma[small] |
 | 40 | icu_dec_decide.v:213 | data | ne_to_eq | `` (split_set && (sig != 4'b1111)); `` | `` (split_set && (sig == 4'b1111)); `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[small] |
 | 41 | icu_scheduler.v:463 | data | swap_constant | `` x_busy_reg[xbuf_reg[s2_slot_reg]] <= 1'b0; `` | `` x_busy_reg[xbuf_reg[s2_slot_reg]] <= 1'b1; `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
@@ -48,17 +48,12 @@ before any run.
 
 ## Survivors
 
-Rows whose mutant passed its test, or whose run reached the wall-clock limit. Rows 5 and 35 are proved equivalent by eqy. Rows 8 and 20 are the two waivers, each with its reason. Rows 4, 14, 15, 37, 38 and 41 are test gaps carried in the README's known issues until a test kills them.
+Rows whose mutant passed its test, or whose run reached the wall-clock limit. Rows 5 and 35 are proved equivalent by eqy. Rows 8 and 20 are the two waivers, each with its reason. Row 37 is a test gap carried in the README's known issues until a test kills it.
 
 | row | reason |
 |---|---|
-| 4 | test gap: the run reached the wall-clock limit (900 s on a loaded machine) without a kill, because the tree writer then holds itself in reset and no watchdog of `test_tree_writer` ends the wait first |
-| 14 | test gap: the run reached the wall-clock limit (900 s on a loaded machine) without a kill; no watchdog of `test_assembler` ends it first |
-| 15 | test gap: the run reached the wall-clock limit (900 s on a loaded machine) without a kill; the lane then codes one plane without end and no watchdog of `test_enc_lane` ends it first |
-| 41 | test gap: the run reached the wall-clock limit (900 s on a loaded machine) without a kill; a coefficient buffer then stays busy and no watchdog of `test_scheduler` ends the wait first |
 | 5 | equivalent, proved by eqy (`dv/mutants/equiv/row05_scheduler_corrected_count.eqy`, `icu_scheduler` from reset, every partition proved by abc pdr without a bound): `s2_corr_reg` is read only at `s2_finish`, which needs `s2_busy_reg`, and the `s2_go` that sets `s2_busy_reg` also clears the count |
 | 8 | waived, equivalent by argument: in reset the mutated branch loads the two valid flags from inputs that are quiet in reset, and the band and column registers it no longer clears are read only for returns, which follow a start that clears them |
 | 20 | waived, equivalent in `icu_top` but not in `icu_regs` alone: `icu_job_queue` loads `halt_set` and `enable_clear` from the same registered halt event, so `!enable_clear` implies `!halt_set`. eqy (`dv/mutants/equiv/row20_regs_enable_rise.eqy`) proves the six partitions that hold `enable_rise` without a bound; the full run of about 3,500 partitions was stopped after 737 |
 | 35 | equivalent, proved by eqy (`dv/mutants/equiv/row35_dec_update_valid_reset.eqy`, `icu_dec_update` from reset, abc pdr without a bound): the narrower zero constant is zero-extended to the register's width, so the reset value is unchanged |
-| 37 | test gap: the mutated loop never ends within one evaluation, so the simulation stalls inside one clock, no cycle watchdog or check can fire and the run ends at the wall-clock limit, which is no kill |
-| 38 | test gap: the part bound then takes the L = 4 formula at L = 1 and the L = 1 formula at L = 2, and the row's test (`corrupted_headers`) has no stream at L = 1 or 2 with a field near the bound |
+| 37 | test gap: the mutated loop ends only when its signed index wraps, after 2^31 passes, and both byte swaps of the read window run it in every evaluation of the front end's combinational logic. A decode on the mutant in the decoder bench (`icu_dec_tb`, loaded machine) reached its first clock edge after 326 s and its second after 777 s, so no cycle watchdog or check can fire before the wall-clock limit, which is no kill. Verilator wraps the out-of-range part-select indices into the word, so the loop still leaves the correct byte order and in this simulator the mutant costs only time |

@@ -148,7 +148,7 @@ The top-level cases that still fail are marked as known to fail and listed below
 - After an abort or an error of a decode job in S4, the top-level tests accept any bursts at the destination; they do not compare the bursts written before the abort with the model's samples.
 - `make pnr` covers `icu_regs` only, and the gate-level reset check in Icarus has not been run (the platform's `fakeregfile` simulation models carry the one-port pin list).
 - The max-plane checker's `child_not_overwritten` assertion fires during ingest at the top level, at L = 1 and 2 on the small build and L = 3 and 4 on the large build, and stops the simulation (`top_corner_checkerboard`, `top_sweep_53_l12`, `top_sweep_97_l12`, `top_record_order`, `top_sweep_53_l34`, `top_sweep_97_l34`, the large encode of `test_top_cross_build`; strict xfail). The forward transform's output port always favours the level-1 engine, so on narrow segments level 1 runs more rows ahead of its parents than the tree writer's child table holds, and coefficients of such segments may be wrong. Holding the transform input while a coarse beat waits cleared the small-build cases in a trial, but it has not been run on the large build or through the throughput runs, so it is not in the design.
-- Mutant rows 4, 14, 15, 37, 38 and 41 survive (survivor table of `dv/mutants/table.md`): five of them reach the wall-clock limit because their tests have no cycle watchdog that ends a stalled unit first (row 37 stalls the simulation inside one clock), and no decoder test checks a length field near its bound at L = 1 or 2.
+- Mutant row 37 survives as a test gap (survivor table of `dv/mutants/table.md`). Its mutated byte-swap loop runs 2^31 times in every evaluation of the decoder front end, so one simulated clock takes minutes and no cycle watchdog can end the run before the wall-clock limit, which is no kill. Verilator wraps the out-of-range part selects, so in simulation the mutant still computes the right bytes.
 - `make coverage` runs in CI and prints its figures, but CI does not fail on them yet, because the known-gap list of `dv/coverage/waivers.md` has not been filled from a complete run of the current design.
 - `make synth` is built (every unit synthesized alone with its instance's parameters, linked under the top and timed), but has not run to the end on either build; the figures above are per-unit runs.
 - The default `make test` set runs long, mostly the top-level codec sweep and the coverage build of the top (its one-time C++ compile alone takes over ten minutes on a loaded machine).

@@ -77,9 +77,23 @@ module icu_fwd_dwt #(
   wire [NODE_BITS-1:0] link_data;
   wire [          1:0] beat_valid;
   wire [          1:0] beat_ready;
-  wire [BEAT_BITS-1:0] beat_fields [0:1];
+  wire [BEAT_BITS-1:0] beat_fields    [0:1];
 
-  assign in_ready = first_ready && running_reg;
+  // hold the input while a coarse beat waits for the output port, because
+  // level 1 would otherwise run more rows ahead of its parents than the tree
+  // writer's child table holds; a sample already offered to the engine stays
+  // offered until it is taken
+  wire                 first_in_valid;
+  reg                  offered_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || start) offered_reg <= 1'b0;
+    else offered_reg <= first_in_valid && !first_ready;
+  end
+
+  wire input_hold = beat_valid[1] && !offered_reg;
+  assign first_in_valid = in_valid && running_reg && !input_hold;
+  assign in_ready = first_ready && running_reg && !input_hold;
 
   icu_fwd_engine #(
       .FIRST_LEVEL(1),
@@ -97,7 +111,7 @@ module icu_fwd_dwt #(
       .mode53    (mode53_reg),
       .cfg_width (cfg_width),
       .cfg_levels(cfg_levels),
-      .in_valid  (in_valid && running_reg),
+      .in_valid  (first_in_valid),
       .in_ready  (first_ready),
       .in_data   (shifted),
       .beat_valid(beat_valid[0]),

@@ -4,9 +4,6 @@ from dataclasses import dataclass
 
 import pytest
 
-MAXPLANE_OVERWRITE = "the max-plane checker fires child_not_overwritten during ingest and stops the simulation"
-
-
 @dataclass
 class Case:
     """A named cocotb test, the builds it runs on and its known issue (one reason, or one per build)."""

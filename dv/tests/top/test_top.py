@@ -8,7 +8,7 @@ import pytest
 from icu_tb import expect, hier, launch, spec
 from icu_tb.driver import CQ_BASE, DQ_BASE
 from icu_tb.flows import bring_up, expect_int_status, segment
-from icu_tb.params import MAXPLANE_OVERWRITE, Case, params
+from icu_tb.params import Case, params
 from icu_tb.samples import CASE_NAMES
 
 HERE = Path(__file__).resolve().parent
@@ -20,7 +20,7 @@ CASES = {
     "top_reset_mid_fetch": Case(builds=("small", "large")),
     "top_descriptor_errors": Case(builds=("small", "large")),
     "top_ring_fit_worst_case": Case(builds=("small", "large")),
-    "top_record_order": Case(builds=("small", "large"), known={"large": MAXPLANE_OVERWRITE}),
+    "top_record_order": Case(builds=("small", "large")),
     "top_completion_ring_full": Case(),
     "top_s1_buffers": Case(),
     "top_codec_1024": Case(slow=True, watchdog=60_000_000),

@@ -8,14 +8,14 @@ import pytest
 from icu_tb import checks, expect, hier, launch, spec, stages
 from icu_tb.driver import DQ_BASE, OUT_BASE
 from icu_tb.flows import bring_up, expect_int_status, record_write_cycle, segment
-from icu_tb.params import MAXPLANE_OVERWRITE, Case, params
+from icu_tb.params import Case, params
 
 HERE = Path(__file__).resolve().parent
 BOTH = ("small", "large")
 
 CASES = {
     "top_corner_all_zero": Case(builds=BOTH),
-    "top_corner_checkerboard": Case(builds=BOTH, known=MAXPLANE_OVERWRITE),
+    "top_corner_checkerboard": Case(builds=BOTH),
     "top_corner_tiny_budget": Case(builds=BOTH),
     "top_ecc_coefficient_double": Case(builds=BOTH),
     "top_ecc_coefficient_single": Case(builds=BOTH),

@@ -7,7 +7,7 @@ import pytest
 
 from icu_tb import checks, launch, spec
 from icu_tb.flows import bring_up, segment
-from icu_tb.params import MAXPLANE_OVERWRITE, Case, params
+from icu_tb.params import Case, params
 from icu_tb.samples import CASE_NAMES
 
 HERE = Path(__file__).resolve().parent
@@ -83,8 +83,7 @@ CASES = {}
 for _filt in FILTERS:
     for _levels in ((1, 2), (3, 4)):
         _name = f"top_sweep_{_filt}_l{_levels[0]}{_levels[1]}"
-        CASES[_name] = Case(builds=BOTH, watchdog=30_000_000,
-                            known={"small" if _levels == (1, 2) else "large": MAXPLANE_OVERWRITE})
+        CASES[_name] = Case(builds=BOTH, watchdog=30_000_000)
 
         def _default(dut, filt=_filt, levels=_levels):
             build = os.environ.get("ICU_BUILD", "small")
@@ -191,9 +190,7 @@ def test_top_sweep(build, case):
 
 
 @pytest.mark.parametrize("points", [pytest.param("default"), pytest.param("wide", marks=pytest.mark.slow)])
-@pytest.mark.parametrize("source,target", [
-    pytest.param("large", "small", marks=pytest.mark.xfail(reason=MAXPLANE_OVERWRITE, strict=True)),
-    ("small", "large")])
+@pytest.mark.parametrize("source,target", [("large", "small"), ("small", "large")])
 def test_top_cross_build(source, target, points):
     handover = handover_file(f"{source}_to_{target}", points)
     HANDOVER.mkdir(parents=True, exist_ok=True)

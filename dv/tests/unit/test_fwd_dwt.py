@@ -253,10 +253,12 @@ async def fwd_full_rate(dut):
 
 
 async def watch_first_engine(dut, counts):
-    """Count the cycles in which the level-1 engine waits for the shared engine, and those it waits for the output."""
+    """Count the cycles in which level 1 waits for the shared engine, and those it waits for the output."""
     while True:
         await RisingEdge(dut.clk)
         await ReadOnly()
+        if int(dut.in_valid.value) and not int(dut.in_ready.value) and int(dut.first_ready.value):
+            counts["input"] += 1
         if int(dut.u_first.hold.value):
             if not int(dut.u_first.u_pack.low_in_ready.value):
                 counts["held"] += 1
@@ -269,7 +271,8 @@ async def watch_first_engine(dut, counts):
 
 @cocotb.test()
 async def fwd_keeps_up(dut):
-    """At full input rate the shared engine of levels 2 to 4 never holds up level 1.
+    """At full input rate the shared engine of levels 2 to 4 never holds up level 1, through the low-low link or
+    through the input hold while a coarse beat waits for the output port.
 
     Each level trails the one above by two row pairs, so level 4 starts only after the last low-low row of level 1.
     The tightest stretch is the end of level 1, whose tail passes hand on low-low rows at a sample per clock while
@@ -280,18 +283,23 @@ async def fwd_keeps_up(dut):
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     await reset(dut)
     bits = params["SAMPLE_BITS"]
-    counts = {"held": 0, "output": 0, "all_levels": 0}
+    counts = {"held": 0, "input": 0, "output": 0, "all_levels": 0}
     cocotb.start_soon(watch_first_engine(dut, counts))
+    failures = []
     for filt in ("53", "97"):
         for width in (128, params["MAX_COLUMNS"]):
-            counts.update(held=0, output=0, all_levels=0)
+            counts.update(held=0, input=0, output=0, all_levels=0)
             await run_segment(dut, params["SAMPLES_PER_CLOCK"], bits, (width, 4, bits, "texture", 5, 1.0, 0.0),
                               dut._log, filt=filt)
-            dut._log.info("keep-up %s W=%d: level 1 held by the shared engine %d cycles and by the output port %d "
-                          "cycles, level 3 lifted %d cycles while level 1 was still busy", filt, width, counts["held"],
-                          counts["output"], counts["all_levels"])
+            dut._log.info("keep-up %s W=%d: level 1 held by the shared engine %d cycles, its input held for a coarse "
+                          "beat %d cycles, held by the output port %d cycles, level 3 lifted %d cycles while level 1 "
+                          "was still busy", filt, width, counts["held"], counts["input"], counts["output"],
+                          counts["all_levels"])
             assert counts["all_levels"] > 0, f"{filt} W={width}: level 3 never ran beside level 1"
-            assert counts["held"] == 0, f"{filt} W={width}: level 1 held by levels 2 to 4 for {counts['held']} cycles"
+            if counts["held"] or counts["input"]:
+                failures.append(f"{filt} W={width}: level 1 held by levels 2 to 4 for {counts['held']} cycles, "
+                                f"input held for a coarse beat {counts['input']} cycles")
+    assert not failures, "; ".join(failures)
 
 
 def run_unit(build, name, testcase):
@@ -311,8 +319,8 @@ def test_fwd_dwt(build):
 
 
 @pytest.mark.xfail(strict=True, reason="the output port carries one beat per clock and level 1 alone fills it in its "
-                   "high-pass passes, so the shared engine falls behind and holds level 1 up; a deeper queue would "
-                   "let parents lag their children past the tree writer's child table")
+                   "high-pass passes, so coarse beats wait and the input is held until level 1 has drained; without "
+                   "the hold, level 1 runs past the tree writer's child table")
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_fwd_keeps_up(build):
     run_unit(build, f"fwd_dwt_keep_{build}", "fwd_keeps_up")

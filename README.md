@@ -77,7 +77,7 @@ Throughput and PSNR are measured on the segments of `dv/tests/cases/cases.py`.
 
 | Target (requirements) | Measured | Command | Met |
 |---|---|---|---|
-| Large build sustains 1 sample per clock at 2 bits per sample, decode-back on, 100-cycle read latency | 1.339 samples per clock on textured segments (48,939 cycles per 32 by 2048 segment, 16-bit), 1.282 on 64-column-periodic ones, with lane shares of decisions from 16.8% to 37.5% | `make test-slow` (`top_throughput`, `top_throughput_periodic`) | yes |
+| Large build sustains 1 sample per clock at 2 bits per sample, decode-back on, 100-cycle read latency | 1.278 samples per clock on textured segments (51,291 cycles per 32 by 2048 segment, 16-bit), 1.225 on 64-column-periodic ones, with lane shares of decisions from 16.8% to 37.5% | `make test-slow` (`top_throughput`, `top_throughput_periodic`) | yes |
 | Small build sustains 0.25 samples per clock under the same conditions | 0.599 samples per clock (54,738 cycles per 32 by 1024 segment) | `make test-slow` (`top_throughput_small`) | yes |
 | 9/7 fixed point within 0.05 dB of double precision at 0.5, 1 and 2 bits per sample | largest difference 0.017 dB (16-bit, 32 by 2048, 2 bits per sample) | `make psnr` | yes |
 | Tree-order scan within 0.3 dB of classic SPIHT at the same budgets | met at 32 by 2048 (largest loss 0.19 dB); missed at 32 by 128 (up to 1.35 dB) | `make psnr` | no |
@@ -100,7 +100,7 @@ Unit rates, from the unit tests' own reports (`make test`, rates at full width f
 |---|---|
 | encoder lane | decisions per clock of pass time on texture coded to plane 0: 0.906 to 0.948 at 16 columns, 0.988 to 0.990 at 128, 0.9986 to 0.9994 at full width (L = 1 to 4, both builds); the prescan adds 4 clocks per block at L = 2 to 4 and 1 at L = 1 |
 | decoder lane | decisions per clock in parts: 0.853 to 0.946 at 16 columns, 0.976 to 0.991 at 128, 0.998 to 0.999 at full width |
-| forward transform | large build 1.99 (L = 1) and 1.75 (L = 4) samples per clock at 16 columns, 1.976 at 128, 1.888 at 2048 (45,604 cycles per segment at L = 4); small build 0.998 to 1.000 |
+| forward transform | input samples per clock at full rate: large build 1.99 (L = 1) and 1.60 (L = 4) at 16 columns, 1.999 and 1.609 at 128, 2.000 and 1.714 at 2048 (49,221 cycles per segment at L = 4); small build 0.998 to 1.000 at L = 1 and 0.81 to 0.86 at L = 4 |
 | inverse transform | large build 1.039 to 1.575 at 16 columns, 1.516 to 1.838 at 128, 1.573 to 1.879 at 2048; small build 0.669 to 0.855 at 16 columns, 0.855 to 0.940 at 1024 (both filters alike) |
 | read DMA | 0.987 sample groups per clock at 100-cycle latency |
 
@@ -138,7 +138,7 @@ The top-level cases that still fail are marked as known to fail and listed below
 - The scan-order target of 0.3 dB against classic SPIHT is met at 32 by 2048 and missed at 32 by 128 (1.25, 0.80 and 0.43 dB at 12 bits, 1.35, 0.39 and 0.49 dB at 16 bits, table above). Width codes and length fields cause 0.16 to 0.88 dB of it. In the model, a four-way tree of sets above the groups of four blocks measured 0.15 dB better at 16 bits and 0.03 dB at 12 bits (`make psnr`); it is not built.
 - The encoder lane loses clocks on sparse segments: a level-phase search waits for splits still in flight from the phase before, which costs up to about 13 clocks per pass at L = 4 (`lane_directed_rate` of `test_enc_lane.py`, marked as known to fail: 291 clocks without a decision over 9 parts for one coefficient in the last block at 16 columns, 120 more than the refill allows). The fixed refill is 10 + 2L + 1 clocks per pass and sub-stream, and the prescan of the group maxima costs 4 clocks per block at L = 2 to 4.
 - The decoder lane loses up to 16 clocks per segment (an empty phase still costs one search clock, and after a group split the member words after the first need a table read), and its refill reaches 12 clocks per part (`test_dec_lane_rate`, strict xfail on both builds).
-- The shared forward engine can hold up the level-1 engine, about 6% of the time at 2048 columns in the large build and 30 to 125 cycles at 128 columns (`test_fwd_keeps_up`, strict xfail). A deeper queue between the engines lets parents lag their children past the tree writer's child table. The forward 5/3 path now runs the 9/7 pass schedule, so a 32 by 2048 segment at L = 4 takes 45,604 cycles against 36,657 before, and the shared engine switches level a row at a time rather than a row pair.
+- The forward transform holds its input while a coarse beat waits for the output port, so that level 1 stays within the tree writer's child table. At L = 4 and full rate this holds the input for 5,477 of 49,221 cycles at 2048 columns (large) and 5,482 of 46,532 at 1024 (small), and a segment at L = 4 takes 7.7% to 18% more cycles than without the hold (`test_fwd_keeps_up`, strict xfail). The forward 5/3 path runs the 9/7 pass schedule, and the shared engine switches level a row at a time rather than a row pair.
 - The inverse level-1 engine starts only after the shared engine has produced the first LL rows through every coarser level, so the inverse transform gives 1.573 samples per clock at 2048 columns and L = 4 against 1.879 at L = 1 (large build).
 - The encoder and decoder lanes have not been taken through the flow's synthesis and timing at 480 MHz; their figures above come from a generic Yosys synthesis. The likely critical paths are the one-clock searches over the per-word maps.
 - Before placement, `icu_inv_dwt` has -9.0 ps (large) and -2.2 ps (small) of hold slack at the fast corner and `icu_fwd_dwt` -1.5 ps (small); the flow repairs hold after clock-tree synthesis, and no layout has been run.
@@ -147,7 +147,6 @@ The top-level cases that still fail are marked as known to fail and listed below
 - The equivalence proofs of the mutants cover the large build's parameters only.
 - After an abort or an error of a decode job in S4, the top-level tests accept any bursts at the destination; they do not compare the bursts written before the abort with the model's samples.
 - `make pnr` covers `icu_regs` only, and the gate-level reset check in Icarus has not been run (the platform's `fakeregfile` simulation models carry the one-port pin list).
-- The max-plane checker's `child_not_overwritten` assertion fires during ingest at the top level, at L = 1 and 2 on the small build and L = 3 and 4 on the large build, and stops the simulation (`top_corner_checkerboard`, `top_sweep_53_l12`, `top_sweep_97_l12`, `top_record_order`, `top_sweep_53_l34`, `top_sweep_97_l34`, the large encode of `test_top_cross_build`; strict xfail). The forward transform's output port always favours the level-1 engine, so on narrow segments level 1 runs more rows ahead of its parents than the tree writer's child table holds, and coefficients of such segments may be wrong. Holding the transform input while a coarse beat waits cleared the small-build cases in a trial, but it has not been run on the large build or through the throughput runs, so it is not in the design.
 - Mutant row 37 survives as a test gap (survivor table of `dv/mutants/table.md`). Its mutated byte-swap loop runs 2^31 times in every evaluation of the decoder front end, so one simulated clock takes minutes and no cycle watchdog can end the run before the wall-clock limit, which is no kill. Verilator wraps the out-of-range part selects, so in simulation the mutant still computes the right bytes.
 - `make coverage` runs in CI and prints its figures, but CI does not fail on them yet, because the known-gap list of `dv/coverage/waivers.md` has not been filled from a complete run of the current design.
 - `make synth` is built (every unit synthesized alone with its instance's parameters, linked under the top and timed), but has not run to the end on either build; the figures above are per-unit runs.

@@ -23,6 +23,7 @@ RTL = ROOT / "rtl"
 BUILD = Path(os.environ.get("ICU_BUILD_DIR", ROOT / "build"))
 WAIVERS = Path(__file__).resolve().parent / "waivers.md"
 FIGURE_SLACK = 0.05
+SAME_RUN_SLACK = 120
 
 
 def units():
@@ -35,20 +36,39 @@ def units():
 
 
 def structural(name):
-    """True when the file holds only instances and plain assignments, which carry no coverage points."""
+    """True when the file holds only instances and plain assignments, which carry no coverage points.
+
+    Conditional operators in parameter values are constant and carry none either, so parameter lists and
+    parameter declarations are dropped before the search.
+    """
     code = re.sub(r"//.*", "", (RTL / name).read_text())
+    kept = []
+    depth = 0
+    index = 0
+    while index < len(code):
+        if depth == 0 and code.startswith("#(", index):
+            depth = 1
+            index += 2
+            continue
+        if depth:
+            depth += {"(": 1, ")": -1}.get(code[index], 0)
+        else:
+            kept.append(code[index])
+        index += 1
+    code = re.sub(r"\b(localparam|parameter)\b[^;]*;", "", "".join(kept))
     return not re.search(r"\balways\b|\?|\bfunction\b", code)
 
 
 def parse_points(path):
     """Every point of a coverage data file as (fields, count)."""
     points = []
-    for line in path.read_text(errors="replace").splitlines():
+    lines = path.read_text(errors="replace").splitlines()
+    if not lines or not lines[0].startswith("# SystemC::Coverage-"):
+        raise SystemExit(f"coverage: {path} is not a coverage data file")
+    for line in lines[1:]:
         match = re.match(r"C '(.*)' (\d+)$", line)
         if not match:
-            if line.startswith("C "):
-                raise SystemExit(f"coverage: cannot parse {line[:120]!r}")
-            continue
+            raise SystemExit(f"coverage: cannot parse {line[:120]!r} in {path}")
         fields = {}
         for part in match.group(1).split("\x01")[1:]:
             key, _, value = part.partition("\x02")
@@ -88,7 +108,12 @@ def read_waivers(path):
     for unit, metric, figure, reason in table_rows(path, "Known gaps", 4):
         if metric not in ("lines", "branches", "bin"):
             raise SystemExit(f"coverage: unknown metric {metric} for {unit}")
-        waivers[(unit, metric)] = (float(figure), reason)
+        if (unit, metric) in waivers:
+            raise SystemExit(f"coverage: {unit} {metric} is listed twice")
+        try:
+            waivers[(unit, metric)] = (float(figure), reason)
+        except ValueError:
+            raise SystemExit(f"coverage: figure {figure!r} of {unit} {metric} is not a number") from None
     return waivers
 
 
@@ -131,19 +156,72 @@ def code_figures(points, names, exclusions):
 def expand(spec):
     numbers = set()
     for part in spec.split(","):
+        if not re.fullmatch(r"\s*(\d+(-\d+)?)?\s*", part):
+            raise SystemExit(f"coverage: cannot read line numbers {spec!r}")
         if "-" in part:
             low, high = part.split("-")
             numbers.update(range(int(low), int(high) + 1))
-        elif part:
+        elif part.strip():
             numbers.add(int(part))
     return numbers
 
 
+def check_exclusions(points, exclusions, names):
+    """Problems with the exclusion table: unknown units, rows that match no point, excluded code that ran.
+
+    Exclusions are only for code that can never run, so a hit on an excluded point means the row has drifted
+    onto live code after an edit of its file.
+    """
+    problems = []
+    matched = defaultdict(set)
+    for fields, count in points:
+        name = Path(fields.get("f", "")).name
+        if name not in exclusions or Path(fields["f"]).parent.name != "rtl":
+            continue
+        line = int(fields.get("l", 0))
+        if line in exclusions[name]:
+            matched[name].add(line)
+            if count:
+                problems.append(f"{name} line {line} is excluded but ran {count} times")
+    for name, lines in sorted(exclusions.items()):
+        if name not in names:
+            problems.append(f"exclusion of {name}, which is in neither file list")
+        elif not matched[name]:
+            problems.append(f"exclusion of {name} lines {min(lines)}-{max(lines)} matches no coverage point")
+    return problems
+
+
+def check_data_files(files):
+    """Simulations of the coverage run that left no data file.
+
+    A simulation writes its results file and its data file as it ends, so every results file written between
+    the first and the last data file belongs to the coverage run and must have a data file of the same run.
+    """
+    sim = files[0].parent.parent.parent / "sim"
+    times = [f.stat().st_mtime for f in files]
+    first, last = min(times) - SAME_RUN_SLACK, max(times) + SAME_RUN_SLACK
+    names = [f.name for f in files]
+    missing = []
+    for results in sorted(sim.glob("*/results_*.xml")):
+        if not first <= results.stat().st_mtime <= last:
+            continue
+        prefix = f"{results.parent.name}-{results.stem[len('results_'):]}-"
+        if not any(name.startswith(prefix) for name in names):
+            missing.append(f"{results.parent.name}/{results.name} has no coverage data file")
+    return missing
+
+
 def cover_bins(points):
+    """Hits per bin, named checker.covergroup.coverpoint.bin and merged over instances.
+
+    The checker's file name is part of the key because Verilator names a bin only from its covergroup down, and
+    two checkers can hold covergroups of the same name.
+    """
     bins = {}
     for fields, count in points:
         if fields.get("page", "").startswith("v_covergroup/"):
-            bins[fields["h"]] = bins.get(fields["h"], 0) + count
+            name = f"{Path(fields.get('f', '')).stem}.{fields['h']}"
+            bins[name] = bins.get(name, 0) + count
     return bins
 
 
@@ -168,7 +246,7 @@ def main():
     waivers = read_waivers(WAIVERS) if args.waivers else {}
     names = units()
 
-    failures = []
+    failures = check_data_files(files) + check_exclusions(points, exclusions, names)
     waived = []
     used = set()
 
@@ -191,8 +269,9 @@ def main():
             print(f"| {name} | 0/0 | - | 0/0 | - | ok (instances and assignments only) |")
             continue
         if name not in figures:
-            failures.append(f"{name} has no coverage data")
-            print(f"| {name} | - | - | - | - | FAIL (not simulated) |")
+            verdicts = {judge(name, "lines", 0.0, args.threshold), judge(name, "branches", 0.0, args.threshold)}
+            verdict = "FAIL" if "FAIL" in verdicts else "waived"
+            print(f"| {name} | - | 0.0 | - | 0.0 | {verdict} (no coverage point in any simulation) |")
             continue
         line_hit, line_total, branch_hit, branch_total = figures[name]
         line_figure = percent(line_hit, line_total)

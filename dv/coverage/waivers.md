@@ -2,10 +2,12 @@
 
 `make coverage` fails when any RTL file is below 90% of its lines or of its branches, or when a cover bin is never hit.
 Coverage points on the lines of the exclusion table are left out of every figure.
+An excluded point that is ever hit fails the run, because an exclusion is only for code that cannot run, and so does an exclusion that matches no point.
 
 CI runs `make coverage` with `COVERAGE_WAIVERS=1`, which also accepts the known gaps.
 Each known gap gives the figure measured when it was listed, and it passes only while its figure stays at or above that.
 A row is removed once its unit reaches 90% or its bin is hit.
+A unit that appears in a file list but has no coverage point in any simulation counts as 0% of lines and of branches.
 
 ## Exclusions
 
@@ -13,8 +15,13 @@ A row is removed once its unit reaches 90% or its bin is hit.
 |---|---|---|
 | icu_secded_enc.v | 13-37 | constant functions that only compute parameters during elaboration |
 | icu_secded_dec.v | 15-28 | constant function that only computes parameters during elaboration |
+| icu_lift97_mul.v | 20-58 | constant functions that find the canonical signed digits of the multiplier constant during elaboration |
 
 ## Known gaps
 
 | unit | metric | figure | reason |
 |---|---|---|---|
+| icu_lift97_ahead.v | lines | 0.0 | Not instantiated in either build, although both file lists name it. The lifting steps are built from `icu_fwd_step` and `icu_inv_step`. |
+| icu_lift97_ahead.v | branches | 0.0 | Not instantiated in either build, as above. |
+| icu_lift97_back.v | lines | 0.0 | Not instantiated in either build, although both file lists name it. The lifting steps are built from `icu_fwd_step` and `icu_inv_step`. |
+| icu_lift97_back.v | branches | 0.0 | Not instantiated in either build, as above. |

@@ -8,6 +8,7 @@ CI runs `make coverage` with `COVERAGE_WAIVERS=1`, which also accepts the known 
 Each known gap gives the figure measured when it was listed, and it passes only while its figure stays at or above that.
 A row is removed once its unit reaches 90% or its bin is hit.
 A unit that appears in a file list but has no coverage point in any simulation counts as 0% of lines and of branches.
+The figures were measured at initial-state seed 1 on the top-level tests and part of the unit tests. More tests can only add hits, so a figure measured this way is never above that of the complete set.
 
 ## Exclusions
 

@@ -4,6 +4,7 @@ Descriptors are fetched and records written over AXI; expected values follow the
 """
 
 import sys
+from collections import deque
 from pathlib import Path
 
 import cocotb
@@ -48,6 +49,7 @@ class AxiBench(Bench):
                           size=MEM_BYTES)
         self.mem = AxiMemory(self.ram)
         self.job_latency = (5, 60)
+        self.forced_statuses = deque()
         self.jobs_seen = []
         self.results = {}
         self.commits = []

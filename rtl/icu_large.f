@@ -39,8 +39,6 @@ icu_inv_row.v
 icu_inv_step.v
 icu_job_queue.v
 icu_lane_buffer.v
-icu_lift97_ahead.v
-icu_lift97_back.v
 icu_lift97_mul.v
 icu_maxplane.v
 icu_quality.v

@@ -22,7 +22,3 @@ The figures were measured at initial-state seed 1 on the top-level tests and par
 
 | unit | metric | figure | reason |
 |---|---|---|---|
-| icu_lift97_ahead.v | lines | 0.0 | Not instantiated in either build, although both file lists name it. The lifting steps are built from `icu_fwd_step` and `icu_inv_step`. |
-| icu_lift97_ahead.v | branches | 0.0 | Not instantiated in either build, as above. |
-| icu_lift97_back.v | lines | 0.0 | Not instantiated in either build, although both file lists name it. The lifting steps are built from `icu_fwd_step` and `icu_inv_step`. |
-| icu_lift97_back.v | branches | 0.0 | Not instantiated in either build, as above. |

@@ -5,6 +5,7 @@ of a whole build.
 A run exits 1 when a report or one of its sections is missing or unparsable, and 3 when it has negative
 setup slack, or after layout negative hold slack, router DRC violations or unrouted nets. The summary
 exits 1 on a missing figure and 3 when a unit or the linked top failed, or the build is over its budget.
+Its cell counts add the top's own glue logic to every unit instance.
 """
 
 import argparse
@@ -34,49 +35,83 @@ def read(path):
         raise ReportError(f"cannot read {path}: {error.strerror}") from None
 
 
-def synth_stat(path):
+def synth_stat(path, boxes=()):
+    """Cell figures of one module's statistics. Cells of unknown area are allowed only for the black boxes
+    named in boxes, and are left out of the cell count."""
     text = read(path)
+    modules = re.findall(r"^=== (\S+) ===$", text, re.M)
+    if len(modules) != 1:
+        raise ReportError(f"{path}: {len(modules)} module sections where one was expected")
     cells = re.search(r"^\s*(\d+)\s+(\S+)\s+cells$", text, re.M)
-    area = re.search(r"Chip area for module '[^']*': ([\d.]+)", text)
-    if not cells or not area:
+    area = re.search(r"^\s*Chip area for module '[^']*': ([\d.]+)$", text, re.M)
+    if not cells or not area or area.start() < cells.end():
         raise ReportError(f"{path}: no cell count or chip area")
-    counts = re.findall(r"^\s*(\d+)\s+(\S+)\s+(\w+)$", text[cells.end():area.start()], re.M)
-    flops = sum(int(count) for count, _, name in counts if FLOP.match(name))
-    latches = sum(int(count) for count, _, name in counts if LATCH.match(name))
-    macros = [(int(count), float(macro_area), MACRO.match(name)) for count, macro_area, name in counts
+
+    counts = []
+    for line in text[cells.end():area.start()].splitlines():
+        count = re.fullmatch(r"\s*(\d+)\s+(\S+)\s+(\S+)", line)
+        unknown = re.fullmatch(r"\s*Area for cell type \\?(\S+) is unknown!", line)
+        if count:
+            counts.append((int(count.group(1)), count.group(2), count.group(3)))
+        elif unknown and unknown.group(1) in boxes:
+            continue
+        elif line.strip():
+            raise ReportError(f"{path}: unparsed line '{line.strip()}'")
+    if sum(count for count, _, _ in counts) != int(cells.group(1)):
+        raise ReportError(f"{path}: cell lines do not add up to {cells.group(1)} cells")
+    for count, cell_area, name in counts:
+        if cell_area == "-" and name not in boxes:
+            raise ReportError(f"{path}: cell {name} has no area, so it was never mapped")
+
+    flops = sum(count for count, _, name in counts if FLOP.match(name))
+    latches = sum(count for count, _, name in counts if LATCH.match(name))
+    macros = [(count, float(cell_area), MACRO.match(name)) for count, cell_area, name in counts
               if name.startswith("fake")]
     if any(match is None for _, _, match in macros):
         raise ReportError(f"{path}: a RAM macro name without its size")
     return {
-        "cells": int(cells.group(1)),
+        "cells": sum(count for count, _, name in counts if name not in boxes),
         "area": float(area.group(1)),
         "flops": flops,
         "latches": latches,
         "macros": sum(count for count, _, _ in macros),
         "macro_area": sum(count * macro_area for count, macro_area, _ in macros),
         "macro_bits": sum(count * int(match.group(1)) * int(match.group(2)) for count, _, match in macros),
+        "boxes": {name: count for count, _, name in counts if name in boxes},
     }
 
 
 def timing(path):
     text = read(path)
     slack = {}
-    for corner, delay, value in re.findall(r"^slack (\w+) (max|min|internal) (\S+)$", text, re.M):
-        if value == "none" and delay == "internal":
-            continue
-        if value == "none":
-            raise ReportError(f"{path}: no constrained {delay} path at {corner}")
-        slack[corner, delay] = float(value)
+    paths = []
+    for line in text.splitlines():
+        if line.startswith("slack "):
+            match = re.fullmatch(r"slack (WC|BC) (max|min|internal) (none|-?[\d.]+)", line)
+            if not match:
+                raise ReportError(f"{path}: unparsed line '{line}'")
+            corner, delay, value = match.groups()
+            if value == "none" and delay != "internal":
+                raise ReportError(f"{path}: no constrained {delay} path at {corner}")
+            slack[corner, delay] = None if value == "none" else float(value)
+        elif line.startswith("path "):
+            match = re.fullmatch(r"path (WC|BC) (max|min|internal) (-?[\d.]+) (-?\d+) (\S+) (\S+)", line)
+            if not match:
+                raise ReportError(f"{path}: unparsed line '{line}'")
+            corner, delay, value, depth, start, end = match.groups()
+            paths.append({"corner": corner, "delay": delay, "slack": float(value), "depth": int(depth),
+                          "start": start, "end": end})
     for corner in CORNERS:
         for delay in ("max", "min"):
             if (corner, delay) not in slack:
                 raise ReportError(f"{path}: no {DELAYS[delay]} slack for corner {corner}")
-    paths = [
-        {"corner": corner, "delay": delay, "slack": float(value), "depth": int(depth),
-         "start": start, "end": end}
-        for corner, delay, value, depth, start, end in
-        re.findall(r"^path (\w+) (max|min|internal) (\S+) (-?\d+) (\S+) (\S+)$", text, re.M)
-    ]
+    if ("WC", "internal") not in slack:
+        raise ReportError(f"{path}: no register to register slack")
+    if slack["WC", "internal"] is None:
+        del slack["WC", "internal"]
+    for corner, delay in slack:
+        if not any(item["corner"] == corner and item["delay"] == delay for item in paths):
+            raise ReportError(f"{path}: no {DELAYS[delay]} path listed for corner {corner}")
     return slack, paths
 
 
@@ -152,39 +187,50 @@ def run(args):
     return 3 if failed else 0
 
 
-def summary(build, entries):
-    rows = []
-    for entry in entries:
-        name, _, path = entry.partition("=")
-        try:
-            rows.append((name, json.loads(read(path))))
-        except (ReportError, ValueError) as error:
-            print(f"summary: FAIL ({name}: {error})")
+def summary(build, entries, top_stat, linked):
+    units = []
+    try:
+        for entry in entries:
+            name, count, path = entry.split("=", 2)
+            units.append((name, int(count), json.loads(read(path))))
+        top = json.loads(read(linked))
+        modules = {name.rpartition("_v")[0] for name, _, _ in units}
+        glue = synth_stat(top_stat, boxes=modules)
+    except (ReportError, ValueError) as error:
+        print(f"summary: FAIL ({error})")
+        return 1
+    if not units:
+        print("summary: FAIL (no unit)")
+        return 1
+    for module in sorted(modules):
+        listed = sum(count for name, count, _ in units if name.rpartition("_v")[0] == module)
+        if listed != glue["boxes"].get(module):
+            print(f"summary: FAIL ({module} has {glue['boxes'].get(module)} instances in the top, {listed} listed)")
             return 1
 
-    units = [(name, figures) for name, figures in rows if name != "icu_top"]
-    top = dict(rows).get("icu_top")
-    if top is None or not units:
-        print("summary: FAIL (no linked top or no unit)")
-        return 1
+    keys = ("cells", "flops", "macros", "macro_bits")
+    total = {key: glue[key] + sum(count * figures[key] for _, count, figures in units) for key in keys}
     status = 0
     print(f"build {build}, 480 MHz, slack in ps (setup and hold at the slow WC and fast BC corners)")
-    print(f"{'unit':28s} {'cells':>9s} {'flops':>8s} {'macros':>6s} {'macro bits':>11s} "
+    print(f"{'unit':28s} {'inst':>4s} {'cells':>9s} {'flops':>8s} {'macros':>6s} {'macro bits':>11s} "
           f"{'WC setup':>9s} {'WC hold':>8s} {'BC setup':>9s} {'BC hold':>8s}")
-    for name, figures in units + [("linked top", top)]:
-        cells = "" if "cells" not in figures else f"{figures['cells']:9d}"
-        flops = "" if "flops" not in figures else f"{figures['flops']:8d}"
-        macros = "" if "macros" not in figures else f"{figures['macros']:6d}"
-        bits = "" if "macro_bits" not in figures else f"{figures['macro_bits']:11d}"
-        print(f"{name:28s} {cells:>9s} {flops:>8s} {macros:>6s} {bits:>11s} {figures['WC_setup']:9.1f} "
-              f"{figures['WC_hold']:8.1f} {figures['BC_setup']:9.1f} {figures['BC_hold']:8.1f}")
+    for name, count, figures in units:
+        print(f"{name:28s} {count:4d} {figures['cells']:9d} {figures['flops']:8d} {figures['macros']:6d} "
+              f"{figures['macro_bits']:11d} {figures['WC_setup']:9.1f} {figures['WC_hold']:8.1f} "
+              f"{figures['BC_setup']:9.1f} {figures['BC_hold']:8.1f}")
         if figures["failed"]:
             status = 3
-    total = sum(figures["cells"] - figures["macros"] for _, figures in units)
-    print(f"logic cells outside the RAM macros {total} against a budget of {BUDGET[build]}")
-    print(f"flip-flops {sum(figures['flops'] for _, figures in units)}, RAM macros "
-          f"{sum(figures['macros'] for _, figures in units)} holding {sum(figures['macro_bits'] for _, figures in units)} bits")
-    if total > BUDGET[build]:
+    print(f"{'top level glue':28s} {1:4d} {glue['cells']:9d} {glue['flops']:8d} {glue['macros']:6d} "
+          f"{glue['macro_bits']:11d}")
+    print(f"{'linked top':28s} {1:4d} {total['cells']:9d} {total['flops']:8d} {total['macros']:6d} "
+          f"{total['macro_bits']:11d} {top['WC_setup']:9.1f} {top['WC_hold']:8.1f} "
+          f"{top['BC_setup']:9.1f} {top['BC_hold']:8.1f}")
+    if top["failed"]:
+        status = 3
+
+    logic = total["cells"] - total["macros"]
+    print(f"logic cells outside the RAM macros {logic} against a budget of {BUDGET[build]}")
+    if logic > BUDGET[build]:
         status = 3
     print("summary: FAIL" if status else "summary: PASS")
     return status
@@ -199,10 +245,14 @@ def main():
     parser.add_argument("--route-log")
     parser.add_argument("--json")
     parser.add_argument("--summary", metavar="BUILD", choices=tuple(BUDGET))
-    parser.add_argument("entries", nargs="*", help="NAME=figures.json, for --summary")
+    parser.add_argument("--top-stat", help="statistics of the top with its units as black boxes, for --summary")
+    parser.add_argument("--linked", help="figures of the linked top, for --summary")
+    parser.add_argument("entries", nargs="*", help="VARIANT=INSTANCES=figures.json, for --summary")
     args = parser.parse_args()
     if args.summary:
-        return summary(args.summary, args.entries)
+        if not args.top_stat or not args.linked:
+            parser.error("--top-stat and --linked are needed for a summary")
+        return summary(args.summary, args.entries, args.top_stat, args.linked)
     if not args.mode or not args.timing:
         parser.error("--mode and --timing are needed for one run")
     return run(args)

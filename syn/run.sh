@@ -15,9 +15,9 @@ repo=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
 : "${ICU_BUILD_DIR:?ICU_BUILD_DIR must name a build folder outside the repository}"
 
-# units of icu_top, each synthesized alone by the design mode
-units=(icu_regs icu_job_queue icu_scheduler icu_read_dma icu_write_dma icu_fwd_dwt icu_tree_writer icu_coef_store
-  icu_enc_lane icu_assembler icu_dec_front icu_recon_store icu_inv_dwt icu_quality icu_sample_pack)
+# units of icu_top, each synthesized alone by the design mode, the longest runs first
+units=(icu_dec_front icu_enc_lane icu_inv_dwt icu_fwd_dwt icu_tree_writer icu_assembler icu_read_dma icu_write_dma
+  icu_job_queue icu_scheduler icu_regs icu_coef_store icu_recon_store icu_quality icu_sample_pack)
 
 mode=${1:-}
 case $mode in
@@ -174,25 +174,73 @@ flow icu_top "${build}_boxed" clean_synth >/dev/null
 ICU_BLACKBOXES="${units[*]}" flow icu_top "${build}_boxed" "$boxed/1_2_yosys.v"
 variants=$(python3 "$repo/syn/units.py" list --top "$boxed/1_2_yosys.v" --units "${units[*]}")
 
-# every unit variant alone, with its instance's parameters
-netlists=$work/netlists/$build
-rm -rf "$netlists"
-mkdir -p "$netlists"
-summary=()
-while read -r variant module params; do
-  echo "design $build: $variant ($module)"
+# variant <name> <module> <params>: synthesis alone, then timing
+variant() {
+  local name=$1 module=$2 params=$3
+  local log=$work/synth_${build}_$name.log
   export ICU_TOP_PARAMS=${params//=/ }
-  flow "$module" "${build}_$variant" clean_synth >/dev/null
-  if ! flow "$module" "${build}_$variant" synth >"$work/synth_${build}_$variant.log" 2>&1; then
-    tail -20 "$work/synth_${build}_$variant.log" >&2
-    echo "design $build: synthesis of $variant stopped early" >&2
-    exit 1
+  if ! { flow "$module" "${build}_$name" clean_synth && flow "$module" "${build}_$name" synth; } >"$log" 2>&1; then
+    tail -20 "$log"
+    echo "design $build: synthesis of $name stopped early"
+    return 1
   fi
-  cp "$work/results/asap7/$module/${build}_$variant/1_2_yosys.v" "$netlists/$variant.v"
-  timing "$module" "${build}_$variant" synth || status=$?
-  [ "$status" -eq 1 ] && exit 1
-  summary+=("$variant=$work/reports/asap7/$module/${build}_$variant/figures.json")
-done <<<"$variants"
+  cp "$work/results/asap7/$module/${build}_$name/1_2_yosys.v" "$netlists/$name.v"
+  timing "$module" "${build}_$name" synth
+}
+
+# Variants run ICU_SYN_JOBS at a time, each in its own process group so that a failure can stop the rest.
+# A yosys run of the largest units peaks at a few GB.
+jobs=${ICU_SYN_JOBS:-2}
+netlists=$work/netlists/$build
+rm -rf "$netlists" "$work/jobs_$build"
+mkdir -p "$netlists" "$work/jobs_$build"
+set -m
+running=()
+trap 'for pid in "${running[@]}"; do kill -- -"$pid" 2>/dev/null || true; done' EXIT
+names=()
+summary=()
+
+# print each finished variant, and stop at the first failed synthesis
+collect() {
+  local name result
+  for name in "${names[@]}"; do
+    result=$work/jobs_$build/$name
+    [ -f "$result.status" ] && [ ! -f "$result.shown" ] || continue
+    cat "$result.out"
+    touch "$result.shown"
+    case $(cat "$result.status") in
+      0) ;;
+      3) status=3 ;;
+      *) echo "design $build: $name failed" >&2; exit 1 ;;
+    esac
+  done
+  running=($(jobs -rp))
+}
+
+# largest units first, in the order of the units list
+while read -r name module count params; do
+  echo "design $build: $name ($module, $count instance$([ "$count" = 1 ] || echo s))"
+  names+=("$name")
+  summary+=("$name=$count=$work/reports/asap7/$module/${build}_$name/figures.json")
+  (
+    variant "$name" "$module" "$params" >"$work/jobs_$build/$name.out" 2>&1 && result=0 || result=$?
+    echo "$result" >"$work/jobs_$build/$name.status"
+  ) </dev/null &
+  running=($(jobs -rp))
+  while [ "${#running[@]}" -ge "$jobs" ]; do
+    wait -n || true
+    collect
+  done
+done < <(awk -v order="${units[*]}" 'BEGIN { n = split(order, list, " "); for (i = 1; i <= n; i++) rank[list[i]] = i }
+  { print (($2 in rank) ? rank[$2] : n + 1), NR, $0 }' <<<"$variants" | sort -n -k1,1 -k2,2 | cut -d' ' -f3-)
+while [ "${#running[@]}" -gt 0 ]; do
+  wait -n || true
+  collect
+done
+collect
+for name in "${names[@]}"; do
+  [ -f "$work/jobs_$build/$name.shown" ] || { echo "design $build: no result for $name" >&2; exit 1; }
+done
 
 # the unit netlists linked under the top, timed as one design
 python3 "$repo/syn/units.py" link --top "$boxed/1_2_yosys.v" --units "${units[*]}" --netlists "$netlists" \
@@ -200,9 +248,14 @@ python3 "$repo/syn/units.py" link --top "$boxed/1_2_yosys.v" --units "${units[*]
 export ICU_TOP_PARAMS=$build_params
 flow icu_top "${build}_linked" clean_synth >/dev/null
 ICU_NETLISTS="$(ls "$netlists"/linked/*.v | tr '\n' ' ')" flow icu_top "${build}_linked" synth
-timing icu_top "${build}_linked" synth linked || status=$?
-[ "$status" -eq 1 ] && exit 1
-summary+=("icu_top=$work/reports/asap7/icu_top/${build}_linked/figures.json")
+result=0
+timing icu_top "${build}_linked" synth linked || result=$?
+case $result in
+  0) ;;
+  3) status=3 ;;
+  *) exit 1 ;;
+esac
 
-python3 "$repo/syn/report.py" --summary "$build" "${summary[@]}" || status=$?
+python3 "$repo/syn/report.py" --summary "$build" --top-stat "$work/reports/asap7/icu_top/${build}_boxed/synth_stat.txt" \
+  --linked "$work/reports/asap7/icu_top/${build}_linked/figures.json" "${summary[@]}" || status=$?
 exit "$status"

@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 """Split the top into its units for synthesis, and link the unit netlists back under it.
 
-list: print one line per unit instance of the black-boxed top netlist, as
-  variant module NAME=VALUE ...
+list: print one line per unit variant of the black-boxed top netlist, as
+  variant module instances NAME=VALUE ...
 link: write the top netlist with every unit instance pointing at its variant's
   module, and each unit netlist with its top module renamed to its variant.
 """
@@ -60,7 +60,9 @@ def main():
 
     if args.mode == "list":
         for (module, params), variant in table.items():
-            print(variant, module, " ".join(f"{key}={value}" for key, value in params))
+            count = sum(1 for _, other, _, values in found
+                        if (other, tuple(sorted(values.items()))) == (module, params))
+            print(variant, module, count, " ".join(f"{key}={value}" for key, value in params))
         return 0
 
     out = Path(args.out)

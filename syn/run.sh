@@ -77,9 +77,10 @@ if {"$stage" eq "synth"} {
   # the synchronous reset is buffered only at placement, so before that only data pins are timed
   set_false_path -from [get_ports rst_n]
 
-  # buffer and resize for slew and load as placement will, so that unbuffered nets do not dominate
+  # Buffer and resize for slew and load as placement will, so that unbuffered nets do not dominate. Without
+  # -pre_placement nothing is buffered, and a RAM data bit that fans out to 128 macro pins fails by 4.5 ns.
   source $FLOW_HOME/platforms/asap7/setRC.tcl
-  repair_design
+  repair_design -pre_placement
 } else {
   read_spef $parasitics
   set_propagated_clock [all_clocks]
@@ -178,13 +179,26 @@ variants=$(python3 "$repo/syn/units.py" list --top "$boxed/1_2_yosys.v" --units 
 variant() {
   local name=$1 module=$2 params=$3
   local log=$work/synth_${build}_$name.log
+  local results=$work/results/asap7/$module/${build}_$name
   export ICU_TOP_PARAMS=${params//=/ }
-  if ! { flow "$module" "${build}_$name" clean_synth && flow "$module" "${build}_$name" synth; } >"$log" 2>&1; then
-    tail -20 "$log"
-    echo "design $build: synthesis of $name stopped early"
-    return 1
+
+  # ICU_SYN_REUSE=1 keeps a netlist synthesized with the same parameters after the last change to the RTL
+  # or the flow set-up
+  if [ "${ICU_SYN_REUSE:-0}" = 1 ] && [ -f "$results/1_synth.odb" ] && [ -f "$results/1_2_yosys.v" ] &&
+    [ "$(cat "$results/parameters.txt" 2>/dev/null)" = "$module $params" ] &&
+    [ -z "$(find "$repo/rtl" "$repo/syn/config.mk" "$repo/syn/constraint.sdc" "$repo/syn"/icu_ram_*_asap7.v \
+      -newer "$results/1_2_yosys.v" 2>/dev/null | head -1)" ]; then
+    echo "design $build: $name reuses the netlist of $(date -r "$results/1_2_yosys.v" '+%F %T')"
+  else
+    rm -f "$results/parameters.txt"
+    if ! { flow "$module" "${build}_$name" clean_synth && flow "$module" "${build}_$name" synth; } >"$log" 2>&1; then
+      tail -20 "$log"
+      echo "design $build: synthesis of $name stopped early"
+      return 1
+    fi
+    echo "$module $params" >"$results/parameters.txt"
   fi
-  cp "$work/results/asap7/$module/${build}_$name/1_2_yosys.v" "$netlists/$name.v"
+  cp "$results/1_2_yosys.v" "$netlists/$name.v"
   timing "$module" "${build}_$name" synth
 }
 

@@ -67,7 +67,8 @@ timing() {
   [ -f "$database" ] || { echo "no $database, run synthesis first" >&2; return 1; }
 
   libs() { flow "$unit" "$variant" -s --no-print-directory "print-$1_LIB_FILES" | sed -E "s/^[A-Z_]+: //"; }
-  cat >"$work/sta_${unit}_$variant.tcl" <<TCL
+  local script=$work/sta_${unit}_$variant.tcl
+  cat >"$script.new" <<TCL
 define_corners WC BC
 foreach lib {$(libs WC)} { read_liberty -corner WC \$lib }
 foreach lib {$(libs BC)} { read_liberty -corner BC \$lib }
@@ -140,8 +141,17 @@ foreach path_end \$path_ends {
   print_path WC internal \$path_end
 }
 TCL
-  openroad -no_init -no_splash -exit "$work/sta_${unit}_$variant.tcl" >"$reports/sta_$stage.rpt" 2>&1 \
-    || { tail -20 "$reports/sta_$stage.rpt" >&2; echo "timing failed" >&2; return 1; }
+
+  # a reused netlist keeps its timing report when the script is unchanged
+  if [ "${ICU_SYN_REUSE:-0}" = 1 ] && cmp -s "$script.new" "$script" && [ "$reports/sta_$stage.rpt" -nt "$database" ] &&
+    [ "$reports/sta_$stage.rpt" -nt "$script" ] && [ "$reports/figures.json" -nt "$reports/sta_$stage.rpt" ]; then
+    rm "$script.new"
+    echo "timing reuses the report of $(date -r "$reports/sta_$stage.rpt" '+%F %T')"
+  else
+    mv "$script.new" "$script"
+    openroad -no_init -no_splash -exit "$script" >"$reports/sta_$stage.rpt" 2>&1 \
+      || { tail -20 "$reports/sta_$stage.rpt" >&2; echo "timing failed" >&2; return 1; }
+  fi
 
   python3 "$repo/syn/report.py" --mode "$stage" "${stat[@]}" --timing "$reports/sta_$stage.rpt" \
     --json "$reports/figures.json" \

@@ -213,8 +213,8 @@ variant() {
 }
 
 # Variants run ICU_SYN_JOBS at a time, each in its own process group so that a failure can stop the rest.
-# A yosys run of the largest units peaks at a few GB.
-jobs=${ICU_SYN_JOBS:-2}
+# A yosys run of the largest unit peaks at about 2.5 GB.
+parallel=${ICU_SYN_JOBS:-2}
 netlists=$work/netlists/$build
 rm -rf "$netlists" "$work/jobs_$build"
 mkdir -p "$netlists" "$work/jobs_$build"
@@ -251,7 +251,7 @@ while read -r name module count params; do
     echo "$result" >"$work/jobs_$build/$name.status"
   ) </dev/null &
   running=($(jobs -rp))
-  while [ "${#running[@]}" -ge "$jobs" ]; do
+  while [ "${#running[@]}" -ge "$parallel" ]; do
     wait -n || true
     collect
   done

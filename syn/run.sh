@@ -15,9 +15,9 @@ repo=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
 : "${ICU_BUILD_DIR:?ICU_BUILD_DIR must name a build folder outside the repository}"
 
-# units of icu_top, each synthesized alone by the design mode
-units=(icu_regs icu_job_queue icu_scheduler icu_read_dma icu_write_dma icu_fwd_dwt icu_tree_writer icu_coef_store
-  icu_enc_lane icu_assembler icu_dec_front icu_recon_store icu_inv_dwt icu_quality icu_sample_pack)
+# units of icu_top, each synthesized alone by the design mode, the longest runs first
+units=(icu_dec_front icu_enc_lane icu_inv_dwt icu_fwd_dwt icu_tree_writer icu_assembler icu_read_dma icu_write_dma
+  icu_job_queue icu_scheduler icu_regs icu_coef_store icu_recon_store icu_quality icu_sample_pack)
 
 mode=${1:-}
 case $mode in
@@ -67,7 +67,8 @@ timing() {
   [ -f "$database" ] || { echo "no $database, run synthesis first" >&2; return 1; }
 
   libs() { flow "$unit" "$variant" -s --no-print-directory "print-$1_LIB_FILES" | sed -E "s/^[A-Z_]+: //"; }
-  cat >"$work/sta_${unit}_$variant.tcl" <<TCL
+  local script=$work/sta_${unit}_$variant.tcl
+  cat >"$script.new" <<TCL
 define_corners WC BC
 foreach lib {$(libs WC)} { read_liberty -corner WC \$lib }
 foreach lib {$(libs BC)} { read_liberty -corner BC \$lib }
@@ -77,9 +78,10 @@ if {"$stage" eq "synth"} {
   # the synchronous reset is buffered only at placement, so before that only data pins are timed
   set_false_path -from [get_ports rst_n]
 
-  # buffer and resize for slew and load as placement will, so that unbuffered nets do not dominate
+  # Buffer and resize for slew and load as placement will, so that unbuffered nets do not dominate. Without
+  # -pre_placement nothing is buffered, and a RAM data bit that fans out to 128 macro pins fails by 4.5 ns.
   source $FLOW_HOME/platforms/asap7/setRC.tcl
-  repair_design
+  repair_design -pre_placement
 } else {
   read_spef $parasitics
   set_propagated_clock [all_clocks]
@@ -139,8 +141,17 @@ foreach path_end \$path_ends {
   print_path WC internal \$path_end
 }
 TCL
-  openroad -no_init -no_splash -exit "$work/sta_${unit}_$variant.tcl" >"$reports/sta_$stage.rpt" 2>&1 \
-    || { tail -20 "$reports/sta_$stage.rpt" >&2; echo "timing failed" >&2; return 1; }
+
+  # a reused netlist keeps its timing report when the script is unchanged
+  if [ "${ICU_SYN_REUSE:-0}" = 1 ] && cmp -s "$script.new" "$script" && [ "$reports/sta_$stage.rpt" -nt "$database" ] &&
+    [ "$reports/sta_$stage.rpt" -nt "$script" ] && [ "$reports/figures.json" -nt "$reports/sta_$stage.rpt" ]; then
+    rm "$script.new"
+    echo "timing reuses the report of $(date -r "$reports/sta_$stage.rpt" '+%F %T')"
+  else
+    mv "$script.new" "$script"
+    openroad -no_init -no_splash -exit "$script" >"$reports/sta_$stage.rpt" 2>&1 \
+      || { tail -20 "$reports/sta_$stage.rpt" >&2; echo "timing failed" >&2; return 1; }
+  fi
 
   python3 "$repo/syn/report.py" --mode "$stage" "${stat[@]}" --timing "$reports/sta_$stage.rpt" \
     --json "$reports/figures.json" \
@@ -174,25 +185,86 @@ flow icu_top "${build}_boxed" clean_synth >/dev/null
 ICU_BLACKBOXES="${units[*]}" flow icu_top "${build}_boxed" "$boxed/1_2_yosys.v"
 variants=$(python3 "$repo/syn/units.py" list --top "$boxed/1_2_yosys.v" --units "${units[*]}")
 
-# every unit variant alone, with its instance's parameters
-netlists=$work/netlists/$build
-rm -rf "$netlists"
-mkdir -p "$netlists"
-summary=()
-while read -r variant module params; do
-  echo "design $build: $variant ($module)"
+# variant <name> <module> <params>: synthesis alone, then timing
+variant() {
+  local name=$1 module=$2 params=$3
+  local log=$work/synth_${build}_$name.log
+  local results=$work/results/asap7/$module/${build}_$name
   export ICU_TOP_PARAMS=${params//=/ }
-  flow "$module" "${build}_$variant" clean_synth >/dev/null
-  if ! flow "$module" "${build}_$variant" synth >"$work/synth_${build}_$variant.log" 2>&1; then
-    tail -20 "$work/synth_${build}_$variant.log" >&2
-    echo "design $build: synthesis of $variant stopped early" >&2
-    exit 1
+
+  # ICU_SYN_REUSE=1 keeps a netlist synthesized with the same parameters after the last change to the RTL
+  # or the flow set-up
+  if [ "${ICU_SYN_REUSE:-0}" = 1 ] && [ -f "$results/1_synth.odb" ] && [ -f "$results/1_2_yosys.v" ] &&
+    [ "$(cat "$results/parameters.txt" 2>/dev/null)" = "$module $params" ] &&
+    [ -z "$(find "$repo/rtl" "$repo/syn/config.mk" "$repo/syn/constraint.sdc" "$repo/syn"/icu_ram_*_asap7.v \
+      -newer "$results/1_2_yosys.v" 2>/dev/null | head -1)" ]; then
+    echo "design $build: $name reuses the netlist of $(date -r "$results/1_2_yosys.v" '+%F %T')"
+  else
+    rm -f "$results/parameters.txt"
+    if ! { flow "$module" "${build}_$name" clean_synth && flow "$module" "${build}_$name" synth; } >"$log" 2>&1; then
+      tail -20 "$log"
+      echo "design $build: synthesis of $name stopped early"
+      return 1
+    fi
+    echo "$module $params" >"$results/parameters.txt"
   fi
-  cp "$work/results/asap7/$module/${build}_$variant/1_2_yosys.v" "$netlists/$variant.v"
-  timing "$module" "${build}_$variant" synth || status=$?
-  [ "$status" -eq 1 ] && exit 1
-  summary+=("$variant=$work/reports/asap7/$module/${build}_$variant/figures.json")
-done <<<"$variants"
+  cp "$results/1_2_yosys.v" "$netlists/$name.v"
+  timing "$module" "${build}_$name" synth
+}
+
+# Variants run ICU_SYN_JOBS at a time, each in its own process group so that a failure can stop the rest.
+# A yosys run of the largest unit peaks at about 2.5 GB.
+parallel=${ICU_SYN_JOBS:-2}
+netlists=$work/netlists/$build
+rm -rf "$netlists" "$work/jobs_$build"
+mkdir -p "$netlists" "$work/jobs_$build"
+set -m
+running=()
+trap 'for pid in "${running[@]}"; do kill -- -"$pid" 2>/dev/null || true; done' EXIT
+names=()
+summary=()
+
+# print each finished variant, and stop at the first failed synthesis
+collect() {
+  local name result
+  for name in "${names[@]}"; do
+    result=$work/jobs_$build/$name
+    [ -f "$result.status" ] && [ ! -f "$result.shown" ] || continue
+    cat "$result.out"
+    touch "$result.shown"
+    case $(cat "$result.status") in
+      0) ;;
+      3) status=3 ;;
+      *) echo "design $build: $name failed" >&2; exit 1 ;;
+    esac
+  done
+  running=($(jobs -rp))
+}
+
+# largest units first, in the order of the units list
+while read -r name module count params; do
+  echo "design $build: $name ($module, $count instance$([ "$count" = 1 ] || echo s))"
+  names+=("$name")
+  summary+=("$name=$count=$work/reports/asap7/$module/${build}_$name/figures.json")
+  (
+    variant "$name" "$module" "$params" >"$work/jobs_$build/$name.out" 2>&1 && result=0 || result=$?
+    echo "$result" >"$work/jobs_$build/$name.status"
+  ) </dev/null &
+  running=($(jobs -rp))
+  while [ "${#running[@]}" -ge "$parallel" ]; do
+    wait -n || true
+    collect
+  done
+done < <(awk -v order="${units[*]}" 'BEGIN { n = split(order, list, " "); for (i = 1; i <= n; i++) rank[list[i]] = i }
+  { print (($2 in rank) ? rank[$2] : n + 1), NR, $0 }' <<<"$variants" | sort -n -k1,1 -k2,2 | cut -d' ' -f3-)
+while [ "${#running[@]}" -gt 0 ]; do
+  wait -n || true
+  collect
+done
+collect
+for name in "${names[@]}"; do
+  [ -f "$work/jobs_$build/$name.shown" ] || { echo "design $build: no result for $name" >&2; exit 1; }
+done
 
 # the unit netlists linked under the top, timed as one design
 python3 "$repo/syn/units.py" link --top "$boxed/1_2_yosys.v" --units "${units[*]}" --netlists "$netlists" \
@@ -200,9 +272,14 @@ python3 "$repo/syn/units.py" link --top "$boxed/1_2_yosys.v" --units "${units[*]
 export ICU_TOP_PARAMS=$build_params
 flow icu_top "${build}_linked" clean_synth >/dev/null
 ICU_NETLISTS="$(ls "$netlists"/linked/*.v | tr '\n' ' ')" flow icu_top "${build}_linked" synth
-timing icu_top "${build}_linked" synth linked || status=$?
-[ "$status" -eq 1 ] && exit 1
-summary+=("icu_top=$work/reports/asap7/icu_top/${build}_linked/figures.json")
+result=0
+timing icu_top "${build}_linked" synth linked || result=$?
+case $result in
+  0) ;;
+  3) status=3 ;;
+  *) exit 1 ;;
+esac
 
-python3 "$repo/syn/report.py" --summary "$build" "${summary[@]}" || status=$?
+python3 "$repo/syn/report.py" --summary "$build" --top-stat "$work/reports/asap7/icu_top/${build}_boxed/synth_stat.txt" \
+  --linked "$work/reports/asap7/icu_top/${build}_linked/figures.json" "${summary[@]}" || status=$?
 exit "$status"

@@ -11,6 +11,7 @@ module icu_crc32 (
 
   localparam [31:0] POLYNOMIAL = 32'hEDB8_8320;
 
+  // every step written as and/xor, so that synthesis sees one xor network per bit
   function [31:0] crc_byte;
     input [31:0] state;
     input [7:0] data;
@@ -19,7 +20,7 @@ module icu_crc32 (
     begin
       next = state ^ {24'd0, data};
       for (i = 0; i < 8; i = i + 1) begin
-        next = next[0] ? ((next >> 1) ^ POLYNOMIAL) : (next >> 1);
+        next = (next >> 1) ^ (POLYNOMIAL & {32{next[0]}});
       end
       crc_byte = next;
     end
@@ -40,12 +41,19 @@ module icu_crc32 (
     end
   endfunction
 
-  reg [31:0] state_reg;
+  reg  [31:0] state_reg;
+
+  // the update is linear, so the state and data terms are formed apart and the
+  // wide data term does not sit behind the state
+  wire [31:0] beat_state_term = crc_beat(state_reg, 128'd0);
+  wire [31:0] beat_data_term = crc_beat(32'd0, beat_data);
+  wire [31:0] byte_state_term = crc_byte(state_reg, 8'd0);
+  wire [31:0] byte_data_term = crc_byte(32'd0, byte_data);
 
   always @(posedge clk) begin
     if (!rst_n || clear) state_reg <= 32'hFFFF_FFFF;
-    else if (beat_valid) state_reg <= crc_beat(state_reg, beat_data);
-    else if (byte_valid) state_reg <= crc_byte(state_reg, byte_data);
+    else if (beat_valid) state_reg <= beat_state_term ^ beat_data_term;
+    else if (byte_valid) state_reg <= byte_state_term ^ byte_data_term;
   end
 
   assign crc = ~state_reg;

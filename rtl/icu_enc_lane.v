@@ -58,7 +58,6 @@ module icu_enc_lane #(
   localparam PLANE_BITS = `ICU_PLANE_BITS;
   localparam CR_LATENCY = 3;
   localparam DELAY = CR_LATENCY + 1;
-  localparam SETUP_CYCLES = 3'd4;
   localparam RECORDS = 8;
   localparam RECORD_BITS = 3;
   localparam QUEUE_DEPTH = 8;
@@ -68,10 +67,7 @@ module icu_enc_lane #(
   localparam STATE_WORD_BITS = 24;
 
   // control states
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_SETUP = 3'd1;
   localparam [2:0] ST_PRESCAN = 3'd2;
-  localparam [2:0] ST_PRESCAN_WAIT = 3'd3;
   localparam [2:0] ST_RUN = 3'd4;
   localparam [2:0] ST_DRAIN = 3'd5;
 
@@ -80,91 +76,41 @@ module icu_enc_lane #(
   localparam [2:0] PH_GROUP = 3'd1;
   localparam [2:0] PH_LEVEL1 = 3'd2;
 
-  // set states
-  localparam [1:0] SET_TYPE_A = `ICU_SET_TYPE_A;
-
-  // geometry
-  wire [2:0] quad_shift;
-  wire [ENTRY_COUNT_BITS-1:0] stride_entries;
-  // a lane uses only the limits of its own sub-streams
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [4*ENTRY_COUNT_BITS-1:0] entry_limit;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [4:0] unused_field_width;
-
-  icu_enc_geometry #(
-      .ENTRY_COUNT_BITS(ENTRY_COUNT_BITS),
-      .FIELD_WIDTH_BITS(5)
-  ) u_geometry (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cfg_width(cfg_width),
-      .cfg_levels(cfg_levels),
-      .quad_shift(quad_shift),
-      .stride_entries(stride_entries),
-      .entry_limit(entry_limit),
-      .field_width(unused_field_width)
-  );
-
-  // segment geometry, captured at the end of setup
-  reg [2:0] levels_reg;
-  reg [2:0] quad_shift_reg;
-  reg [2:0] word_shift_reg;
-  reg [ENTRY_COUNT_BITS-1:0] blocks_reg[0:SUBS-1];
-  reg [COEF_ADDR_BITS-1:0] coef_base_reg[0:SUBS-1];
-  reg [3*CHUNK-1:0] level_masks_reg;
-
-  wire [2:0] levels_now = (quad_shift >> 1) + 3'd1;
-  wire [2:0] word_shift_now = (quad_shift >= 3'd2) ? (quad_shift - 3'd2) : 3'd0;
-
-  reg [3*CHUNK-1:0] level_masks_now;
-  integer p;
-  always @(*) begin
-    for (p = 0; p < CHUNK; p = p + 1) begin
-      level_masks_now[p] = ((p & ((1 << word_shift_now) - 1)) == 0);
-      level_masks_now[CHUNK+p] = ((p & ((1 << word_shift_now) - 1)) >= 1) &&
-          ((p & ((1 << word_shift_now) - 1)) < 4);
-      level_masks_now[2*CHUNK+p] = ((p & ((1 << word_shift_now) - 1)) >= 4) &&
-          ((p & ((1 << word_shift_now) - 1)) < 16);
-    end
-  end
-
-  // control registers
-  reg [2:0] state_reg;
-  reg [2:0] setup_count_reg;
-  reg [PLANE_BITS-1:0] plane_reg;
-  reg [PLANE_BITS-1:0] final_reg;
-  reg [SLOT_BITS-1:0] slot_reg;
-  reg sort_reg;
-  reg [2:0] phase_reg;
-  reg [POSITION_BITS:0] position_reg;
-  reg done_reg;
-  reg clear_maps_reg;
-
-  wire [ENTRY_COUNT_BITS-1:0] slot_blocks = blocks_reg[slot_reg];
-  wire [COEF_ADDR_BITS-1:0] slot_coef_base = coef_base_reg[slot_reg];
-  wire [2:0] last_phase = (levels_reg >= 3'd2) ? levels_reg : (sort_reg ? PH_GROUP : PH_ROOT);
-  wire [2:0] next_phase = (!sort_reg && phase_reg == PH_ROOT) ? PH_LEVEL1 : (phase_reg + 3'd1);
-  wire last_slot = (slot_reg == SUBS[SLOT_BITS-1:0] - 1'b1);
-  wire [SLOT_BITS-1:0] slot_next = slot_reg + 1'b1;
+  // control and segment geometry
+  wire [2:0] state_reg;
+  wire scan_restart;
+  wire [PLANE_BITS-1:0] plane_reg;
+  wire [SLOT_BITS-1:0] slot_reg;
+  wire sort_reg;
+  wire [2:0] phase_reg;
+  wire [POSITION_BITS:0] position_reg;
+  wire clear_maps_reg;
+  wire [2:0] levels_reg;
+  wire [2:0] quad_shift_reg;
+  wire [2:0] word_shift_reg;
+  wire [3*CHUNK-1:0] level_masks_reg;
+  wire [SUBS*ENTRY_COUNT_BITS-1:0] blocks_flat;
+  wire [SUBS*COEF_ADDR_BITS-1:0] coef_base_flat;
+  wire [ENTRY_COUNT_BITS-1:0] slot_blocks;
+  wire [COEF_ADDR_BITS-1:0] slot_coef_base;
+  wire scan_finished;
+  wire search_take;
+  wire search_exhausted;
+  wire [POSITION_BITS-1:0] candidate;
 
   wire clear_pipeline = !rst_n || flush || stop || start;
   wire pipeline_empty;
   wire part_end;
   wire part_room;
 
-  // prescan counters
-  reg [SLOT_BITS-1:0] scan_slot_reg;
-  reg [ENTRY_BITS-1:0] scan_block_reg;
-  reg [1:0] scan_quad_reg;
-  wire [ENTRY_COUNT_BITS-1:0] scan_blocks = blocks_reg[scan_slot_reg];
-  wire scan_slot_empty = (scan_blocks == {ENTRY_COUNT_BITS{1'b0}});
-  wire scan_last_quad = (levels_reg == 3'd1) || (scan_quad_reg == 2'd3);
-  wire scan_last_block = ({1'b0, scan_block_reg} + 1'b1 == scan_blocks);
-  wire scan_last_of_group = scan_last_quad && (scan_last_block || (scan_block_reg[1:0] == 2'd3));
-  wire scan_issue = (state_reg == ST_PRESCAN) && !scan_slot_empty;
-  wire scan_slot_done = scan_slot_empty || (scan_last_quad && scan_last_block);
-  wire scan_last_slot = (scan_slot_reg == SUBS[SLOT_BITS-1:0] - 1'b1);
+  // prescan
+  wire scan_issue;
+  wire [COEF_ADDR_BITS-1:0] scan_address;
+  wire scan_last;
+  wire [1:0] scan_element;
+  wire [SLOT_BITS-1:0] scan_slot;
+  wire [POSITION_BITS-1:0] scan_group;
+  wire [GROUP_WORD_BITS-1:0] scan_word;
 
   // search
   wire group_phase = (phase_reg == PH_ROOT) || (phase_reg == PH_GROUP);
@@ -181,7 +127,7 @@ module icu_enc_lane #(
   wire unused_group_written;
   /* verilator lint_on UNUSEDSIGNAL */
   wire candidate_found = group_phase ? group_found : state_found;
-  wire [POSITION_BITS-1:0] candidate = group_phase ? group_found_position : state_found_position;
+  assign candidate = group_phase ? group_found_position : state_found_position;
 
   // stage S1: search result, drives the table read addresses
   reg s1_valid_reg;
@@ -205,21 +151,25 @@ module icu_enc_lane #(
   wire [STATE_WORD_BITS-1:0] state_read_word;
 
   // records from S2 to write-back
-  reg rec_sort_reg[0:RECORDS-1];
-  reg [2:0] rec_phase_reg[0:RECORDS-1];
-  reg [POSITION_BITS-1:0] rec_position_reg[0:RECORDS-1];
-  reg [POSITION_BITS-1:0] rec_child_reg[0:RECORDS-1];
-  reg rec_grandchildren_reg[0:RECORDS-1];
-  reg [GROUP_WORD_BITS-1:0] rec_data_reg[0:RECORDS-1];
-  reg [3:0] rec_elements_reg[0:RECORDS-1];
-  reg [3:0] rec_exists_reg[0:RECORDS-1];
-  reg [COEF_ADDR_BITS-1:0] rec_base_reg[0:RECORDS-1];
-  reg [11:0] rec_bands_reg[0:RECORDS-1];
-  reg [23:0] rec_tests_reg[0:RECORDS-1];
-  reg [RECORD_BITS-1:0] rec_write_ptr_reg;
-  reg [RECORD_BITS-1:0] rec_issue_ptr_reg;
-  reg [RECORD_BITS-1:0] rec_retire_ptr_reg;
-  reg [RECORD_BITS:0] rec_count_reg;
+  wire [GROUP_WORD_BITS-1:0] visit_data;
+  wire [23:0] visit_tests;
+  wire [RECORD_BITS:0] rec_count_reg;
+  wire [QUEUE_COUNT_BITS-1:0] credit_count_reg;
+  wire delay_busy;
+  wire arrive_scan;
+  wire arrive_run;
+  wire arrive_last;
+  wire arrive_read;
+  wire [1:0] arrive_element;
+  wire head_sort;
+  wire [2:0] head_phase;
+  wire [POSITION_BITS-1:0] head_position;
+  wire [POSITION_BITS-1:0] head_child;
+  wire [GROUP_WORD_BITS-1:0] head_data;
+  wire [3:0] head_exists;
+  wire [11:0] head_bands;
+  wire [23:0] head_tests;
+  wire head_grandchildren;
 
   // write-back stage
   reg wb_valid_reg;
@@ -234,234 +184,62 @@ module icu_enc_lane #(
   wire [3:0] set_mask;
   wire [2:0] set_shift;
 
-  // words in flight, oldest first: records, S2, S1
-  localparam FLIGHT = RECORDS + 2;
-  reg [FLIGHT-1:0] flight_valid;
-  reg [FLIGHT-1:0] flight_sort;
-  reg [3*FLIGHT-1:0] flight_phase;
-  reg [POSITION_BITS*FLIGHT-1:0] flight_position;
-  reg [POSITION_BITS*FLIGHT-1:0] flight_child;
-  reg [RECORD_BITS-1:0] flight_index;
-  integer f;
-  always @(*) begin
-    for (f = 0; f < RECORDS; f = f + 1) begin
-      flight_index = rec_retire_ptr_reg + f[RECORD_BITS-1:0];
-      flight_valid[f] = ({1'b0, f[RECORD_BITS-1:0]} < rec_count_reg);
-      flight_sort[f] = rec_sort_reg[flight_index];
-      flight_phase[3*f+:3] = rec_phase_reg[flight_index];
-      flight_position[f*POSITION_BITS+:POSITION_BITS] = rec_position_reg[flight_index];
-      flight_child[f*POSITION_BITS+:POSITION_BITS] = rec_child_reg[flight_index];
-    end
-    flight_valid[RECORDS] = s2_valid_reg;
-    flight_sort[RECORDS] = s2_sort_reg;
-    flight_phase[3*RECORDS+:3] = s2_phase_reg;
-    flight_position[RECORDS*POSITION_BITS+:POSITION_BITS] = s2_position_reg;
-    flight_child[RECORDS*POSITION_BITS+:POSITION_BITS] = s2_child_reg;
-    flight_valid[RECORDS+1] = s1_valid_reg;
-    flight_sort[RECORDS+1] = s1_sort_reg;
-    flight_phase[3*(RECORDS+1)+:3] = s1_phase_reg;
-    flight_position[(RECORDS+1)*POSITION_BITS+:POSITION_BITS] = s1_position_reg;
-    flight_child[(RECORDS+1)*POSITION_BITS+:POSITION_BITS] = s1_child_reg;
-  end
-
-  // oldest sorting word of the root phase, of the group phase, and of the level phase before this one. A
-  // record in write-back no longer bounds the search: its splits have set their search bits, and its table
-  // write lands a clock before any read the search can start.
-  reg root_pending;
-  reg [POSITION_BITS-1:0] root_position;
-  reg [POSITION_BITS-1:0] root_child;
-  reg group_pending;
-  reg [POSITION_BITS-1:0] group_child;
-  reg level_pending;
-  reg [POSITION_BITS-1:0] level_child;
-  integer g;
-  always @(*) begin
-    root_pending = 1'b0;
-    root_position = {POSITION_BITS{1'b0}};
-    root_child = {POSITION_BITS{1'b0}};
-    group_pending = 1'b0;
-    group_child = {POSITION_BITS{1'b0}};
-    level_pending = 1'b0;
-    level_child = {POSITION_BITS{1'b0}};
-    for (g = FLIGHT - 1; g >= 0; g = g - 1) begin
-      if (flight_valid[g] && flight_sort[g]) begin
-        if (flight_phase[3*g+:3] == PH_ROOT) begin
-          root_pending = 1'b1;
-          root_position = flight_position[g*POSITION_BITS+:POSITION_BITS];
-          root_child = flight_child[g*POSITION_BITS+:POSITION_BITS];
-        end
-        if (flight_phase[3*g+:3] == PH_GROUP) begin
-          group_pending = 1'b1;
-          group_child   = flight_child[g*POSITION_BITS+:POSITION_BITS];
-        end
-        if (flight_phase[3*g+:3] == phase_reg - 3'd1) begin
-          level_pending = 1'b1;
-          level_child   = flight_child[g*POSITION_BITS+:POSITION_BITS];
-        end
-      end
-    end
-  end
-
-  // A word of a level phase can still be activated by a split in flight from the phase before it,
-  // so the search waits at the first word such a split could reach. The group phase rereads root
-  // words, so it waits for their write-back.
-  reg search_blocked;
-  reg search_waits;
-  always @(*) begin
-    search_blocked = 1'b0;
-    search_waits   = 1'b0;
-    if (sort_reg) begin
-      if (phase_reg == PH_GROUP) begin
-        search_blocked = root_pending && (candidate >= root_position);
-      end else if (phase_reg == PH_LEVEL1) begin
-        search_blocked = (root_pending && (candidate >= root_child)) ||
-            (group_pending && (candidate >= group_child));
-        search_waits = group_pending;
-      end else if (phase_reg != PH_ROOT) begin
-        search_blocked = level_pending && (candidate >= level_child);
-        search_waits   = level_pending;
-      end
-    end
-  end
+  // search order against the words in flight
+  wire search_blocked;
+  wire search_waits;
 
   wire [RECORD_BITS+1:0] occupancy = {1'b0, rec_count_reg} + {{RECORD_BITS{1'b0}}, s1_valid_reg} +
       {{RECORD_BITS{1'b0}}, s2_valid_reg};
   wire search_room = (occupancy < RECORDS);
   wire search_active = (state_reg == ST_RUN) && search_room;
-  wire search_take = search_active && candidate_found && !search_blocked;
-  wire search_exhausted = search_active && !candidate_found && !search_waits;
+  assign search_take = search_active && candidate_found && !search_blocked;
+  assign search_exhausted = search_active && !candidate_found && !search_waits;
 
-  // control
-  always @(posedge clk) begin
-    if (!rst_n || flush || stop) begin
-      state_reg <= ST_IDLE;
-      setup_count_reg <= 3'd0;
-      plane_reg <= {PLANE_BITS{1'b0}};
-      final_reg <= {PLANE_BITS{1'b0}};
-      slot_reg <= {SLOT_BITS{1'b0}};
-      sort_reg <= 1'b0;
-      phase_reg <= PH_ROOT;
-      position_reg <= {(POSITION_BITS + 1) {1'b0}};
-      done_reg <= 1'b0;
-      clear_maps_reg <= 1'b0;
-      scan_slot_reg <= {SLOT_BITS{1'b0}};
-      scan_block_reg <= {ENTRY_BITS{1'b0}};
-      scan_quad_reg <= 2'd0;
-    end else begin
-      done_reg <= 1'b0;
-      clear_maps_reg <= 1'b0;
-      case (state_reg)
-        ST_IDLE: begin
-          if (start) begin
-            state_reg <= ST_SETUP;
-            setup_count_reg <= 3'd0;
-            plane_reg <= cfg_n_top - 1'b1;
-            final_reg <= cfg_final;
-            slot_reg <= {SLOT_BITS{1'b0}};
-            sort_reg <= 1'b0;
-            phase_reg <= PH_ROOT;
-            position_reg <= {(POSITION_BITS + 1) {1'b0}};
-            clear_maps_reg <= 1'b1;
-          end
-        end
-        ST_SETUP: begin
-          setup_count_reg <= setup_count_reg + 1'b1;
-          if (setup_count_reg == SETUP_CYCLES) begin
-            scan_slot_reg  <= {SLOT_BITS{1'b0}};
-            scan_block_reg <= {ENTRY_BITS{1'b0}};
-            scan_quad_reg  <= 2'd0;
-            if (cfg_n_top <= cfg_final) begin
-              state_reg <= ST_IDLE;
-              done_reg  <= 1'b1;
-            end else begin
-              state_reg <= ST_PRESCAN;
-            end
-          end
-        end
-        ST_PRESCAN: begin
-          if (scan_slot_done) begin
-            scan_block_reg <= {ENTRY_BITS{1'b0}};
-            scan_quad_reg  <= 2'd0;
-            if (scan_last_slot) state_reg <= ST_PRESCAN_WAIT;
-            else scan_slot_reg <= scan_slot_reg + 1'b1;
-          end else if (scan_last_quad) begin
-            scan_quad_reg  <= 2'd0;
-            scan_block_reg <= scan_block_reg + 1'b1;
-          end else begin
-            scan_quad_reg <= scan_quad_reg + 1'b1;
-          end
-        end
-        ST_PRESCAN_WAIT: begin
-          if (pipeline_empty) state_reg <= ST_RUN;
-        end
-        ST_RUN: begin
-          if (search_take) begin
-            position_reg <= {1'b0, candidate} + 1'b1;
-          end else if (search_exhausted) begin
-            position_reg <= {(POSITION_BITS + 1) {1'b0}};
-            if (phase_reg != last_phase) begin
-              phase_reg <= next_phase;
-            end else if (!sort_reg) begin
-              sort_reg  <= 1'b1;
-              phase_reg <= PH_ROOT;
-            end else begin
-              state_reg <= ST_DRAIN;
-            end
-          end
-        end
-        ST_DRAIN: begin
-          if (pipeline_empty && part_room) begin
-            sort_reg  <= 1'b0;
-            phase_reg <= PH_ROOT;
-            if (!last_slot) begin
-              slot_reg  <= slot_next;
-              state_reg <= ST_RUN;
-            end else if (plane_reg == final_reg) begin
-              state_reg <= ST_IDLE;
-              done_reg  <= 1'b1;
-            end else begin
-              slot_reg  <= {SLOT_BITS{1'b0}};
-              plane_reg <= plane_reg - 1'b1;
-              state_reg <= ST_RUN;
-            end
-          end
-        end
-        default: state_reg <= ST_IDLE;
-      endcase
-    end
-  end
-
-  assign part_end = (state_reg == ST_DRAIN) && pipeline_empty && part_room;
-  assign busy = (state_reg != ST_IDLE);
-  assign done = done_reg;
-
-  function [COEF_ADDR_BITS-1:0] slot_base;
-    input [1:0] slot;
-    input [ENTRY_COUNT_BITS-1:0] stride;
-    // the product stays inside the bank, so its top bits are always zero
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg [ENTRY_COUNT_BITS+1:0] product;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      product   = {2'b00, stride} * slot;
-      slot_base = product[COEF_ADDR_BITS-1:0];
-    end
-  endfunction
-
-  // geometry of the segment, once per segment
-  integer s;
-  always @(posedge clk) begin
-    if (state_reg == ST_SETUP && setup_count_reg == SETUP_CYCLES - 3'd1) begin
-      levels_reg <= levels_now;
-      quad_shift_reg <= quad_shift;
-      word_shift_reg <= word_shift_now;
-      level_masks_reg <= level_masks_now;
-      for (s = 0; s < SUBS; s = s + 1) begin
-        blocks_reg[s] <= entry_limit[(LANE+LANES*s)*ENTRY_COUNT_BITS+:ENTRY_COUNT_BITS] >> quad_shift;
-        coef_base_reg[s] <= slot_base(s[1:0], stride_entries);
-      end
-    end
-  end
+  icu_enc_control #(
+      .LANES(LANES),
+      .LANE(LANE),
+      .SUBS(SUBS),
+      .SLOT_BITS(SLOT_BITS),
+      .ENTRY_COUNT_BITS(ENTRY_COUNT_BITS),
+      .POSITION_BITS(POSITION_BITS),
+      .COEF_ADDR_BITS(COEF_ADDR_BITS),
+      .CHUNK(CHUNK)
+  ) u_control (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(start),
+      .flush(flush),
+      .stop(stop),
+      .cfg_width(cfg_width),
+      .cfg_levels(cfg_levels),
+      .cfg_n_top(cfg_n_top),
+      .cfg_final(cfg_final),
+      .scan_finished(scan_finished),
+      .search_take(search_take),
+      .search_exhausted(search_exhausted),
+      .candidate(candidate),
+      .pipeline_empty(pipeline_empty),
+      .part_room(part_room),
+      .state(state_reg),
+      .scan_restart(scan_restart),
+      .plane(plane_reg),
+      .slot(slot_reg),
+      .sort(sort_reg),
+      .phase(phase_reg),
+      .position(position_reg),
+      .clear_maps(clear_maps_reg),
+      .levels(levels_reg),
+      .quad_shift_out(quad_shift_reg),
+      .word_shift(word_shift_reg),
+      .level_masks(level_masks_reg),
+      .blocks_flat(blocks_flat),
+      .coef_base_flat(coef_base_flat),
+      .slot_blocks(slot_blocks),
+      .slot_coef_base(slot_coef_base),
+      .part_end(part_end),
+      .busy(busy),
+      .done(done)
+  );
 
   // search maps: group words (root refinement, root sorting, group sorting) and state words
   // (refinement, sorting, written)
@@ -637,6 +415,34 @@ module icu_enc_lane #(
       .bands(s2_bands)
   );
 
+  // root results not yet in the group word that S2 read
+  wire root_retire = arrive_run && arrive_last && head_sort && (head_phase == PH_ROOT);
+  reg wb_root_reg;
+  wire [15:0] root_forward = ((root_retire && head_position == s2_position_reg) ? visit_data[15:0] : 16'd0) |
+      ((wb_root_reg && wb_position_reg == s2_position_reg) ? wb_data_reg[15:0] : 16'd0);
+  wire [GROUP_WORD_BITS-1:0] s2_merged = (s2_phase_reg == PH_GROUP) ?
+      {s2_data[GROUP_WORD_BITS-1:16], s2_data[15:0] | root_forward} : s2_data;
+
+  // splits a word can still make: group bands found splitting, and level entries that are TYPE_B or can
+  // become TYPE_B in this visit
+  reg [3:0] s2_pending;
+  integer e;
+  always @(*) begin
+    e = 0;
+    s2_pending = 4'd0;
+    if (s2_phase_reg == PH_GROUP) begin
+      for (e = 1; e < 4; e = e + 1) begin
+        if (s2_bands[4*(e-1)+2] && s2_bands[4*(e-1)+3] && levels_reg >= 3'd2) s2_pending[0] = 1'b1;
+      end
+    end else if (s2_phase_reg >= PH_LEVEL1) begin
+      for (e = 0; e < 4; e = e + 1) begin
+        s2_pending[e] = (s2_data[6*e+4+:2] == `ICU_SET_TYPE_B) ||
+            (s2_data[6*e+4+:2] == `ICU_SET_TYPE_A && s2_grandchildren_reg);
+      end
+    end
+    if (!s2_sort_reg) s2_pending = 4'd0;
+  end
+
   wire [COEF_ADDR_BITS-1:0] s2_position_wide = {
     {(COEF_ADDR_BITS - POSITION_BITS) {1'b0}}, s2_position_reg
   };
@@ -644,107 +450,112 @@ module icu_enc_lane #(
   wire [COEF_ADDR_BITS-1:0] s2_level_offset = s2_position_wide << 2;
   wire [COEF_ADDR_BITS-1:0] s2_base = slot_coef_base + ((s2_phase_reg <= PH_GROUP) ? s2_group_offset : s2_level_offset);
 
-  // issue: one coefficient read per clock from the record at the issue pointer
-  reg [QUEUE_COUNT_BITS-1:0] credit_count_reg;
-  reg [3:0] issued_reg;
+  // prescan of the group maxima
+  wire [14:0] root_bitlen;
+
+  icu_enc_prescan #(
+      .SUBS(SUBS),
+      .SLOT_BITS(SLOT_BITS),
+      .ENTRY_BITS(ENTRY_BITS),
+      .COEF_ADDR_BITS(COEF_ADDR_BITS),
+      .GROUP_WORD_BITS(GROUP_WORD_BITS),
+      .DELAY(DELAY)
+  ) u_prescan (
+      .clk(clk),
+      .restart(scan_restart),
+      .enable(state_reg == ST_PRESCAN),
+      .levels(levels_reg),
+      .quad_shift(quad_shift_reg),
+      .blocks(blocks_flat),
+      .coef_base(coef_base_flat),
+      .scan_issue(scan_issue),
+      .scan_address(scan_address),
+      .scan_last(scan_last),
+      .scan_element(scan_element),
+      .scan_finished(scan_finished),
+      .arrive_scan(arrive_scan),
+      .arrive_element(arrive_element),
+      .root_bitlen(root_bitlen),
+      .cr_dmax(cr_dmax),
+      .arrive_slot(scan_slot),
+      .arrive_group(scan_group),
+      .scan_word(scan_word)
+  );
+
+  // records, coefficient reads and their return
   wire dec_load;
-  reg [RECORD_BITS:0] unissued_count_reg;
-  wire issue_ready = (unissued_count_reg != {(RECORD_BITS + 1) {1'b0}});
-  wire [3:0] issue_pending = rec_elements_reg[rec_issue_ptr_reg] & ~issued_reg;
-  wire [2:0] issue_phase = rec_phase_reg[rec_issue_ptr_reg];
-  wire issue_dummy = (issue_pending == 4'd0);
-  wire [1:0] issue_element = issue_pending[0] ? 2'd0 : (issue_pending[1] ? 2'd1 : (issue_pending[2] ? 2'd2 : 2'd3));
-  wire [3:0] issue_rest = issue_pending & ~(4'd1 << issue_element);
-  wire issue_last = (issue_rest == 4'd0);
-  wire issue_makes_element = (issue_phase == PH_GROUP) ? issue_last : !issue_dummy;
-  wire credit_ok = (credit_count_reg < QUEUE_DEPTH[QUEUE_COUNT_BITS-1:0]);
-  wire issue = (state_reg == ST_RUN || state_reg == ST_DRAIN) && issue_ready &&
-      (!issue_makes_element || credit_ok);
-  wire [COEF_ADDR_BITS-1:0] issue_stride = (issue_phase <= PH_GROUP) ?
-      ({{(COEF_ADDR_BITS - 1) {1'b0}}, 1'b1} << quad_shift_reg) : {{(COEF_ADDR_BITS - 1) {1'b0}}, 1'b1};
-  wire [COEF_ADDR_BITS-1:0] issue_address = rec_base_reg[rec_issue_ptr_reg] +
-      (issue_element[1] ? (issue_stride << 1) : {COEF_ADDR_BITS{1'b0}}) +
-      (issue_element[0] ? issue_stride : {COEF_ADDR_BITS{1'b0}});
+  wire arrive;
 
-  // coefficient port and its fixed-latency return
-  reg cr_en_reg;
-  reg [COEF_ADDR_BITS-1:0] cr_addr_reg;
-  reg [DELAY-1:0] delay_valid_reg;
-  reg [DELAY-1:0] delay_scan_reg;
-  reg [DELAY-1:0] delay_last_reg;
-  reg [DELAY-1:0] delay_read_reg;
-  reg [2*DELAY-1:0] delay_element_reg;
-  reg [DELAY-1:0] delay_first_reg;
-  reg [SLOT_BITS*DELAY-1:0] delay_slot_reg;
-  reg [POSITION_BITS*DELAY-1:0] delay_group_reg;
 
-  wire scan_first_of_group = (scan_quad_reg == 2'd0) && (scan_block_reg[1:0] == 2'd0);
-  wire [COEF_ADDR_BITS-1:0] scan_address = coef_base_reg[scan_slot_reg] +
-      ({{(COEF_ADDR_BITS - ENTRY_BITS) {1'b0}}, scan_block_reg} << quad_shift_reg) +
-      {{(COEF_ADDR_BITS - 2) {1'b0}}, scan_quad_reg};
-  wire [POSITION_BITS-1:0] scan_group = scan_block_reg[ENTRY_BITS-1:2];
-
-  always @(posedge clk) begin
-    if (clear_pipeline) begin
-      cr_en_reg <= 1'b0;
-      delay_valid_reg <= {DELAY{1'b0}};
-    end else begin
-      cr_en_reg <= scan_issue || (issue && !issue_dummy);
-      delay_valid_reg <= {delay_valid_reg[DELAY-2:0], scan_issue || issue};
-    end
-  end
-
-  always @(posedge clk) begin
-    cr_addr_reg <= scan_issue ? scan_address : issue_address;
-    delay_scan_reg <= {delay_scan_reg[DELAY-2:0], scan_issue};
-    delay_last_reg <= {delay_last_reg[DELAY-2:0], scan_issue ? scan_last_of_group : issue_last};
-    delay_read_reg <= {delay_read_reg[DELAY-2:0], scan_issue || !issue_dummy};
-    delay_element_reg <= {
-      delay_element_reg[2*DELAY-3:0], scan_issue ? scan_quad_reg : issue_element
-    };
-    delay_first_reg <= {delay_first_reg[DELAY-2:0], scan_first_of_group};
-    delay_slot_reg <= {delay_slot_reg[SLOT_BITS*(DELAY-1)-1:0], scan_slot_reg};
-    delay_group_reg <= {delay_group_reg[POSITION_BITS*(DELAY-1)-1:0], scan_group};
-  end
-
-  assign cr_en   = cr_en_reg;
-  assign cr_addr = cr_addr_reg;
-
-  always @(posedge clk) begin
-    if (clear_pipeline) begin
-      rec_issue_ptr_reg <= {RECORD_BITS{1'b0}};
-      issued_reg <= 4'd0;
-      unissued_count_reg <= {(RECORD_BITS + 1) {1'b0}};
-    end else begin
-      if (issue && issue_last) begin
-        rec_issue_ptr_reg <= rec_issue_ptr_reg + 1'b1;
-        issued_reg <= 4'd0;
-      end else if (issue) begin
-        issued_reg <= issued_reg | (4'd1 << issue_element);
-      end
-      if (s2_valid_reg && !(issue && issue_last)) unissued_count_reg <= unissued_count_reg + 1'b1;
-      else if (!s2_valid_reg && issue && issue_last)
-        unissued_count_reg <= unissued_count_reg - 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (clear_pipeline) credit_count_reg <= {QUEUE_COUNT_BITS{1'b0}};
-    else
-      credit_count_reg <= credit_count_reg + {{(QUEUE_COUNT_BITS - 1) {1'b0}}, issue && issue_makes_element} -
-          {{(QUEUE_COUNT_BITS - 1) {1'b0}}, dec_load};
-  end
-
-  // arrival
-  wire arrive = delay_valid_reg[DELAY-1];
-  wire arrive_scan = arrive && delay_scan_reg[DELAY-1];
-  wire arrive_run = arrive && !delay_scan_reg[DELAY-1];
-  wire arrive_last = delay_last_reg[DELAY-1];
-  wire arrive_read = delay_read_reg[DELAY-1];
-  wire [1:0] arrive_element = delay_element_reg[2*DELAY-1-:2];
-  wire arrive_first = delay_first_reg[DELAY-1];
-  wire [SLOT_BITS-1:0] arrive_slot = delay_slot_reg[SLOT_BITS*DELAY-1-:SLOT_BITS];
-  wire [POSITION_BITS-1:0] arrive_group = delay_group_reg[POSITION_BITS*DELAY-1-:POSITION_BITS];
+  icu_enc_records #(
+      .COEF_ADDR_BITS(COEF_ADDR_BITS),
+      .POSITION_BITS(POSITION_BITS),
+      .GROUP_WORD_BITS(GROUP_WORD_BITS),
+      .RECORDS(RECORDS),
+      .RECORD_BITS(RECORD_BITS),
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .DELAY(DELAY)
+  ) u_records (
+      .clk(clk),
+      .clear(clear_pipeline),
+      .issue_enable(state_reg == ST_RUN || state_reg == ST_DRAIN),
+      .quad_shift(quad_shift_reg),
+      .push(s2_valid_reg),
+      .push_sort(s2_sort_reg),
+      .push_phase(s2_phase_reg),
+      .push_position(s2_position_reg),
+      .push_child(s2_child_reg),
+      .push_grandchildren(s2_grandchildren_reg),
+      .push_data(s2_merged),
+      .push_elements(s2_elements),
+      .push_exists(s2_exists),
+      .push_base(s2_base),
+      .push_bands(s2_bands),
+      .push_pending(s2_pending),
+      .scan_issue(scan_issue),
+      .scan_address(scan_address),
+      .scan_last(scan_last),
+      .scan_element(scan_element),
+      .visit_data(visit_data),
+      .patch_valid(root_retire),
+      .patch_position(head_position),
+      .patch_sig(visit_data[15:0]),
+      .visit_tests(visit_tests),
+      .dec_load(dec_load),
+      .cr_en(cr_en),
+      .cr_addr(cr_addr),
+      .arrive(arrive),
+      .arrive_scan(arrive_scan),
+      .arrive_run(arrive_run),
+      .arrive_last(arrive_last),
+      .arrive_read(arrive_read),
+      .arrive_element(arrive_element),
+      .head_sort(head_sort),
+      .head_phase(head_phase),
+      .head_position(head_position),
+      .head_child(head_child),
+      .head_data(head_data),
+      .head_exists(head_exists),
+      .head_bands(head_bands),
+      .head_tests(head_tests),
+      .head_grandchildren(head_grandchildren),
+      .record_count(rec_count_reg),
+      .credit_count(credit_count_reg),
+      .delay_busy(delay_busy),
+      .phase(phase_reg),
+      .sort(sort_reg),
+      .candidate(candidate),
+      .s1_valid(s1_valid_reg),
+      .s1_sort(s1_sort_reg),
+      .s1_phase(s1_phase_reg),
+      .s1_child(s1_child_reg),
+      .s2_valid(s2_valid_reg),
+      .s2_sort(s2_sort_reg),
+      .s2_phase(s2_phase_reg),
+      .s2_child(s2_child_reg),
+      .search_blocked(search_blocked),
+      .search_waits(search_waits)
+  );
 
   // ecc reports
   reg ecc_corrected_reg;
@@ -761,45 +572,7 @@ module icu_enc_lane #(
   assign ecc_corrected = ecc_corrected_reg;
   assign ecc_uncorrectable = ecc_uncorrectable_reg;
 
-  // prescan: gd and gg of each band, gathered over the blocks of a group
-  wire [14:0] root_bitlen;
-  integer b;
-  reg [14:0] scan_gd_reg;
-  reg [14:0] scan_gg_reg;
-  reg [14:0] scan_gd_next;
-  reg [14:0] scan_gg_next;
-  always @(*) begin
-    scan_gd_next = arrive_first ? 15'd0 : scan_gd_reg;
-    scan_gg_next = arrive_first ? 15'd0 : scan_gg_reg;
-    for (b = 1; b < 4; b = b + 1) begin
-      if (arrive_element == 2'd0) begin
-        if (root_bitlen[5*(b-1)+:5] > scan_gd_next[5*(b-1)+:5])
-          scan_gd_next[5*(b-1)+:5] = root_bitlen[5*(b-1)+:5];
-      end else if (arrive_element == b[1:0]) begin
-        if (cr_dmax > scan_gd_next[5*(b-1)+:5]) scan_gd_next[5*(b-1)+:5] = cr_dmax;
-        if (cr_dmax > scan_gg_next[5*(b-1)+:5]) scan_gg_next[5*(b-1)+:5] = cr_dmax;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (arrive_scan) begin
-      scan_gd_reg <= scan_gd_next;
-      scan_gg_reg <= scan_gg_next;
-    end
-  end
-
   // visit of the arriving element against the oldest record
-  wire [RECORD_BITS-1:0] head = rec_retire_ptr_reg;
-  wire head_sort = rec_sort_reg[head];
-  wire [2:0] head_phase = rec_phase_reg[head];
-  wire [GROUP_WORD_BITS-1:0] head_data = rec_data_reg[head];
-  wire [3:0] head_exists = rec_exists_reg[head];
-  wire [11:0] head_bands = rec_bands_reg[head];
-  wire [23:0] head_tests = rec_tests_reg[head];
-  wire head_grandchildren = rec_grandchildren_reg[head];
-  wire [GROUP_WORD_BITS-1:0] visit_data;
-  wire [23:0] visit_tests;
   wire visit_element;
   wire [SLOTS-1:0] visit_slots;
   wire [SLOTS-1:0] visit_bits;
@@ -843,54 +616,21 @@ module icu_enc_lane #(
       .root_bitlen(root_bitlen)
   );
 
-  // records: push at S2, patch at arrival, retire with the last element
-  wire record_push = s2_valid_reg;
   wire record_retire = arrive_run && arrive_last;
-  always @(posedge clk) begin
-    if (clear_pipeline) begin
-      rec_write_ptr_reg <= {RECORD_BITS{1'b0}};
-      rec_retire_ptr_reg <= {RECORD_BITS{1'b0}};
-      rec_count_reg <= {(RECORD_BITS + 1) {1'b0}};
-    end else begin
-      if (record_push) rec_write_ptr_reg <= rec_write_ptr_reg + 1'b1;
-      if (record_retire) rec_retire_ptr_reg <= rec_retire_ptr_reg + 1'b1;
-      if (record_push && !record_retire) rec_count_reg <= rec_count_reg + 1'b1;
-      else if (record_retire && !record_push) rec_count_reg <= rec_count_reg - 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (arrive_run) begin
-      rec_data_reg[head]  <= visit_data;
-      rec_tests_reg[head] <= visit_tests;
-    end
-    if (record_push) begin
-      rec_sort_reg[rec_write_ptr_reg] <= s2_sort_reg;
-      rec_phase_reg[rec_write_ptr_reg] <= s2_phase_reg;
-      rec_position_reg[rec_write_ptr_reg] <= s2_position_reg;
-      rec_child_reg[rec_write_ptr_reg] <= s2_child_reg;
-      rec_grandchildren_reg[rec_write_ptr_reg] <= s2_grandchildren_reg;
-      rec_data_reg[rec_write_ptr_reg] <= s2_data;
-      rec_elements_reg[rec_write_ptr_reg] <= s2_elements;
-      rec_exists_reg[rec_write_ptr_reg] <= s2_exists;
-      rec_base_reg[rec_write_ptr_reg] <= s2_base;
-      rec_bands_reg[rec_write_ptr_reg] <= s2_bands;
-      rec_tests_reg[rec_write_ptr_reg] <= 24'd0;
-    end
-  end
 
   // write-back and search-map updates
-  wire [GROUP_WORD_BITS-1:0] scan_word = {scan_gg_next, scan_gd_next, {3{SET_TYPE_A}}, 16'd0};
-  wire [POSITION_BITS-1:0] split_child = rec_child_reg[head] + {{(POSITION_BITS - 2) {1'b0}}, arrive_element};
-  wire [POSITION_BITS-1:0] band_child = rec_position_reg[head] << (word_shift_reg + 3'd2);
+  wire [POSITION_BITS-1:0] split_child = head_child + {{(POSITION_BITS - 2) {1'b0}}, arrive_element};
+  wire [POSITION_BITS-1:0] band_child = head_position << (word_shift_reg + 3'd2);
 
   always @(posedge clk) begin
     if (clear_pipeline) begin
       wb_valid_reg <= 1'b0;
+      wb_root_reg <= 1'b0;
       wb_group_write_reg <= 1'b0;
       wb_state_write_reg <= 1'b0;
     end else begin
       wb_valid_reg <= record_retire;
+      wb_root_reg <= root_retire;
       wb_group_write_reg <= (arrive_scan && arrive_last) || (record_retire && head_sort && head_phase <= PH_GROUP);
       wb_state_write_reg <= record_retire && head_sort && head_phase >= PH_LEVEL1;
     end
@@ -905,13 +645,13 @@ module icu_enc_lane #(
 
   always @(posedge clk) begin
     if (arrive_scan) begin
-      wb_slot_reg <= arrive_slot;
-      wb_position_reg <= arrive_group;
+      wb_slot_reg <= scan_slot;
+      wb_position_reg <= scan_group;
       wb_data_reg <= scan_word;
       wb_bits_reg <= 3'b110;
     end else begin
       wb_slot_reg <= slot_reg;
-      wb_position_reg <= rec_position_reg[head];
+      wb_position_reg <= head_position;
       wb_data_reg <= visit_data;
       wb_bits_reg <= visit_word_bits;
     end
@@ -954,7 +694,7 @@ module icu_enc_lane #(
   );
 
   assign pipeline_empty = !s1_valid_reg && !s2_valid_reg && (rec_count_reg == {(RECORD_BITS + 1) {1'b0}}) &&
-      !wb_valid_reg && !wb_group_write_reg && (delay_valid_reg == {DELAY{1'b0}}) &&
+      !wb_valid_reg && !wb_group_write_reg && !delay_busy &&
       (credit_count_reg == {QUEUE_COUNT_BITS{1'b0}}) && !dec_busy;
 
 

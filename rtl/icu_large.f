@@ -15,6 +15,9 @@ icu_dwt_linebuf.v
 icu_dwt_sat.v
 icu_enc_geometry.v
 icu_enc_lane.v
+icu_enc_control.v
+icu_enc_prescan.v
+icu_enc_records.v
 icu_enc_decode.v
 icu_enc_emit.v
 icu_enc_search.v

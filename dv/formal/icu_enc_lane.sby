@@ -19,8 +19,8 @@ reach: smtbmc yices
 [script]
 rules: read_slang -I. --top icu_enc_rules_formal icu_enc_rules_formal.v icu_enc_decode.v icu_enc_visit.v icu_state_rules_prop.v
 rules: prep -top icu_enc_rules_formal
-table: read_slang -I. --top icu_enc_lane_formal icu_enc_lane_formal.v icu_enc_lane.v icu_enc_geometry.v icu_enc_search.v icu_enc_decode.v icu_enc_visit.v icu_enc_emit.v icu_ram_1r1w.v icu_fifo.v icu_bit_packer.v icu_lane_buffer.v icu_state_rules_prop.v icu_enc_lane_prop.v bind.sv
-reach: read_slang -I. --top icu_enc_lane_formal icu_enc_lane_formal.v icu_enc_lane.v icu_enc_geometry.v icu_enc_search.v icu_enc_decode.v icu_enc_visit.v icu_enc_emit.v icu_ram_1r1w.v icu_fifo.v icu_bit_packer.v icu_lane_buffer.v icu_state_rules_prop.v icu_enc_lane_prop.v bind.sv
+table: read_slang -I. --top icu_enc_lane_formal icu_enc_lane_formal.v icu_enc_lane.v icu_enc_geometry.v icu_enc_search.v icu_enc_decode.v icu_enc_visit.v icu_enc_emit.v icu_enc_prescan.v icu_enc_records.v icu_enc_control.v icu_ram_1r1w.v icu_fifo.v icu_bit_packer.v icu_lane_buffer.v icu_state_rules_prop.v icu_enc_lane_prop.v bind.sv
+reach: read_slang -I. --top icu_enc_lane_formal icu_enc_lane_formal.v icu_enc_lane.v icu_enc_geometry.v icu_enc_search.v icu_enc_decode.v icu_enc_visit.v icu_enc_emit.v icu_enc_prescan.v icu_enc_records.v icu_enc_control.v icu_ram_1r1w.v icu_fifo.v icu_bit_packer.v icu_lane_buffer.v icu_state_rules_prop.v icu_enc_lane_prop.v bind.sv
 table: prep -top icu_enc_lane_formal
 reach: prep -top icu_enc_lane_formal
 
@@ -35,6 +35,9 @@ bind icu_enc_lane icu_enc_lane_prop u_prop (.*);
 ../../rtl/icu_enc_decode.v
 ../../rtl/icu_enc_visit.v
 ../../rtl/icu_enc_emit.v
+../../rtl/icu_enc_prescan.v
+../../rtl/icu_enc_records.v
+../../rtl/icu_enc_control.v
 ../../rtl/icu_ram_1r1w.v
 ../../rtl/icu_fifo.v
 ../../rtl/icu_bit_packer.v

@@ -37,8 +37,8 @@ def refill_clocks(levels):
 
 
 LANE_SOURCES = ["icu_fifo.v", "icu_ram_1r1w.v", "icu_enc_geometry.v", "icu_enc_search.v", "icu_enc_decode.v",
-                "icu_enc_visit.v", "icu_enc_emit.v", "icu_bit_packer.v",
-                "icu_lane_buffer.v", "icu_enc_lane.v"]
+                "icu_enc_visit.v", "icu_enc_emit.v", "icu_enc_prescan.v", "icu_enc_records.v", "icu_enc_control.v",
+                "icu_bit_packer.v", "icu_lane_buffer.v", "icu_enc_lane.v"]
 LANE_CHECKERS = ["icu_fifo_chk.sv", "icu_formal_rules_chk.sv", "icu_enc_lane_chk.sv", "icu_enc_emit_chk.sv"]
 
 GROUP_STATE = 16
@@ -363,9 +363,7 @@ async def lane_directed(dut):
     DIRECTED["bench"] = bench
 
 
-# Sparse segments lose clocks where a level phase waits for the splits of the phase before it: a child word
-# can be searched only once its parent's max planes have come back from the coefficient store.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def lane_directed_rate(dut):
     """The directed segments of lane_directed lose no clock beyond the refill of each pass and sub-stream."""
     DIRECTED["bench"].check_rate()

@@ -24,7 +24,6 @@ module icu_enc_control #(
     input  wire                             search_exhausted,
     input  wire [        POSITION_BITS-1:0] candidate,
     input  wire                             pipeline_empty,
-    input  wire                             part_room,
     output wire [                      2:0] state,
     output wire                             scan_restart,
     output wire [      `ICU_PLANE_BITS-1:0] plane,
@@ -39,9 +38,8 @@ module icu_enc_control #(
     output wire [              3*CHUNK-1:0] level_masks,
     output wire [SUBS*ENTRY_COUNT_BITS-1:0] blocks_flat,
     output wire [  SUBS*COEF_ADDR_BITS-1:0] coef_base_flat,
-    output wire [     ENTRY_COUNT_BITS-1:0] slot_blocks,
-    output wire [       COEF_ADDR_BITS-1:0] slot_coef_base,
-    output wire                             part_end,
+    output wire                             part,
+    output wire                             part_close,
     output wire                             busy,
     output wire                             done
 );
@@ -118,10 +116,8 @@ module icu_enc_control #(
   reg [2:0] phase_reg;
   reg [POSITION_BITS:0] position_reg;
   reg done_reg;
+  reg part_reg;
   reg clear_maps_reg;
-
-  assign slot_blocks = blocks_reg[slot_reg];
-  assign slot_coef_base = coef_base_reg[slot_reg];
 
   genvar sub;
   generate
@@ -149,6 +145,7 @@ module icu_enc_control #(
       position_reg <= {(POSITION_BITS + 1) {1'b0}};
       done_reg <= 1'b0;
       clear_maps_reg <= 1'b0;
+      part_reg <= 1'b0;
     end else begin
       done_reg <= 1'b0;
       clear_maps_reg <= 1'b0;
@@ -194,25 +191,24 @@ module icu_enc_control #(
               sort_reg  <= 1'b1;
               phase_reg <= PH_ROOT;
             end else begin
-              state_reg <= ST_DRAIN;
+              sort_reg  <= 1'b0;
+              phase_reg <= PH_ROOT;
+              part_reg  <= !part_reg;
+              if (!last_slot) begin
+                slot_reg <= slot_next;
+              end else if (plane_reg == final_reg) begin
+                state_reg <= ST_DRAIN;
+              end else begin
+                slot_reg  <= {SLOT_BITS{1'b0}};
+                plane_reg <= plane_reg - 1'b1;
+              end
             end
           end
         end
         ST_DRAIN: begin
-          if (pipeline_empty && part_room) begin
-            sort_reg  <= 1'b0;
-            phase_reg <= PH_ROOT;
-            if (!last_slot) begin
-              slot_reg  <= slot_next;
-              state_reg <= ST_RUN;
-            end else if (plane_reg == final_reg) begin
-              state_reg <= ST_IDLE;
-              done_reg  <= 1'b1;
-            end else begin
-              slot_reg  <= {SLOT_BITS{1'b0}};
-              plane_reg <= plane_reg - 1'b1;
-              state_reg <= ST_RUN;
-            end
+          if (pipeline_empty) begin
+            state_reg <= ST_IDLE;
+            done_reg  <= 1'b1;
           end
         end
         default: state_reg <= ST_IDLE;
@@ -261,7 +257,8 @@ module icu_enc_control #(
   assign quad_shift_out = quad_shift_reg;
   assign word_shift = word_shift_reg;
   assign level_masks = level_masks_reg;
-  assign part_end = (state_reg == ST_DRAIN) && pipeline_empty && part_room;
+  assign part = part_reg;
+  assign part_close = (state_reg == ST_RUN) && search_exhausted && sort_reg && (phase_reg == last_phase);
   assign busy = (state_reg != ST_IDLE);
   assign done = done_reg;
 

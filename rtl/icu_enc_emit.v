@@ -12,14 +12,14 @@ module icu_enc_emit #(
     input  wire                        flush,
     input  wire                        start,
     input  wire                        queue_push,
+    input  wire                        queue_marker,
     input  wire [           SLOTS-1:0] visit_slots,
     input  wire [           SLOTS-1:0] visit_bits,
     input  wire [           SLOTS-1:0] visit_pairs,
     input  wire [           SLOTS-1:0] visit_signs,
     output wire                        dec_load,
     output wire                        dec_busy,
-    input  wire                        part_end,
-    output wire                        part_room,
+    output wire                        part_wait,
     output wire                        part_valid,
     input  wire                        part_ready,
     output wire [     LENGTH_BITS-1:0] part_bits,
@@ -30,7 +30,7 @@ module icu_enc_emit #(
     input  wire [  BUFFER_ADDR_BITS:0] buffer_release
 );
 
-  localparam ELEMENT_BITS = 4 * SLOTS;
+  localparam ELEMENT_BITS = 4 * SLOTS + 1;
   localparam QUEUE_COUNT_BITS = $clog2(QUEUE_DEPTH + 1);
   localparam PART_QUEUE_DEPTH = 8 * SUBS;
 
@@ -58,7 +58,7 @@ module icu_enc_emit #(
       .flush(clear),
       .in_valid(queue_push && !queue_bypass),
       .in_ready(queue_in_ready),
-      .in_data({visit_signs, visit_pairs, visit_bits, visit_slots}),
+      .in_data({queue_marker, visit_signs, visit_pairs, visit_bits, visit_slots}),
       .out_valid(queue_out_valid),
       .out_ready(queue_pop),
       .out_data(queue_out_data),
@@ -71,11 +71,16 @@ module icu_enc_emit #(
   reg [SLOTS-1:0] dec_bit_reg;
   reg [SLOTS-1:0] dec_pair_reg;
   reg [SLOTS-1:0] dec_sign_reg;
+  reg dec_marker_reg;
+
+  // A marker in place of a decision ends the part, once the buffer and the length queue have room.
+  wire part_room;
+  wire part_end = dec_valid_reg && dec_marker_reg && part_room;
 
   wire [SLOTS-1:0] emit_slot = dec_slots_reg & (~dec_slots_reg + 1'b1);
   wire [SLOTS-1:0] remaining_slots = dec_slots_reg & ~emit_slot;
-  assign emit = dec_valid_reg && !stall && (dec_slots_reg != {SLOTS{1'b0}});
-  wire retire = dec_valid_reg && !stall && (remaining_slots == {SLOTS{1'b0}});
+  assign emit = dec_valid_reg && !dec_marker_reg && !stall && (dec_slots_reg != {SLOTS{1'b0}});
+  wire retire = dec_marker_reg ? part_end : (dec_valid_reg && !stall && (remaining_slots == {SLOTS{1'b0}}));
   assign queue_pop = queue_out_valid && (!dec_valid_reg || retire);
 
   // an element that finds the queue empty goes straight to the decision stage
@@ -90,10 +95,10 @@ module icu_enc_emit #(
 
   always @(posedge clk) begin
     if (queue_pop) begin
-      {dec_sign_reg, dec_pair_reg, dec_bit_reg, dec_slots_reg} <= queue_out_data;
+      {dec_marker_reg, dec_sign_reg, dec_pair_reg, dec_bit_reg, dec_slots_reg} <= queue_out_data;
     end else if (queue_bypass) begin
-      {dec_sign_reg, dec_pair_reg, dec_bit_reg, dec_slots_reg} <= {
-        visit_signs, visit_pairs, visit_bits, visit_slots
+      {dec_marker_reg, dec_sign_reg, dec_pair_reg, dec_bit_reg, dec_slots_reg} <= {
+        queue_marker, visit_signs, visit_pairs, visit_bits, visit_slots
       };
     end else if (emit) begin
       dec_slots_reg <= remaining_slots;
@@ -173,5 +178,6 @@ module icu_enc_emit #(
 
 
   assign dec_busy = dec_valid_reg;
+  assign part_wait = dec_valid_reg && dec_marker_reg && !part_room;
 
 endmodule

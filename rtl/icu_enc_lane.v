@@ -91,8 +91,8 @@ module icu_enc_lane #(
   wire [3*CHUNK-1:0] level_masks_reg;
   wire [SUBS*ENTRY_COUNT_BITS-1:0] blocks_flat;
   wire [SUBS*COEF_ADDR_BITS-1:0] coef_base_flat;
-  wire [ENTRY_COUNT_BITS-1:0] slot_blocks;
-  wire [COEF_ADDR_BITS-1:0] slot_coef_base;
+  wire part_reg;
+  wire part_close;
   wire scan_finished;
   wire search_take;
   wire search_exhausted;
@@ -100,8 +100,6 @@ module icu_enc_lane #(
 
   wire clear_pipeline = !rst_n || flush || stop || start;
   wire pipeline_empty;
-  wire part_end;
-  wire part_room;
 
   // prescan
   wire scan_issue;
@@ -138,6 +136,10 @@ module icu_enc_lane #(
   reg [TABLE_BITS-1:0] s1_group_address_reg;
   reg [TABLE_BITS-1:0] s1_state_address_reg;
   reg s1_grandchildren_reg;
+  reg s1_marker_reg;
+  reg [SLOT_BITS-1:0] s1_slot_reg;
+  reg [PLANE_BITS-1:0] s1_plane_reg;
+  reg s1_part_reg;
 
   // stage S2: table words
   reg s2_valid_reg;
@@ -147,6 +149,10 @@ module icu_enc_lane #(
   reg [POSITION_BITS-1:0] s2_child_reg;
   reg s2_grandchildren_reg;
   reg s2_word_valid_reg;
+  reg s2_marker_reg;
+  reg [SLOT_BITS-1:0] s2_slot_reg;
+  reg [PLANE_BITS-1:0] s2_plane_reg;
+  reg s2_part_reg;
   wire [GROUP_WORD_BITS-1:0] group_read_word;
   wire [STATE_WORD_BITS-1:0] state_read_word;
 
@@ -170,6 +176,10 @@ module icu_enc_lane #(
   wire [11:0] head_bands;
   wire [23:0] head_tests;
   wire head_grandchildren;
+  wire head_marker;
+  wire head_part;
+  wire [SLOT_BITS-1:0] head_slot;
+  wire [PLANE_BITS-1:0] head_plane;
 
   // write-back stage
   reg wb_valid_reg;
@@ -179,6 +189,8 @@ module icu_enc_lane #(
   reg wb_state_write_reg;
   reg [GROUP_WORD_BITS-1:0] wb_data_reg;
   reg [2:0] wb_bits_reg;
+  reg wb_part_reg;
+  reg [2:0] wb_phase_reg;
   wire set_valid;
   wire [POSITION_BITS-1:0] set_position;
   wire [3:0] set_mask;
@@ -187,13 +199,28 @@ module icu_enc_lane #(
   // search order against the words in flight
   wire search_blocked;
   wire search_waits;
+  wire [7:0] old_writes;
+
+  // The part before this one is still being decided, and its sorting words write this sub-stream's tables
+  // and search maps. A phase holds while words of its own phase or of the phase before it (for the group
+  // table, the root and group phases) are still to be written back.
+  wire [7:0] old_busy = old_writes |
+      (((wb_group_write_reg || wb_state_write_reg) && wb_part_reg != part_reg && wb_slot_reg == slot_reg) ?
+      (8'd1 << wb_phase_reg) : 8'd0);
+  wire old_group_busy = old_busy[PH_ROOT] || old_busy[PH_GROUP];
+  reg search_hold;
+  always @(*) begin
+    if (phase_reg <= PH_GROUP) search_hold = old_group_busy;
+    else if (phase_reg == PH_LEVEL1) search_hold = old_group_busy || old_busy[PH_LEVEL1];
+    else search_hold = old_busy[phase_reg] || old_busy[phase_reg-3'd1];
+  end
 
   wire [RECORD_BITS+1:0] occupancy = {1'b0, rec_count_reg} + {{RECORD_BITS{1'b0}}, s1_valid_reg} +
       {{RECORD_BITS{1'b0}}, s2_valid_reg};
   wire search_room = (occupancy < RECORDS);
   wire search_active = (state_reg == ST_RUN) && search_room;
-  assign search_take = search_active && candidate_found && !search_blocked;
-  assign search_exhausted = search_active && !candidate_found && !search_waits;
+  assign search_take = search_active && !search_hold && candidate_found && !search_blocked;
+  assign search_exhausted = search_active && !search_hold && !candidate_found && !search_waits;
 
   icu_enc_control #(
       .LANES(LANES),
@@ -219,7 +246,6 @@ module icu_enc_lane #(
       .search_exhausted(search_exhausted),
       .candidate(candidate),
       .pipeline_empty(pipeline_empty),
-      .part_room(part_room),
       .state(state_reg),
       .scan_restart(scan_restart),
       .plane(plane_reg),
@@ -234,9 +260,8 @@ module icu_enc_lane #(
       .level_masks(level_masks_reg),
       .blocks_flat(blocks_flat),
       .coef_base_flat(coef_base_flat),
-      .slot_blocks(slot_blocks),
-      .slot_coef_base(slot_coef_base),
-      .part_end(part_end),
+      .part(part_reg),
+      .part_close(part_close),
       .busy(busy),
       .done(done)
   );
@@ -260,7 +285,7 @@ module icu_enc_lane #(
       .find_position(position_reg),
       .found(group_found),
       .found_position(group_found_position),
-      .lookup_slot(slot_reg),
+      .lookup_slot(s1_slot_reg),
       .lookup_position(s1_position_reg),
       .lookup_written(unused_group_written),
       .write_valid(wb_group_write_reg),
@@ -268,7 +293,7 @@ module icu_enc_lane #(
       .write_position(wb_position_reg),
       .write_bits(wb_bits_reg),
       .set_valid(1'b0),
-      .set_slot(slot_reg),
+      .set_slot(head_slot),
       .set_position({POSITION_BITS{1'b0}}),
       .set_mask(4'd0),
       .set_shift(3'd0)
@@ -290,7 +315,7 @@ module icu_enc_lane #(
       .find_position(position_reg),
       .found(state_found),
       .found_position(state_found_position),
-      .lookup_slot(slot_reg),
+      .lookup_slot(s1_slot_reg),
       .lookup_position(s1_position_reg),
       .lookup_written(state_written),
       .write_valid(wb_state_write_reg),
@@ -298,7 +323,7 @@ module icu_enc_lane #(
       .write_position(wb_position_reg),
       .write_bits(wb_bits_reg),
       .set_valid(set_valid),
-      .set_slot(slot_reg),
+      .set_slot(head_slot),
       .set_position(set_position),
       .set_mask(set_mask),
       .set_shift(set_shift)
@@ -327,11 +352,15 @@ module icu_enc_lane #(
 
   always @(posedge clk) begin
     if (clear_pipeline) s1_valid_reg <= 1'b0;
-    else s1_valid_reg <= search_take;
+    else s1_valid_reg <= search_take || part_close;
   end
 
   always @(posedge clk) begin
-    s1_sort_reg <= sort_reg;
+    s1_sort_reg <= sort_reg && !part_close;
+    s1_marker_reg <= part_close;
+    s1_slot_reg <= slot_reg;
+    s1_plane_reg <= plane_reg;
+    s1_part_reg <= part_reg;
     s1_phase_reg <= phase_reg;
     s1_position_reg <= candidate;
     s1_child_reg <= group_phase ? candidate_group_child :
@@ -354,10 +383,14 @@ module icu_enc_lane #(
     s2_child_reg <= s1_child_reg;
     s2_grandchildren_reg <= s1_grandchildren_reg;
     s2_word_valid_reg <= state_written;
+    s2_marker_reg <= s1_marker_reg;
+    s2_slot_reg <= s1_slot_reg;
+    s2_plane_reg <= s1_plane_reg;
+    s2_part_reg <= s1_part_reg;
   end
 
-  wire group_read = s1_valid_reg && (s1_phase_reg <= PH_LEVEL1);
-  wire state_read = s1_valid_reg && (s1_phase_reg >= PH_LEVEL1);
+  wire group_read = s1_valid_reg && !s1_marker_reg && (s1_phase_reg <= PH_LEVEL1);
+  wire state_read = s1_valid_reg && !s1_marker_reg && (s1_phase_reg >= PH_LEVEL1);
 
   // group word: root significance of four blocks, then band states, gd and gg
   wire [GROUP_WORD_BITS-1:0] group_write_word = wb_data_reg;
@@ -390,6 +423,8 @@ module icu_enc_lane #(
   );
 
   // word decode
+  wire [ENTRY_COUNT_BITS-1:0] s2_blocks = blocks_flat[s2_slot_reg*ENTRY_COUNT_BITS+:ENTRY_COUNT_BITS];
+  wire [COEF_ADDR_BITS-1:0] s2_coef_base = coef_base_flat[s2_slot_reg*COEF_ADDR_BITS+:COEF_ADDR_BITS];
   wire [3:0] s2_exists;
   wire [3:0] s2_elements;
   wire [GROUP_WORD_BITS-1:0] s2_data;
@@ -400,9 +435,9 @@ module icu_enc_lane #(
       .GROUP_WORD_BITS(GROUP_WORD_BITS),
       .STATE_WORD_BITS(STATE_WORD_BITS)
   ) u_decode (
-      .plane(plane_reg),
+      .plane(s2_plane_reg),
       .levels(levels_reg),
-      .blocks(slot_blocks),
+      .blocks(s2_blocks),
       .sort(s2_sort_reg),
       .phase(s2_phase_reg),
       .position(s2_position_reg),
@@ -418,8 +453,10 @@ module icu_enc_lane #(
   // root results not yet in the group word that S2 read
   wire root_retire = arrive_run && arrive_last && head_sort && (head_phase == PH_ROOT);
   reg wb_root_reg;
-  wire [15:0] root_forward = ((root_retire && head_position == s2_position_reg) ? visit_data[15:0] : 16'd0) |
-      ((wb_root_reg && wb_position_reg == s2_position_reg) ? wb_data_reg[15:0] : 16'd0);
+  wire root_match = root_retire && (head_position == s2_position_reg) && (head_slot == s2_slot_reg);
+  wire wb_root_match = wb_root_reg && (wb_position_reg == s2_position_reg) && (wb_slot_reg == s2_slot_reg);
+  wire [15:0] root_forward = (root_match ? visit_data[15:0] : 16'd0) |
+      (wb_root_match ? wb_data_reg[15:0] : 16'd0);
   wire [GROUP_WORD_BITS-1:0] s2_merged = (s2_phase_reg == PH_GROUP) ?
       {s2_data[GROUP_WORD_BITS-1:16], s2_data[15:0] | root_forward} : s2_data;
 
@@ -448,7 +485,7 @@ module icu_enc_lane #(
   };
   wire [COEF_ADDR_BITS-1:0] s2_group_offset = s2_position_wide << ({1'b0, quad_shift_reg} + 4'd2);
   wire [COEF_ADDR_BITS-1:0] s2_level_offset = s2_position_wide << 2;
-  wire [COEF_ADDR_BITS-1:0] s2_base = slot_coef_base + ((s2_phase_reg <= PH_GROUP) ? s2_group_offset : s2_level_offset);
+  wire [COEF_ADDR_BITS-1:0] s2_base = s2_coef_base + ((s2_phase_reg <= PH_GROUP) ? s2_group_offset : s2_level_offset);
 
   // prescan of the group maxima
   wire [14:0] root_bitlen;
@@ -488,6 +525,7 @@ module icu_enc_lane #(
 
 
   icu_enc_records #(
+      .SLOT_BITS(SLOT_BITS),
       .COEF_ADDR_BITS(COEF_ADDR_BITS),
       .POSITION_BITS(POSITION_BITS),
       .GROUP_WORD_BITS(GROUP_WORD_BITS),
@@ -507,17 +545,22 @@ module icu_enc_lane #(
       .push_child(s2_child_reg),
       .push_grandchildren(s2_grandchildren_reg),
       .push_data(s2_merged),
-      .push_elements(s2_elements),
+      .push_elements(s2_marker_reg ? 4'd0 : s2_elements),
       .push_exists(s2_exists),
       .push_base(s2_base),
       .push_bands(s2_bands),
       .push_pending(s2_pending),
+      .push_marker(s2_marker_reg),
+      .push_slot(s2_slot_reg),
+      .push_plane(s2_plane_reg),
+      .push_part(s2_part_reg),
       .scan_issue(scan_issue),
       .scan_address(scan_address),
       .scan_last(scan_last),
       .scan_element(scan_element),
       .visit_data(visit_data),
       .patch_valid(root_retire),
+      .patch_slot(head_slot),
       .patch_position(head_position),
       .patch_sig(visit_data[15:0]),
       .visit_tests(visit_tests),
@@ -539,22 +582,33 @@ module icu_enc_lane #(
       .head_bands(head_bands),
       .head_tests(head_tests),
       .head_grandchildren(head_grandchildren),
+      .head_marker(head_marker),
+      .head_part(head_part),
+      .head_slot(head_slot),
+      .head_plane(head_plane),
       .record_count(rec_count_reg),
       .credit_count(credit_count_reg),
       .delay_busy(delay_busy),
       .phase(phase_reg),
       .sort(sort_reg),
+      .part(part_reg),
+      .slot(slot_reg),
       .candidate(candidate),
       .s1_valid(s1_valid_reg),
       .s1_sort(s1_sort_reg),
       .s1_phase(s1_phase_reg),
       .s1_child(s1_child_reg),
+      .s1_part(s1_part_reg),
+      .s1_slot(s1_slot_reg),
       .s2_valid(s2_valid_reg),
       .s2_sort(s2_sort_reg),
       .s2_phase(s2_phase_reg),
       .s2_child(s2_child_reg),
+      .s2_part(s2_part_reg),
+      .s2_slot(s2_slot_reg),
       .search_blocked(search_blocked),
-      .search_waits(search_waits)
+      .search_waits(search_waits),
+      .old_writes(old_writes)
   );
 
   // ecc reports
@@ -589,7 +643,7 @@ module icu_enc_lane #(
       .GROUP_WORD_BITS(GROUP_WORD_BITS),
       .SLOTS(SLOTS)
   ) u_visit (
-      .plane(plane_reg),
+      .plane(head_plane),
       .head_sort(head_sort),
       .head_phase(head_phase),
       .head_data(head_data),
@@ -625,11 +679,15 @@ module icu_enc_lane #(
   always @(posedge clk) begin
     if (clear_pipeline) begin
       wb_valid_reg <= 1'b0;
+      wb_part_reg <= 1'b0;
+      wb_phase_reg <= PH_ROOT;
       wb_root_reg <= 1'b0;
       wb_group_write_reg <= 1'b0;
       wb_state_write_reg <= 1'b0;
     end else begin
       wb_valid_reg <= record_retire;
+      wb_part_reg <= head_part;
+      wb_phase_reg <= head_phase;
       wb_root_reg <= root_retire;
       wb_group_write_reg <= (arrive_scan && arrive_last) || (record_retire && head_sort && head_phase <= PH_GROUP);
       wb_state_write_reg <= record_retire && head_sort && head_phase >= PH_LEVEL1;
@@ -650,7 +708,7 @@ module icu_enc_lane #(
       wb_data_reg <= scan_word;
       wb_bits_reg <= 3'b110;
     end else begin
-      wb_slot_reg <= slot_reg;
+      wb_slot_reg <= head_slot;
       wb_position_reg <= head_position;
       wb_data_reg <= visit_data;
       wb_bits_reg <= visit_word_bits;
@@ -658,8 +716,12 @@ module icu_enc_lane #(
   end
 
   // decisions, bit packing and the lane buffer
-  wire queue_push = arrive_run && visit_element;
+  wire queue_push = arrive_run && (visit_element || head_marker);
   wire dec_busy;
+  // counted by the testbench as clocks spent waiting for the reader
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire part_wait;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   icu_enc_emit #(
       .SLOTS(SLOTS),
@@ -675,14 +737,15 @@ module icu_enc_lane #(
       .flush(flush),
       .start(start),
       .queue_push(queue_push),
+      .queue_marker(head_marker),
       .visit_slots(visit_slots),
       .visit_bits(visit_bits),
       .visit_pairs(visit_pairs),
       .visit_signs(visit_signs),
       .dec_load(dec_load),
       .dec_busy(dec_busy),
-      .part_end(part_end),
-      .part_room(part_room),
+      .part_wait(part_wait),
+
       .part_valid(part_valid),
       .part_ready(part_ready),
       .part_bits(part_bits),

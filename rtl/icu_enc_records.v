@@ -1,4 +1,7 @@
+`include "icu_defs.vh"
+
 module icu_enc_records #(
+    parameter SLOT_BITS = 1,
     parameter COEF_ADDR_BITS = 14,
     parameter POSITION_BITS = 10,
     parameter GROUP_WORD_BITS = 52,
@@ -24,12 +27,17 @@ module icu_enc_records #(
     input  wire [  COEF_ADDR_BITS-1:0] push_base,
     input  wire [                11:0] push_bands,
     input  wire [                 3:0] push_pending,
+    input  wire                        push_marker,
+    input  wire [       SLOT_BITS-1:0] push_slot,
+    input  wire [ `ICU_PLANE_BITS-1:0] push_plane,
+    input  wire                        push_part,
     input  wire                        scan_issue,
     input  wire [  COEF_ADDR_BITS-1:0] scan_address,
     input  wire                        scan_last,
     input  wire [                 1:0] scan_element,
     input  wire [ GROUP_WORD_BITS-1:0] visit_data,
     input  wire                        patch_valid,
+    input  wire [       SLOT_BITS-1:0] patch_slot,
     input  wire [   POSITION_BITS-1:0] patch_position,
     input  wire [                15:0] patch_sig,
     input  wire [                23:0] visit_tests,
@@ -51,22 +59,33 @@ module icu_enc_records #(
     output wire [                11:0] head_bands,
     output wire [                23:0] head_tests,
     output wire                        head_grandchildren,
+    output wire                        head_marker,
+    output wire                        head_part,
+    output wire [       SLOT_BITS-1:0] head_slot,
+    output wire [ `ICU_PLANE_BITS-1:0] head_plane,
     output wire [       RECORD_BITS:0] record_count,
     output wire [QUEUE_COUNT_BITS-1:0] credit_count,
     output wire                        delay_busy,
     input  wire [                 2:0] phase,
     input  wire                        sort,
+    input  wire                        part,
+    input  wire [       SLOT_BITS-1:0] slot,
     input  wire [   POSITION_BITS-1:0] candidate,
     input  wire                        s1_valid,
     input  wire                        s1_sort,
     input  wire [                 2:0] s1_phase,
     input  wire [   POSITION_BITS-1:0] s1_child,
+    input  wire                        s1_part,
+    input  wire [       SLOT_BITS-1:0] s1_slot,
     input  wire                        s2_valid,
     input  wire                        s2_sort,
     input  wire [                 2:0] s2_phase,
     input  wire [   POSITION_BITS-1:0] s2_child,
+    input  wire                        s2_part,
+    input  wire [       SLOT_BITS-1:0] s2_slot,
     output reg                         search_blocked,
-    output reg                         search_waits
+    output reg                         search_waits,
+    output reg  [                 7:0] old_writes
 );
 
   localparam [2:0] PH_ROOT = 3'd0;
@@ -87,6 +106,10 @@ module icu_enc_records #(
   reg [11:0] rec_bands_reg[0:RECORDS-1];
   reg [23:0] rec_tests_reg[0:RECORDS-1];
   reg [3:0] rec_pending_reg[0:RECORDS-1];
+  reg rec_marker_reg[0:RECORDS-1];
+  reg [SLOT_BITS-1:0] rec_slot_reg[0:RECORDS-1];
+  reg [`ICU_PLANE_BITS-1:0] rec_plane_reg[0:RECORDS-1];
+  reg rec_part_reg[0:RECORDS-1];
   reg [RECORD_BITS-1:0] rec_write_ptr_reg;
   reg [RECORD_BITS-1:0] rec_issue_ptr_reg;
   reg [RECORD_BITS-1:0] rec_retire_ptr_reg;
@@ -98,6 +121,8 @@ module icu_enc_records #(
   reg [3*FLIGHT-1:0] flight_phase;
   reg [POSITION_BITS*FLIGHT-1:0] flight_child;
   reg [4*FLIGHT-1:0] flight_pending;
+  reg [FLIGHT-1:0] flight_part;
+  reg [SLOT_BITS*FLIGHT-1:0] flight_slot;
   reg [RECORD_BITS-1:0] flight_index;
   integer f;
   always @(*) begin
@@ -108,12 +133,16 @@ module icu_enc_records #(
       flight_phase[3*f+:3] = rec_phase_reg[flight_index];
       flight_child[f*POSITION_BITS+:POSITION_BITS] = rec_child_reg[flight_index];
       flight_pending[4*f+:4] = rec_pending_reg[flight_index];
+      flight_part[f] = rec_part_reg[flight_index];
+      flight_slot[SLOT_BITS*f+:SLOT_BITS] = rec_slot_reg[flight_index];
     end
     flight_valid[FLIGHT-2+:2] = {s1_valid, s2_valid};
     flight_sort[FLIGHT-2+:2] = {s1_sort, s2_sort};
     flight_phase[3*(FLIGHT-2)+:6] = {s1_phase, s2_phase};
     flight_child[POSITION_BITS*(FLIGHT-2)+:2*POSITION_BITS] = {s1_child, s2_child};
     flight_pending[4*(FLIGHT-2)+:8] = 8'h11;
+    flight_part[FLIGHT-2+:2] = {s1_part, s2_part};
+    flight_slot[SLOT_BITS*(FLIGHT-2)+:2*SLOT_BITS] = {s1_slot, s2_slot};
   end
 
   // Oldest split still undecided in the group phase and in the level phase before this one. S1 and S2
@@ -134,7 +163,7 @@ module icu_enc_records #(
     undecided = 4'd0;
     for (g = FLIGHT - 1; g >= 0; g = g - 1) begin
       undecided = flight_pending[4*g+:4];
-      if (flight_valid[g] && flight_sort[g]) begin
+      if (flight_valid[g] && flight_sort[g] && flight_part[g] == part) begin
         if (flight_phase[3*g+:3] == PH_GROUP && undecided[0]) begin
           group_pending = 1'b1;
           group_child   = flight_child[g*POSITION_BITS+:POSITION_BITS];
@@ -147,6 +176,17 @@ module icu_enc_records #(
           };
         end
       end
+    end
+  end
+
+  // sorting words of the part before, which still write this sub-stream's tables
+  integer w;
+  always @(*) begin
+    old_writes = 8'd0;
+    for (w = 0; w < FLIGHT; w = w + 1) begin
+      if (flight_valid[w] && flight_sort[w] && flight_part[w] != part &&
+          flight_slot[SLOT_BITS*w+:SLOT_BITS] == slot)
+        old_writes[flight_phase[3*w+:3]] = 1'b1;
     end
   end
 
@@ -184,7 +224,8 @@ module icu_enc_records #(
       (issue_pending[1] ? 2'd1 : (issue_pending[2] ? 2'd2 : 2'd3));
   wire [3:0] issue_rest = issue_pending & ~(4'd1 << issue_element);
   wire issue_last = (issue_rest == 4'd0);
-  wire issue_makes_element = (issue_phase == PH_GROUP) ? issue_last : !issue_dummy;
+  wire issue_marker = rec_marker_reg[rec_issue_ptr_reg];
+  wire issue_makes_element = issue_marker || ((issue_phase == PH_GROUP) ? issue_last : !issue_dummy);
   wire credit_ok = (credit_count_reg < QUEUE_DEPTH[QUEUE_COUNT_BITS-1:0]);
   wire issue = issue_enable && issue_ready && (!issue_makes_element || credit_ok);
   wire [COEF_ADDR_BITS-1:0] issue_stride = (issue_phase <= PH_GROUP) ?
@@ -269,6 +310,10 @@ module icu_enc_records #(
   assign head_bands = rec_bands_reg[head];
   assign head_tests = rec_tests_reg[head];
   assign head_grandchildren = rec_grandchildren_reg[head];
+  assign head_marker = rec_marker_reg[head];
+  assign head_part = rec_part_reg[head];
+  assign head_slot = rec_slot_reg[head];
+  assign head_plane = rec_plane_reg[head];
 
   // push at S2, patch at arrival, retire with the last element
   wire retire = arrive_run && arrive_last;
@@ -294,7 +339,8 @@ module icu_enc_records #(
     for (r = 0; r < RECORDS; r = r + 1) begin
       patch_age = r[RECORD_BITS-1:0] - rec_retire_ptr_reg;
       patch_hit[r] = patch_valid && ({1'b0, patch_age} < rec_count_reg) && rec_sort_reg[r] &&
-          (rec_phase_reg[r] == PH_GROUP) && (rec_position_reg[r] == patch_position);
+          (rec_phase_reg[r] == PH_GROUP) && (rec_position_reg[r] == patch_position) &&
+          (rec_slot_reg[r] == patch_slot);
     end
   end
 
@@ -322,6 +368,10 @@ module icu_enc_records #(
       rec_bands_reg[rec_write_ptr_reg] <= push_bands;
       rec_tests_reg[rec_write_ptr_reg] <= 24'd0;
       rec_pending_reg[rec_write_ptr_reg] <= push_pending;
+      rec_marker_reg[rec_write_ptr_reg] <= push_marker;
+      rec_slot_reg[rec_write_ptr_reg] <= push_slot;
+      rec_plane_reg[rec_write_ptr_reg] <= push_plane;
+      rec_part_reg[rec_write_ptr_reg] <= push_part;
     end
   end
 

@@ -28,6 +28,7 @@ module icu_enc_lane_chk #(
     input wire                         visit_element,
     input wire [3:0]                   visit_band_split,
     input wire                         s2_valid_reg,
+    input wire                         s2_marker_reg,
     input wire                         s2_sort_reg,
     input wire [2:0]                   s2_phase_reg,
     input wire                         s2_word_valid_reg,
@@ -76,7 +77,7 @@ module icu_enc_lane_chk #(
   generate
     for (b = 1; b < 4; b = b + 1) begin : g_band
       assert property (@(posedge clk) disable iff (!running)
-                       s2_valid_reg && s2_phase_reg == PH_LEVEL1 && s2_word_valid_reg &&
+                       s2_valid_reg && !s2_marker_reg && s2_phase_reg == PH_LEVEL1 && s2_word_valid_reg &&
                        state_read_word[6*b+4+:2] != SET_IDLE |-> group_read_word[16+2*(b-1)+:2] == SET_DONE);
     end
   endgenerate
@@ -102,8 +103,8 @@ module icu_enc_lane_chk #(
       wire root_visit = arrive_run && head_sort && head_phase == PH_ROOT && arrive_read && arrive_element == j;
       wire group_visit = arrive_run && head_sort && head_phase == PH_GROUP && arrive_last;
       wire level_visit = arrive_run && head_sort && head_phase >= PH_LEVEL1 && arrive_read && arrive_element == j;
-      wire root_load = s2_valid_reg && s2_phase_reg <= PH_GROUP && s2_exists[j];
-      wire level_load = s2_valid_reg && s2_phase_reg >= PH_LEVEL1;
+      wire root_load = s2_valid_reg && !s2_marker_reg && s2_phase_reg <= PH_GROUP && s2_exists[j];
+      wire level_load = s2_valid_reg && !s2_marker_reg && s2_phase_reg >= PH_LEVEL1;
 
       icu_formal_rules_chk u_rules (
           .clk(clk),

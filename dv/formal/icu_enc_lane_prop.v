@@ -23,6 +23,7 @@ module icu_enc_lane_prop #(
     input wire                       visit_element,
     input wire [                3:0] visit_band_split,
     input wire                       s2_valid_reg,
+    input wire                       s2_marker_reg,
     input wire                       s2_sort_reg,
     input wire [                2:0] s2_phase_reg,
     input wire                       s2_grandchildren_reg,
@@ -66,8 +67,8 @@ module icu_enc_lane_prop #(
       wire root_visit = arrive_run && head_sort && head_phase == PH_ROOT && arrive_read && arrive_element == j;
       wire group_visit = arrive_run && head_sort && head_phase == PH_GROUP && arrive_last;
       wire level_visit = arrive_run && head_sort && head_phase >= PH_LEVEL1 && arrive_read && arrive_element == j;
-      wire root_load = s2_valid_reg && s2_phase_reg <= PH_GROUP && s2_exists[j];
-      wire level_load = s2_valid_reg && s2_phase_reg >= PH_LEVEL1;
+      wire root_load = s2_valid_reg && !s2_marker_reg && s2_phase_reg <= PH_GROUP && s2_exists[j];
+      wire level_load = s2_valid_reg && !s2_marker_reg && s2_phase_reg >= PH_LEVEL1;
 
       icu_state_rules_prop u_rules (
           .clk(clk),

@@ -196,7 +196,7 @@ module icu_enc_lane_tb #(
       prescan_clocks <= 32'd0;
       wait_clocks <= 32'd0;
     end else begin
-      if (lane_state == 3'd5 && !u_lane.part_room) wait_clocks <= wait_clocks + 32'd1;
+      if (u_lane.u_emit.part_wait) wait_clocks <= wait_clocks + 32'd1;
       if (lane_state >= 3'd4) pass_clocks <= pass_clocks + 32'd1;
       if (lane_state == 3'd2 || lane_state == 3'd3) prescan_clocks <= prescan_clocks + 32'd1;
       if (u_lane.u_emit.emit) decision_count <= decision_count + 32'd1;

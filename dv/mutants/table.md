@@ -17,7 +17,7 @@ before any run.
 | 10 | icu_scheduler.v:626 | control | and_to_or | `` if (s2_finish && (s2_status != `ICU_ST_OK)) begin `` | `` if (s2_finish \|\| (s2_status != `ICU_ST_OK)) begin `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
 | 11 | icu_regs.v:166 | control | swap_constant | `` enable_reg <= 1'b0; `` | `` enable_reg <= 1'b1; `` | dv/tests/unit/test_regs.py::test_regs[small] |
 | 14 | icu_assembler.v:532 | control | invert_condition | `` if (count_reg < 9'd128) state_reg <= ST_CRC_BYTES; `` | `` if (!(count_reg < 9'd128)) state_reg <= ST_CRC_BYTES; `` | dv/tests/unit/test_assembler.py::test_assembler[small] |
-| 15 | icu_enc_lane.v:424 | control | swap_constant | `` plane_reg <= plane_reg - 1'b1; `` | `` plane_reg <= plane_reg - 1'b0; `` | dv/tests/unit/test_enc_lane.py::test_enc_lane[small0] |
+| 15 | icu_enc_control.v:203 | control | swap_constant | `` plane_reg <= plane_reg - 1'b1; `` | `` plane_reg <= plane_reg - 1'b0; `` | dv/tests/unit/test_enc_lane.py::test_enc_lane[small0] |
 | 17 | icu_assembler.v:270 | data | off_by_one | `` 3'd0, `` | `` 3'd1, `` | dv/tests/unit/test_assembler.py::test_assembler[small] |
 | 18 | icu_job_queue.v:450 | data | off_by_one | `` 3'd0, `` | `` 3'd1, `` | dv/tests/unit/test_regs.py::test_regs[small] |
 | 20 | icu_regs.v:270 | data | drop_term | `` assign enable_rise = enable_set && !enable_clear && !halt_set; `` | `` assign enable_rise = enable_set && !enable_clear; `` | dv/tests/unit/test_regs.py::test_regs[small] |
@@ -31,7 +31,7 @@ before any run.
 | 33 | icu_inv_dwt.v:626 | control | swap_constant | `` if (start) ecc_error_reg <= 1'b0; `` | `` if (start) ecc_error_reg <= 1'b1; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
 | 34 | icu_scheduler.v:492 | control | plus_to_minus | `` s4_ptr_reg  <= s4_ptr_reg + 1'b1; `` | `` s4_ptr_reg  <= s4_ptr_reg - 1'b1; `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
 | 35 | icu_dec_update.v:45 | control | plus_to_minus | `` valid_reg <= {(READ_DELAY + 1) {1'b0}}; `` | `` valid_reg <= {(READ_DELAY - 1) {1'b0}}; `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[small] |
-| 36 | icu_enc_lane.v:459 | data | plus_to_minus | `` for (s = 0; s < SUBS; s = s + 1) begin `` | `` for (s = 0; s < SUBS; s = s - 1) begin `` | dv/tests/unit/test_enc_lane.py::test_enc_lane[small0] |
+| 36 | icu_enc_control.v:241 | data | plus_to_minus | `` for (s = 0; s < SUBS; s = s + 1) begin `` | `` for (s = 0; s < SUBS; s = s - 1) begin `` | dv/tests/unit/test_enc_lane.py::test_enc_lane[small0] |
 | 37 | icu_dec_front.v:215 | data | plus_to_minus | `` for (b = 0; b < 16; b = b + 1) swap_bytes[(15-b)*8+:8] = word[b*8+:8]; `` | `` for (b = 0; b < 16; b = b - 1) swap_bytes[(15-b)*8+:8] = word[b*8+:8]; `` | dv/tests/unit/test_dec_front.py::test_dec_front[lossless_round_trip-small] |
 | 38 | icu_hdr_check.v:177 | data | off_by_one | `` 3'd1: high = n << 3; `` | `` 3'd2: high = n << 3; `` | dv/tests/unit/test_dec_front.py::test_dec_front[part_bounds-small] |
 | 39 | icu_read_port.v:77 | data | swap_constant | `` assign row_len = (beats_left_reg < {{(ROW_BEAT_BITS - LEN_BITS) {1'b0}}, MAX_LEN}) ? `` | `` assign row_len = (beats_left_reg < {{(ROW_BEAT_BITS - LEN_BITS) {1'b1}}, MAX_LEN}) ? `` | dv/tests/unit/test_read_dma.py::test_read_dma[small] |

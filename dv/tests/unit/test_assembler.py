@@ -174,7 +174,7 @@ class StageBench:
                 break
             if cycles % 64 == 63:
                 made = (len(self.sink.data), int(dut.part_progress.value),
-                        [int(dut.g_lane[g].u_lane.scan_block_reg.value) for g in range(self.lanes)])
+                        [int(dut.g_lane[g].u_lane.u_prescan.scan_block_reg.value) for g in range(self.lanes)])
                 quiet = quiet + 64 if made == last else 0
                 last = made
                 if quiet >= QUIET_CYCLES:

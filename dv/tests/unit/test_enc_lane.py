@@ -196,7 +196,7 @@ async def guard(dut, parts, decisions):
     while True:
         await ClockCycles(dut.clk, 64)
         made = (int(dut.capture_parts.value), int(dut.decision_count.value), int(dut.capture_words.value),
-                int(dut.u_lane.scan_block_reg.value))
+                int(dut.u_lane.u_prescan.scan_block_reg.value))
         assert made[0] <= parts, f"watchdog: {made[0]} parts, the model has {parts}"
         assert made[1] <= decisions, f"watchdog: {made[1]} decisions, the model has {decisions}"
         quiet = quiet + 64 if made == last else 0

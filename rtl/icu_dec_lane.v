@@ -55,8 +55,6 @@ module icu_dec_lane #(
   localparam DATA_BITS = 24;
   localparam PART_BITS = 1 + 2 + 5 + 7 + LENGTH_BITS;
   localparam QUEUE_DEPTH = 4;
-  localparam META_BITS = 1 + 3 + WORD_BITS + WORD_BITS + BLOCK_BITS;
-  localparam ENTRY_BITS = META_BITS + 2 * DATA_BITS + 2;
 
   localparam [2:0] LANE_IDLE = 3'd0;
   localparam [2:0] LANE_PART = 3'd1;
@@ -65,13 +63,6 @@ module icu_dec_lane #(
   localparam [2:0] LANE_DISCARD = 3'd4;
   localparam [2:0] LANE_FINISH = 3'd5;
   localparam [2:0] LANE_DONE = 3'd6;
-
-  localparam [2:0] PHASE_GROUP = 3'd1;
-  localparam [2:0] PHASE_LEVEL1 = 3'd2;
-
-  // an unwritten group word has every band TYPE_A, an activated table word every entry TYPE_A
-  localparam [DATA_BITS-1:0] GROUP_INIT = {2'b01, 4'd0, 2'b01, 4'd0, 2'b01, 4'd0, 2'b00, 4'd0};
-  localparam [DATA_BITS-1:0] STATE_ACTIVE = {2'b01, 4'd0, 2'b01, 4'd0, 2'b01, 4'd0, 2'b01, 4'd0};
 
   reg [2:0] lane_state_reg;
   reg [4:0] plane_reg;
@@ -203,8 +194,8 @@ module icu_dec_lane #(
   wire fetch_next_written;
   wire open_valid;
   wire [WORD_BITS-1:0] open_addr;
-  reg limit_valid;
-  reg [WORD_BITS:0] limit;
+  wire limit_valid;
+  wire [WORD_BITS:0] limit;
   wire child_fast;
   wire f1_valid;
   wire f1_step;
@@ -281,248 +272,81 @@ module icu_dec_lane #(
       .members_mask       (members_mask)
   );
 
-  // table words: state entries, and group sets with the root significance bits
-  wire f1_reads_state = (f1_phase >= PHASE_LEVEL1);
-  wire f1_reads_group = (f1_phase <= PHASE_LEVEL1);
-  wire [DATA_BITS-1:0] state_rdata;
-  wire [DATA_BITS-1:0] group_rdata;
-  reg wb_valid_reg;
-  reg wb_group_reg;
-  reg [WORD_BITS-1:0] wb_addr_reg;
-  reg [DATA_BITS-1:0] wb_data_reg;
-
-  icu_ram_1r1w #(
-      .DEPTH(WORDS),
-      .WIDTH(DATA_BITS)
-  ) u_state (
-      .clk  (clk),
-      .re   (f1_valid && f1_reads_state),
-      .raddr(f1_addr),
-      .rdata(state_rdata),
-      .we   (wb_valid_reg && !wb_group_reg),
-      .waddr(wb_addr_reg),
-      .wdata(wb_data_reg)
-  );
-
-  icu_ram_1r1w #(
-      .DEPTH(WORDS),
-      .WIDTH(DATA_BITS)
-  ) u_group (
-      .clk  (clk),
-      .re   (f1_valid && f1_reads_group),
-      .raddr(f1_group),
-      .rdata(group_rdata),
-      .we   (wb_valid_reg && wb_group_reg),
-      .waddr(wb_addr_reg),
-      .wdata(wb_data_reg)
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wb_valid_reg <= 1'b0;
-    end else begin
-      wb_valid_reg <= dec_write_en;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (dec_write_en) begin
-      wb_group_reg <= dec_group;
-      wb_addr_reg  <= dec_addr;
-      wb_data_reg  <= dec_final;
-    end
-  end
-
-  // a read does not see the word finishing now or the word being written, so
-  // both are taken from the write-back instead
-  wire f1_state_now = dec_write_en && !dec_group && f1_reads_state && (dec_addr == f1_addr);
-  wire f1_state_late = wb_valid_reg && !wb_group_reg && f1_reads_state && (wb_addr_reg == f1_addr);
-  wire f1_group_now = dec_write_en && dec_group && f1_reads_group && (dec_addr == f1_group);
-  wire f1_group_late = wb_valid_reg && wb_group_reg && f1_reads_group && (wb_addr_reg == f1_group);
-
-  reg f2_valid_reg;
-  reg [META_BITS-1:0] f2_meta_reg;
-  reg f2_state_written_reg;
-  reg f2_group_written_reg;
-  reg f2_state_patch_reg;
-  reg f2_group_patch_reg;
-  reg [DATA_BITS-1:0] f2_state_data_reg;
-  reg [DATA_BITS-1:0] f2_group_data_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || pipe_abort) begin
-      f2_valid_reg <= 1'b0;
-    end else begin
-      f2_valid_reg <= f1_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    f2_meta_reg <= {f1_step, f1_phase, f1_addr, f1_group, f1_block};
-    f2_state_written_reg <= f1_state_written;
-    f2_group_written_reg <= f1_group_written;
-    f2_state_patch_reg <= f1_state_now || f1_state_late;
-    f2_group_patch_reg <= f1_group_now || f1_group_late;
-    f2_state_data_reg <= f1_state_now ? dec_final : wb_data_reg;
-    f2_group_data_reg <= f1_group_now ? dec_final : wb_data_reg;
-  end
-
-  // an entry is {meta, group written, group data, state written, state data}
-  function automatic [ENTRY_BITS-1:0] snoop;
-    input [ENTRY_BITS-1:0] entry;
-    input write_en;
-    input write_group;
-    input [WORD_BITS-1:0] write_addr;
-    input [DATA_BITS-1:0] write_data;
-    reg [2:0] phase;
-    reg [WORD_BITS-1:0] addr;
-    reg [WORD_BITS-1:0] group;
-    begin
-      snoop = entry;
-      phase = entry[ENTRY_BITS-2-:3];
-      addr  = entry[ENTRY_BITS-5-:WORD_BITS];
-      group = entry[ENTRY_BITS-5-WORD_BITS-:WORD_BITS];
-      if (write_en && !write_group && (phase >= PHASE_LEVEL1) && (addr == write_addr)) begin
-        snoop[DATA_BITS:0] = {1'b1, write_data};
-      end
-      if (write_en && write_group && (phase <= PHASE_LEVEL1) && (group == write_addr)) begin
-        snoop[2*DATA_BITS+1:DATA_BITS+1] = {1'b1, write_data};
-      end
-    end
-  endfunction
-
-  wire [ENTRY_BITS-1:0] f2_entry = {
-    f2_meta_reg,
-    f2_group_patch_reg || f2_group_written_reg,
-    f2_group_patch_reg ? f2_group_data_reg : group_rdata,
-    f2_state_patch_reg || f2_state_written_reg,
-    f2_state_patch_reg ? f2_state_data_reg : state_rdata
-  };
-  wire [ENTRY_BITS-1:0] f2_live = snoop(f2_entry, dec_write_en, dec_group, dec_addr, dec_final);
-
-  // look-ahead queue, kept current with every write-back
-  reg [ENTRY_BITS-1:0] queue_reg[0:QUEUE_DEPTH-1];
-  reg [2:0] queue_count_reg;
-  reg [ENTRY_BITS-1:0] queue_live[0:QUEUE_DEPTH-1];
-  integer live_index;
-  integer shift_index;
-  integer frontier_index;
-  always @(*) begin
-    for (live_index = 0; live_index < QUEUE_DEPTH; live_index = live_index + 1) begin
-      queue_live[live_index] = snoop(queue_reg[live_index], dec_write_en, dec_group, dec_addr, dec_final);
-    end
-  end
-
-  // a child word activated where the search waits is never written yet, so it is
-  // queued at once with every entry TYPE_A instead of being read
+  // table reads, look-ahead queue and lazy initialisation
+  wire load;
+  wire next_is_group;
+  wire next_step;
+  wire [2:0] next_phase;
+  wire [WORD_BITS-1:0] next_addr;
+  wire [BLOCK_BITS-1:0] next_block;
+  wire [DATA_BITS-1:0] load_word;
+  wire [3:0] load_members;
   wire dec_active;
   wire visit_done;
   wire dec_step;
   wire [2:0] dec_phase;
   wire [BLOCK_BITS-1:0] dec_block;
-  wire fast_room = fetch_sorting && (fetch_phase == dec_phase + 3'd1) && !fetch_issue && !fetch_next_written &&
-      !f1_valid && !f2_valid_reg && (queue_count_reg != QUEUE_DEPTH);
-  wire member_fast = members_en && fast_room && ({1'b0, members_addr} == fetch_next);
-  assign child_fast = (child_en && fast_room && ({1'b0, child_addr} == fetch_next)) || member_fast;
-  wire [ENTRY_BITS-1:0] child_entry = {
-    1'b1, fetch_phase, fetch_next[WORD_BITS-1:0], dec_addr, dec_block, member_fast, dec_final, 1'b0, {DATA_BITS{1'b0}}
-  };
-  wire in_valid = f2_valid_reg || child_fast;
-  wire [ENTRY_BITS-1:0] in_entry = f2_valid_reg ? f2_live : child_entry;
+  wire fetch_empty;
+  wire write_busy;
+  wire fetch_run = (lane_state_reg == LANE_RUN) && !stop;
 
-  wire next_valid = (queue_count_reg != 3'd0) || in_valid;
-  wire [ENTRY_BITS-1:0] next_entry = (queue_count_reg != 3'd0) ? queue_live[0] : in_entry;
-  wire load = (lane_state_reg == LANE_RUN) && next_valid && (!dec_active || visit_done) && !stop;
-  wire pop = load && (queue_count_reg != 3'd0);
-  wire push = in_valid && !(load && (queue_count_reg == 3'd0));
-
-  always @(posedge clk) begin
-    if (!rst_n || pipe_abort) begin
-      queue_count_reg <= 3'd0;
-    end else begin
-      queue_count_reg <= queue_count_reg + {2'd0, push} - {2'd0, pop};
-    end
-  end
-
-  wire [1:0] push_index = queue_count_reg[1:0] - {1'b0, pop};
-
-  always @(posedge clk) begin
-    for (shift_index = 0; shift_index < QUEUE_DEPTH; shift_index = shift_index + 1) begin
-      if (pop)
-        queue_reg[shift_index] <= (shift_index == QUEUE_DEPTH - 1) ? queue_live[shift_index] : queue_live[shift_index+1];
-      else queue_reg[shift_index] <= queue_live[shift_index];
-    end
-    if (push) queue_reg[push_index] <= in_entry;
-  end
-
-  wire [2:0] in_flight = queue_count_reg + {2'd0, f2_valid_reg} + {2'd0, f1_valid};
-  assign fetch_credit = (in_flight < QUEUE_DEPTH);
-
-  // first word that an undecided word of the phase before the one searched can
-  // still activate, by block for words in flight and exactly for the word under decision
-  wire hold_search = fetch_sorting && (fetch_phase >= PHASE_LEVEL1);
-  wire [2:0] prior_phase = fetch_phase - 3'd1;
-  reg frontier_valid;
-  reg [BLOCK_BITS-1:0] frontier_block;
-  always @(*) begin
-    frontier_valid = 1'b0;
-    frontier_block = {BLOCK_BITS{1'b0}};
-    if (f1_valid && f1_step && (f1_phase == prior_phase)) begin
-      frontier_valid = 1'b1;
-      frontier_block = f1_block;
-    end
-    if (f2_valid_reg && f2_entry[ENTRY_BITS-1] && (f2_entry[ENTRY_BITS-2-:3] == prior_phase)) begin
-      frontier_valid = 1'b1;
-      frontier_block = f2_entry[ENTRY_BITS-META_BITS+BLOCK_BITS-1-:BLOCK_BITS];
-    end
-    for (frontier_index = QUEUE_DEPTH - 1; frontier_index >= 0; frontier_index = frontier_index - 1) begin
-      if ((frontier_index < queue_count_reg) && queue_reg[frontier_index][ENTRY_BITS-1] && (queue_reg[frontier_index][ENTRY_BITS-2-:3] == prior_phase)) begin
-        frontier_valid = 1'b1;
-        frontier_block = queue_reg[frontier_index][ENTRY_BITS-META_BITS+BLOCK_BITS-1-:BLOCK_BITS];
-      end
-    end
-  end
-
-  localparam WIDE_BITS = WORD_BITS + BLOCK_BITS + 1;
-  // only the low bits of the sum are kept
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [WIDE_BITS-1:0] frontier_wide = {{(WIDE_BITS - WORD_BITS) {1'b0}}, state_base_reg} +
-      ({{(WIDE_BITS - BLOCK_BITS) {1'b0}}, frontier_block} << block_shift);
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [WORD_BITS:0] frontier_limit = frontier_wide[WORD_BITS:0];
-  wire decide_open = dec_active && dec_step && (dec_phase == prior_phase) && open_valid;
-
-  always @(*) begin
-    limit_valid = hold_search && (frontier_valid || decide_open);
-    limit = frontier_limit;
-    if (decide_open && (!frontier_valid || ({1'b0, open_addr} < frontier_limit))) limit = {1'b0, open_addr};
-  end
-
-  // lazy initialisation: unwritten words, and level-1 entries whose band split
-  wire next_step = next_entry[ENTRY_BITS-1];
-  wire [2:0] next_phase = next_entry[ENTRY_BITS-2-:3];
-  wire [WORD_BITS-1:0] next_addr = next_entry[ENTRY_BITS-5-:WORD_BITS];
-  wire [BLOCK_BITS-1:0] next_block = next_entry[ENTRY_BITS-META_BITS+BLOCK_BITS-1-:BLOCK_BITS];
-  wire next_group_written = next_entry[2*DATA_BITS+1];
-  wire [DATA_BITS-1:0] next_group_data = next_group_written ? next_entry[2*DATA_BITS:DATA_BITS+1] : GROUP_INIT;
-  wire next_state_written = next_entry[DATA_BITS];
-  wire [DATA_BITS-1:0] next_state_data = next_entry[DATA_BITS-1:0];
-  wire next_is_group = (next_phase <= PHASE_GROUP);
-
-  reg [DATA_BITS-1:0] level1_word;
-  integer e;
-  always @(*) begin
-    level1_word = next_state_written ? next_state_data : {DATA_BITS{1'b0}};
-    for (e = 1; e < 4; e = e + 1) begin
-      if ((level1_word[6*e+4+:2] == `ICU_SET_IDLE) && (next_group_data[6*e+4+:2] == `ICU_SET_DONE)) begin
-        level1_word[6*e+4+:2] = `ICU_SET_TYPE_A;
-      end
-    end
-  end
-
-  wire [DATA_BITS-1:0] load_word = next_is_group ? next_group_data :
-      (next_phase == PHASE_LEVEL1) ? level1_word : (next_state_written ? next_state_data : STATE_ACTIVE);
-  wire [3:0] load_members = (next_addr == group_last_reg) ? last_members_reg : 4'b1111;
+  icu_dec_fetch #(
+      .WORDS      (WORDS),
+      .WORD_BITS  (WORD_BITS),
+      .BLOCK_BITS (BLOCK_BITS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_fetch (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .abort              (pipe_abort),
+      .run                (fetch_run),
+      .state_base         (state_base_reg),
+      .block_shift        (block_shift),
+      .group_last         (group_last_reg),
+      .last_members       (last_members_reg),
+      .issue_valid        (f1_valid),
+      .issue_step         (f1_step),
+      .issue_phase        (f1_phase),
+      .issue_addr         (f1_addr),
+      .issue_group        (f1_group),
+      .issue_block        (f1_block),
+      .issue_state_written(f1_state_written),
+      .issue_group_written(f1_group_written),
+      .search_sorting     (fetch_sorting),
+      .search_phase       (fetch_phase),
+      .search_issue       (fetch_issue),
+      .search_next        (fetch_next),
+      .search_next_written(fetch_next_written),
+      .credit             (fetch_credit),
+      .skip               (child_fast),
+      .limit_valid        (limit_valid),
+      .limit              (limit),
+      .decide_active      (dec_active),
+      .decide_done        (visit_done),
+      .decide_step        (dec_step),
+      .decide_phase       (dec_phase),
+      .decide_block       (dec_block),
+      .write_en           (dec_write_en),
+      .write_group        (dec_group),
+      .write_addr         (dec_addr),
+      .write_word         (dec_final),
+      .open_valid         (open_valid),
+      .open_addr          (open_addr),
+      .child_en           (child_en),
+      .child_addr         (child_addr),
+      .members_en         (members_en),
+      .members_addr       (members_addr),
+      .load               (load),
+      .load_group         (next_is_group),
+      .load_step          (next_step),
+      .load_phase         (next_phase),
+      .load_addr          (next_addr),
+      .load_block         (next_block),
+      .load_word          (load_word),
+      .load_members       (load_members),
+      .empty              (fetch_empty),
+      .write_busy         (write_busy)
+  );
 
   // decisions
   wire y_valid;
@@ -638,7 +462,7 @@ module icu_dec_lane #(
   wire take_part = part_wanted && part_fifo_valid;
   assign part_fifo_ready = take_part;
   assign reader_load = take_part && !head_end && (head_length != {LENGTH_BITS{1'b0}});
-  assign drained = fetch_finished && !f1_valid && !f2_valid_reg && (queue_count_reg == 3'd0) && !dec_active;
+  assign drained = fetch_finished && fetch_empty && !dec_active;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -654,7 +478,7 @@ module icu_dec_lane #(
           else if ((lane_state_reg == LANE_DISCARD) && reader_idle) lane_state_reg <= LANE_PART;
         end
         LANE_START: lane_state_reg <= LANE_RUN;
-        LANE_FINISH: if (!update_busy && !wb_valid_reg) lane_state_reg <= LANE_DONE;
+        LANE_FINISH: if (!update_busy && !write_busy) lane_state_reg <= LANE_DONE;
         LANE_DONE: lane_state_reg <= LANE_IDLE;
         default: lane_state_reg <= LANE_IDLE;
       endcase

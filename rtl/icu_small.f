@@ -6,6 +6,7 @@ icu_crc32.v
 icu_dec_buffer.v
 icu_dec_front.v
 icu_dec_lane.v
+icu_dec_fetch.v
 icu_dec_visit.v
 icu_dec_decide.v
 icu_dec_update.v

@@ -1,8 +1,7 @@
 module icu_dec_lane_chk #(
     parameter LENGTH_BITS = 16,
     parameter WORDS = 1024,
-    parameter WORD_BITS = 10,
-    parameter QUEUE_DEPTH = 4
+    parameter WORD_BITS = 10
 ) (
     input wire                   clk,
     input wire                   rst_n,
@@ -20,15 +19,10 @@ module icu_dec_lane_chk #(
     input wire                   word_ready,
     input wire [          127:0] word_data,
     input wire [            2:0] lane_state_reg,
-    input wire [            2:0] queue_count_reg,
-    input wire                   push,
-    input wire                   pop,
     input wire                   load,
-    input wire                   next_valid,
     input wire [            2:0] next_phase,
     input wire [  WORD_BITS-1:0] next_addr,
     input wire [           23:0] load_word,
-    input wire [           23:0] next_group_data,
     input wire                   next_is_group,
     input wire [            1:0] consume,
     input wire [LENGTH_BITS-1:0] bits_left,
@@ -41,12 +35,10 @@ module icu_dec_lane_chk #(
     input wire [            3:0] block_shift,
     input wire                   update_busy,
     input wire                   dec_active,
-    input wire                   f1_valid,
-    input wire                   f2_valid_reg
+    input wire                   fetch_empty
 );
 
   localparam logic [1:0] SET_IDLE = 2'd0;
-  localparam logic [1:0] SET_DONE = 2'd3;
 
   // part and word handshakes
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -58,17 +50,11 @@ module icu_dec_lane_chk #(
       word_data
   ));
 
-  // the look-ahead queue never overflows and a word is loaded only when one is there
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count_reg <= QUEUE_DEPTH);
-  assert property (@(posedge clk) disable iff (!rst_n) push && !pop |-> queue_count_reg < QUEUE_DEPTH);
-  assert property (@(posedge clk) disable iff (!rst_n) load |-> next_valid);
-
   // bits are taken only from the window and never past the part
   assert property (@(posedge clk) disable iff (!rst_n) consume != 2'd0 |-> reader_ready);
   assert property (@(posedge clk) disable iff (!rst_n) {{(LENGTH_BITS - 2) {1'b0}}, consume} <= bits_left);
 
-  // an entry leaves IDLE only after the set above it split: table words below level 1 are
-  // activated by an L split, and entry beta of a level-1 word by its band's group set
+  // a table word below level 1 leaves IDLE only after the L set above it split
   logic [WORDS-1:0] activated_reg;
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
@@ -84,23 +70,15 @@ module icu_dec_lane_chk #(
   end
 
   wire level_word = !next_is_group && (next_phase > 3'd2);
-  wire level1_word = !next_is_group && (next_phase == 3'd2);
   wire any_active = (load_word[23:22] != SET_IDLE) || (load_word[17:16] != SET_IDLE) ||
       (load_word[11:10] != SET_IDLE) || (load_word[5:4] != SET_IDLE);
 
   activated_below: assert property (@(posedge clk) disable iff (!rst_n || flush)
       load && level_word && any_active |-> activated_reg[next_addr] || (child_en && child_addr == next_addr));
-  generate
-    for (genvar band = 1; band < 4; band++) begin : g_band
-      activated_by_band: assert property (@(posedge clk) disable iff (!rst_n || flush)
-          load && level1_word |->
-          ((load_word[6*band+4+:2] != SET_IDLE) == (next_group_data[6*band+4+:2] == SET_DONE)));
-    end
-  endgenerate
 
   // a lane finishes with every write settled and nothing in flight
   assert property (@(posedge clk) disable iff (!rst_n)
-                   done |-> !update_busy && !dec_active && !f1_valid && !f2_valid_reg && queue_count_reg == 3'd0);
+                   done |-> !update_busy && !dec_active && fetch_empty);
   assert property (@(posedge clk) disable iff (!rst_n) start |-> lane_state_reg == 3'd0);
 
 endmodule
@@ -108,6 +86,5 @@ endmodule
 bind icu_dec_lane icu_dec_lane_chk #(
     .LENGTH_BITS(LENGTH_BITS),
     .WORDS      (WORDS),
-    .WORD_BITS  (WORD_BITS),
-    .QUEUE_DEPTH(QUEUE_DEPTH)
+    .WORD_BITS(WORD_BITS)
 ) u_dec_lane_chk (.*);

@@ -215,8 +215,8 @@ class LaneEnv:
             if lane not in cache:
                 handle = self.lane(lane)
                 cache[lane] = (int(handle.u_visit.state_written_reg.value), int(handle.u_visit.state_sort_reg.value),
-                               int(handle.u_visit.group_written_reg.value), handle.u_state.mem_reg,
-                               handle.u_group.mem_reg)
+                               int(handle.u_visit.group_written_reg.value), handle.u_fetch.u_state.mem_reg,
+                               handle.u_fetch.u_group.mem_reg)
             st_written, st_sort, gr_written, st_mem, gr_mem = cache[lane]
             n_v = geo.counts[v]
             groups = -(-n_v // 4)
@@ -485,15 +485,15 @@ TESTS = ["levels_and_widths", "cut_passes", "directed_sets", "refinement_heavy",
 
 def sources():
     names = ["icu_fifo.v", "icu_ram_1r1w.v", "icu_secded_enc.v", "icu_secded_dec.v", "icu_recon_store.v",
-             "icu_dec_buffer.v", "icu_bit_reader.v", "icu_dec_visit.v", "icu_dec_decide.v", "icu_dec_update.v",
-             "icu_dec_lane.v"]
+             "icu_dec_buffer.v", "icu_bit_reader.v", "icu_dec_visit.v", "icu_dec_fetch.v", "icu_dec_decide.v",
+             "icu_dec_update.v", "icu_dec_lane.v"]
     return [RTL / n for n in names] + [Path(__file__).resolve().parent / "icu_dec_lane_tb.v"]
 
 
 def checkers():
     folder = ROOT / "dv" / "checkers"
-    names = ["icu_fifo_chk.sv", "icu_dec_lane_chk.sv", "icu_dec_visit_chk.sv", "icu_dec_decide_chk.sv",
-             "icu_dec_update_chk.sv", "icu_dec_buffer_chk.sv", "icu_recon_store_chk.sv"]
+    names = ["icu_fifo_chk.sv", "icu_dec_lane_chk.sv", "icu_dec_visit_chk.sv", "icu_dec_fetch_chk.sv",
+             "icu_dec_decide_chk.sv", "icu_dec_update_chk.sv", "icu_dec_buffer_chk.sv", "icu_recon_store_chk.sv"]
     return [folder / n for n in names]
 
 

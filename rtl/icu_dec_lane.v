@@ -165,6 +165,7 @@ module icu_dec_lane #(
   reg [WORD_BITS:0] group_end_reg;
   reg [WORD_BITS-1:0] group_last_reg;
   reg [3:0] last_members_reg;
+  reg [1:0] sub_reg;
 
   // only the one-lane build offsets sub-streams, and its bank holds 4 x S x Q quads
   /* verilator lint_off WIDTHTRUNC */
@@ -172,6 +173,7 @@ module icu_dec_lane #(
   always @(posedge clk) begin
     if (reader_load) begin
       plane_reg <= head_plane;
+      sub_reg <= head_sub;
       block_base_reg <= head_block_base;
       state_base_reg <= head_block_base << block_shift;
       state_end_reg <= ({1'b0, head_block_base} + head_blocks) << block_shift;
@@ -209,6 +211,11 @@ module icu_dec_lane #(
   wire pipe_abort = flush || stop;
   wire fetch_start = (lane_state_reg == LANE_START);
 
+  wire dec_active;
+  wire visit_done;
+  wire dec_step;
+  wire [2:0] dec_phase;
+  wire [BLOCK_BITS-1:0] dec_block;
   wire dec_write_en;
   wire dec_group;
   wire [WORD_BITS-1:0] dec_addr;
@@ -221,6 +228,7 @@ module icu_dec_lane #(
   wire [WORD_BITS-1:0] child_addr;
   wire members_en;
   wire [WORD_BITS-1:0] members_addr;
+  wire [2:0] child_phase = dec_phase + 3'd1;
   wire [3:0] members_mask;
 
   icu_dec_visit #(
@@ -234,6 +242,7 @@ module icu_dec_lane #(
       .cfg_levels         (cfg_levels),
       .start              (fetch_start),
       .abort              (pipe_abort),
+      .sub                (sub_reg),
       .state_base         (state_base_reg),
       .state_end          (state_end_reg),
       .group_base         (group_base_reg),
@@ -257,6 +266,7 @@ module icu_dec_lane #(
       .issue_state_written(f1_state_written),
       .issue_group_written(f1_group_written),
       .state_update_en    (dec_write_en && !dec_group),
+      .state_update_phase (dec_phase),
       .state_update_addr  (dec_addr),
       .state_update_refine(dec_refine),
       .state_update_sort  (dec_sort),
@@ -266,6 +276,7 @@ module icu_dec_lane #(
       .group_update_root  (dec_root),
       .group_update_band  (dec_band),
       .child_en           (child_en),
+      .child_phase        (child_phase),
       .child_addr         (child_addr),
       .members_en         (members_en),
       .members_addr       (members_addr),
@@ -281,11 +292,6 @@ module icu_dec_lane #(
   wire [BLOCK_BITS-1:0] next_block;
   wire [DATA_BITS-1:0] load_word;
   wire [3:0] load_members;
-  wire dec_active;
-  wire visit_done;
-  wire dec_step;
-  wire [2:0] dec_phase;
-  wire [BLOCK_BITS-1:0] dec_block;
   wire fetch_empty;
   wire write_busy;
   wire fetch_run = (lane_state_reg == LANE_RUN) && !stop;

@@ -11,6 +11,7 @@ module icu_dec_visit #(
 
     input  wire                 start,
     input  wire                 abort,
+    input  wire [          1:0] sub,
     input  wire [WORD_BITS-1:0] state_base,
     input  wire [  WORD_BITS:0] state_end,
     input  wire [WORD_BITS-1:0] group_base,
@@ -37,6 +38,7 @@ module icu_dec_visit #(
     output wire                  issue_group_written,
 
     input wire                 state_update_en,
+    input wire [          2:0] state_update_phase,
     input wire [WORD_BITS-1:0] state_update_addr,
     input wire                 state_update_refine,
     input wire                 state_update_sort,
@@ -46,6 +48,7 @@ module icu_dec_visit #(
     input wire                 group_update_root,
     input wire                 group_update_band,
     input wire                 child_en,
+    input wire [          2:0] child_phase,
     input wire [WORD_BITS-1:0] child_addr,
     input wire                 members_en,
     input wire [WORD_BITS-1:0] members_addr,
@@ -64,6 +67,7 @@ module icu_dec_visit #(
   localparam WIDE_BITS = WORD_BITS + BLOCK_BITS + 1;
 
   reg running_reg;
+  wire issue;
   reg step_reg;
   reg [2:0] phase_reg;
   reg [WORD_BITS:0] pos_reg;
@@ -199,34 +203,91 @@ module icu_dec_visit #(
       {{(WIDE_BITS - WORD_BITS - 2) {1'b0}}, group_offset, 2'b00};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // phase sequence: refinement root and levels, then sorting root, groups and levels
-  wire [2:0] last_level = cfg_levels;
-  reg next_step;
-  reg [2:0] next_phase;
-  always @(*) begin
-    next_step  = step_reg;
-    next_phase = PHASE_END;
-    if (!step_reg) begin
-      if (phase_reg == PHASE_ROOT && cfg_levels >= 3'd2) begin
-        next_phase = PHASE_LEVEL1;
-      end else if (level_phase && phase_reg < last_level) begin
-        next_phase = phase_reg + 3'd1;
-      end else begin
-        next_step  = 1'b1;
-        next_phase = PHASE_ROOT;
-      end
-    end else begin
-      if (phase_reg == PHASE_ROOT) next_phase = PHASE_GROUP;
-      else if (phase_reg == PHASE_GROUP && cfg_levels >= 3'd2) next_phase = PHASE_LEVEL1;
-      else if (level_phase && phase_reg < last_level) next_phase = phase_reg + 3'd1;
+  // phases with work, per sub-stream
+  // Refinement work follows significance, which is never cleared. A level phase of the sorting step
+  // gains work only from a split in the phase above it, so the flag records the first such split.
+  reg [3:0] refine_work_reg[0:3];
+  reg [3:0] sort_seen_reg[0:3];
+  reg phase_issued_reg;
+  wire [3:0] refine_work = refine_work_reg[sub];
+  wire [3:0] sort_seen = sort_seen_reg[sub];
+
+  // flag index of a phase
+  function automatic [1:0] phase_slot;
+    input [2:0] which;
+    begin
+      phase_slot = (which >= PHASE_LEVEL1) ? which[1:0] - 2'd1 : 2'd0;
     end
-  end
+  endfunction
+
+  // phase sequence: refinement root and levels, then sorting root, groups and levels
+  function automatic [3:0] successor;
+    input [3:0] current;
+    reg step;
+    reg [2:0] which;
+    reg level;
+    begin
+      step = current[3];
+      which = current[2:0];
+      level = (which >= PHASE_LEVEL1) && (which != PHASE_END);
+      successor = {step, PHASE_END};
+      if (!step) begin
+        if (which == PHASE_ROOT && cfg_levels >= 3'd2) successor = {1'b0, PHASE_LEVEL1};
+        else if (level && which < cfg_levels) successor = {1'b0, which + 3'd1};
+        else successor = {1'b1, PHASE_ROOT};
+      end else begin
+        if (which == PHASE_ROOT) successor = {1'b1, PHASE_GROUP};
+        else if (which == PHASE_GROUP && cfg_levels >= 3'd2) successor = {1'b1, PHASE_LEVEL1};
+        else if (level && which < cfg_levels) successor = {1'b1, which + 3'd1};
+      end
+    end
+  endfunction
+
+  // a sorting level phase is passed over only while no word of the phase above it is pending
+  function automatic empty_phase;
+    input [3:0] candidate;
+    input parent_pending;
+    reg [2:0] which;
+    begin
+      which = candidate[2:0];
+      if (!candidate[3]) begin
+        empty_phase = !refine_work[phase_slot(which)];
+      end else if ((which >= PHASE_LEVEL1) && (which != PHASE_END)) begin
+        empty_phase = !sort_seen[phase_slot(which)] && !parent_pending;
+      end else begin
+        empty_phase = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic [3:0] first_with_work;
+    input [3:0] candidate;
+    input parent_pending;
+    reg [3:0] phase_try;
+    reg settled;
+    integer hop;
+    begin
+      phase_try = candidate;
+      settled   = 1'b0;
+      for (hop = 0; hop < 5; hop = hop + 1) begin
+        if (!settled && empty_phase(phase_try, (hop == 0) && parent_pending)) phase_try = successor(phase_try);
+        else settled = 1'b1;
+      end
+      first_with_work = phase_try;
+    end
+  endfunction
+
+  wire [3:0] start_target = first_with_work({1'b0, PHASE_ROOT}, 1'b0);
+  wire [3:0] advance_target = first_with_work(successor({step_reg, phase_reg}), phase_issued_reg || issue || skip);
+  wire next_step = advance_target[3];
+  wire [2:0] next_phase = advance_target[2:0];
   wire next_level = (next_phase >= PHASE_LEVEL1) && (next_phase != PHASE_END);
+  wire start_level = (start_target[2:0] >= PHASE_LEVEL1) && (start_target[2:0] != PHASE_END);
 
   wire searching = running_reg && (phase_reg != PHASE_END);
   // the phase is left with its last word, or at once when it has none
   wire allowed = !hold_phase || ({1'b0, found_addr} < limit) || ({1'b0, found_addr} == next_pos);
-  wire issue = searching && credit && found && allowed;
+  assign issue = searching && credit && found && allowed;
   wire advance = searching && !hold_phase && (!found || (issue && !more));
 
   always @(posedge clk) begin
@@ -237,9 +298,9 @@ module icu_dec_visit #(
       issue_valid_reg <= 1'b0;
     end else if (start) begin
       running_reg <= 1'b1;
-      step_reg <= 1'b0;
-      phase_reg <= PHASE_ROOT;
-      pos_reg <= {1'b0, group_base};
+      step_reg <= start_target[3];
+      phase_reg <= start_target[2:0];
+      pos_reg <= start_level ? {1'b0, state_base} : {1'b0, group_base};
       issue_valid_reg <= 1'b0;
     end else begin
       issue_valid_reg <= issue;
@@ -252,6 +313,14 @@ module icu_dec_visit #(
       end else if (issue) begin
         pos_reg <= {1'b0, found_addr} + 1'b1;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || start || (advance && !skip)) begin
+      phase_issued_reg <= 1'b0;
+    end else if (issue || skip) begin
+      phase_issued_reg <= 1'b1;
     end
   end
 
@@ -273,6 +342,21 @@ module icu_dec_visit #(
   assign phase = phase_reg;
   assign issue_state_written = state_written_reg[issue_addr_reg];
   assign issue_group_written = group_written_reg[issue_group_reg];
+
+  integer sub_index;
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (sub_index = 0; sub_index < 4; sub_index = sub_index + 1) begin
+        refine_work_reg[sub_index] <= 4'd0;
+        sort_seen_reg[sub_index]   <= 4'd0;
+      end
+    end else begin
+      if (state_update_en && state_update_refine) refine_work_reg[sub][phase_slot(state_update_phase)] <= 1'b1;
+      if (group_update_en && group_update_refine) refine_work_reg[sub][0] <= 1'b1;
+      if (child_en) sort_seen_reg[sub][phase_slot(child_phase)] <= 1'b1;
+      if (members_en) sort_seen_reg[sub][phase_slot(PHASE_LEVEL1)] <= 1'b1;
+    end
+  end
 
   // summary updates; an activation wins over the write-back of another word
   wire [WORD_BITS-1:0] member_step = words_per_block;

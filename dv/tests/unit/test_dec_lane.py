@@ -504,8 +504,13 @@ def run_build(build, name, testcase, extra_env=None):
         testcase=testcase, seed=13, checkers=False, extra_env={"ICU_BUILD": build, **(extra_env or {})})
 
 
-RATE_GAPS = ("clocks are lost at an empty phase when the look-ahead queue is short, and at a group split whose "
-             "member words after the first need a table read; refill and tail reach 12 clocks per part")
+RATE_GAPS = ("a group split activates member words whose state must be read from the table, so a clock is lost "
+             "behind a member word with one decision (small build, texture at 32 by 16, L = 2)")
+
+
+def rate_builds():
+    """Both builds, with the small build marked as known to lose clocks."""
+    return [pytest.param("large"), pytest.param("small", marks=pytest.mark.xfail(strict=True, reason=RATE_GAPS))]
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
@@ -513,8 +518,7 @@ def test_dec_lane(build):
     run_build(build, f"dec_lane_{build}", TESTS)
 
 
-@pytest.mark.xfail(strict=True, reason=RATE_GAPS)
-@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("build", rate_builds())
 def test_dec_lane_rate(build):
     run_build(build, f"dec_lane_{build}_rate", "decision_rate")
 
@@ -526,15 +530,13 @@ def test_dec_lane_full(build):
 
 
 @pytest.mark.slow
-@pytest.mark.xfail(strict=True, reason=RATE_GAPS)
-@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("build", rate_builds())
 def test_dec_lane_rate_full(build):
     run_build(build, f"dec_lane_{build}_rate_full", "decision_rate", {"ICU_DEC_LANE_FULL": "1"})
 
 
 @pytest.mark.slow
-@pytest.mark.xfail(strict=True, reason=RATE_GAPS)
-@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("build", rate_builds())
 def test_dec_lane_full_width(build):
     run_build(build, f"dec_lane_{build}_full_width", "decision_rate",
               {"ICU_RATE_WIDTHS": str(BUILD_PARAMS[build]["MAX_COLUMNS"]), "ICU_RATE_NAMES": "texture"})

@@ -215,8 +215,8 @@ class LaneEnv:
             if lane not in cache:
                 handle = self.lane(lane)
                 cache[lane] = (int(handle.u_visit.state_written_reg.value), int(handle.u_visit.state_sort_reg.value),
-                               int(handle.u_visit.group_written_reg.value), handle.u_state.mem_reg,
-                               handle.u_group.mem_reg)
+                               int(handle.u_visit.group_written_reg.value), handle.u_fetch.u_state.mem_reg,
+                               handle.u_fetch.u_group.mem_reg)
             st_written, st_sort, gr_written, st_mem, gr_mem = cache[lane]
             n_v = geo.counts[v]
             groups = -(-n_v // 4)
@@ -485,15 +485,15 @@ TESTS = ["levels_and_widths", "cut_passes", "directed_sets", "refinement_heavy",
 
 def sources():
     names = ["icu_fifo.v", "icu_ram_1r1w.v", "icu_secded_enc.v", "icu_secded_dec.v", "icu_recon_store.v",
-             "icu_dec_buffer.v", "icu_bit_reader.v", "icu_dec_visit.v", "icu_dec_decide.v", "icu_dec_update.v",
-             "icu_dec_lane.v"]
+             "icu_dec_buffer.v", "icu_bit_reader.v", "icu_dec_visit.v", "icu_dec_fetch.v", "icu_dec_decide.v",
+             "icu_dec_update.v", "icu_dec_lane.v"]
     return [RTL / n for n in names] + [Path(__file__).resolve().parent / "icu_dec_lane_tb.v"]
 
 
 def checkers():
     folder = ROOT / "dv" / "checkers"
-    names = ["icu_fifo_chk.sv", "icu_dec_lane_chk.sv", "icu_dec_visit_chk.sv", "icu_dec_decide_chk.sv",
-             "icu_dec_update_chk.sv", "icu_dec_buffer_chk.sv", "icu_recon_store_chk.sv"]
+    names = ["icu_fifo_chk.sv", "icu_dec_lane_chk.sv", "icu_dec_visit_chk.sv", "icu_dec_fetch_chk.sv",
+             "icu_dec_decide_chk.sv", "icu_dec_update_chk.sv", "icu_dec_buffer_chk.sv", "icu_recon_store_chk.sv"]
     return [folder / n for n in names]
 
 
@@ -504,8 +504,18 @@ def run_build(build, name, testcase, extra_env=None):
         testcase=testcase, seed=13, checkers=False, extra_env={"ICU_BUILD": build, **(extra_env or {})})
 
 
-RATE_GAPS = ("clocks are lost at an empty phase when the look-ahead queue is short, and at a group split whose "
-             "member words after the first need a table read; refill and tail reach 12 clocks per part")
+RATE_GAPS = ("a group split activates member words whose state must be read from the table, so a clock is lost "
+             "behind a member word with one decision (small build, texture at 32 by 16, L = 2)")
+
+
+NOISE_GAPS = ("the noise case (5/3, 8 bits per sample) loses 2 clocks in one part at L = 2 to 4 at 16 and 128 "
+              "columns; the cause is not traced yet")
+
+
+def rate_builds(large_gap=None):
+    """Both builds, with the small build and any known gap of the large build marked as known to lose clocks."""
+    large = pytest.param("large", marks=pytest.mark.xfail(strict=True, reason=large_gap)) if large_gap else "large"
+    return [large, pytest.param("small", marks=pytest.mark.xfail(strict=True, reason=RATE_GAPS))]
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
@@ -513,8 +523,7 @@ def test_dec_lane(build):
     run_build(build, f"dec_lane_{build}", TESTS)
 
 
-@pytest.mark.xfail(strict=True, reason=RATE_GAPS)
-@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("build", rate_builds())
 def test_dec_lane_rate(build):
     run_build(build, f"dec_lane_{build}_rate", "decision_rate")
 
@@ -526,14 +535,12 @@ def test_dec_lane_full(build):
 
 
 @pytest.mark.slow
-@pytest.mark.xfail(strict=True, reason=RATE_GAPS)
-@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("build", rate_builds(NOISE_GAPS))
 def test_dec_lane_rate_full(build):
     run_build(build, f"dec_lane_{build}_rate_full", "decision_rate", {"ICU_DEC_LANE_FULL": "1"})
 
 
 @pytest.mark.slow
-@pytest.mark.xfail(strict=True, reason=RATE_GAPS)
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_dec_lane_full_width(build):
     run_build(build, f"dec_lane_{build}_full_width", "decision_rate",

@@ -6,6 +6,7 @@ icu_crc32.v
 icu_dec_buffer.v
 icu_dec_front.v
 icu_dec_lane.v
+icu_dec_fetch.v
 icu_dec_visit.v
 icu_dec_decide.v
 icu_dec_update.v
@@ -15,6 +16,9 @@ icu_dwt_linebuf.v
 icu_dwt_sat.v
 icu_enc_geometry.v
 icu_enc_lane.v
+icu_enc_control.v
+icu_enc_prescan.v
+icu_enc_records.v
 icu_enc_decode.v
 icu_enc_emit.v
 icu_enc_search.v

@@ -98,8 +98,8 @@ Unit rates, from the unit tests' own reports (`make test`, rates at full width f
 
 | Unit | Measured |
 |---|---|
-| encoder lane | decisions per clock of pass time on texture coded to plane 0: 0.906 to 0.948 at 16 columns, 0.988 to 0.990 at 128, 0.9986 to 0.9994 at full width (L = 1 to 4, both builds); the prescan adds 4 clocks per block at L = 2 to 4 and 1 at L = 1 |
-| decoder lane | decisions per clock in parts: 0.853 to 0.946 at 16 columns, 0.976 to 0.991 at 128, 0.998 to 0.999 at full width |
+| encoder lane | decisions per clock of pass time on texture coded to plane 0, lane 0: 0.977 to 0.990 at 16 columns, 0.997 to 0.9987 at 128, 0.9995 to 0.9999 at full width (L = 1 to 4, both builds); the prescan adds 4 clocks per block at L = 2 to 4 and 1 at L = 1 |
+| decoder lane | decisions per clock in parts, texture at 2 bits per sample: 0.885 to 0.962 at 16 columns and 0.983 to 0.992 at 128 (L = 1 to 4, both builds), with a refill of 5 to 6 clocks per part; at full width no part loses a clock beyond the refill |
 | forward transform | input samples per clock at full rate: large build 1.99 (L = 1) and 1.60 (L = 4) at 16 columns, 1.999 and 1.609 at 128, 2.000 and 1.714 at 2048 (49,221 cycles per segment at L = 4); small build 0.998 to 1.000 at L = 1 and 0.81 to 0.86 at L = 4 |
 | inverse transform | large build 1.039 to 1.575 at 16 columns, 1.516 to 1.838 at 128, 1.573 to 1.879 at 2048; small build 0.669 to 0.855 at 16 columns, 0.855 to 0.940 at 1024 (both filters alike) |
 | read DMA | 0.987 sample groups per clock at 100-cycle latency |
@@ -136,8 +136,8 @@ The top-level cases that still fail are marked as known to fail and listed below
 ## Known issues
 
 - The scan-order target of 0.3 dB against classic SPIHT is met at 32 by 2048 and missed at 32 by 128 (1.25, 0.80 and 0.43 dB at 12 bits, 1.35, 0.39 and 0.49 dB at 16 bits, table above). Width codes and length fields cause 0.16 to 0.88 dB of it. In the model, a four-way tree of sets above the groups of four blocks measured 0.15 dB better at 16 bits and 0.03 dB at 12 bits (`make psnr`); it is not built.
-- The encoder lane loses clocks on sparse segments: a level-phase search waits for splits still in flight from the phase before, which costs up to about 13 clocks per pass at L = 4 (`lane_directed_rate` of `test_enc_lane.py`, marked as known to fail: 291 clocks without a decision over 9 parts for one coefficient in the last block at 16 columns, 120 more than the refill allows). The fixed refill is 10 + 2L + 1 clocks per pass and sub-stream, and the prescan of the group maxima costs 4 clocks per block at L = 2 to 4.
-- The decoder lane loses up to 16 clocks per segment (an empty phase still costs one search clock, and after a group split the member words after the first need a table read), and its refill reaches 12 clocks per part (`test_dec_lane_rate`, strict xfail on both builds).
+- On sparse segments at L = 3 and 4 the encoder lane's level phase still waits for undecided entries of the phase before, about 9 clocks per part (one coefficient at 16 columns and L = 3: 88 clocks without a decision over 9 parts, where a refill of 10 clocks per segment and 2L + 2 per part would give 82). The rate tests allow 10 + 2L + 1 clocks per part and pass. Lanes 1 to 3 of the large build run in the top-level tests; their own unit cases are marked slow.
+- The decoder lane loses a clock beyond its refill in two places: on the small build behind a one-decision member word after a group split, because the member words after the first need a table read (`test_dec_lane_rate[small]` and `test_dec_lane_rate_full[small]`, strict xfail), and on the large build in one part of the noise case at 8 bits per sample and L = 2 to 4, cause not traced (`test_dec_lane_rate_full[large]`, strict xfail). Its phase-skip logic, in which the next phase depends on the search result of the same clock, has not been timed.
 - The forward transform holds its input while a coarse beat waits for the output port, so that level 1 stays within the tree writer's child table. At L = 4 and full rate this holds the input for 5,477 of 49,221 cycles at 2048 columns (large) and 5,482 of 46,532 at 1024 (small), and a segment at L = 4 takes 7.7% to 18% more cycles than without the hold (`test_fwd_keeps_up`, strict xfail). The forward 5/3 path runs the 9/7 pass schedule, and the shared engine switches level a row at a time rather than a row pair.
 - The inverse level-1 engine starts only after the shared engine has produced the first LL rows through every coarser level, so the inverse transform gives 1.573 samples per clock at 2048 columns and L = 4 against 1.879 at L = 1 (large build).
 - The encoder and decoder lanes have not been taken through the flow's synthesis and timing at 480 MHz; their figures above come from a generic Yosys synthesis. The likely critical paths are the one-clock searches over the per-word maps.

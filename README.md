@@ -104,23 +104,47 @@ Unit rates, from the unit tests' own reports (`make test`, rates at full width f
 | inverse transform | large build 1.039 to 1.575 at 16 columns, 1.516 to 1.838 at 128, 1.573 to 1.879 at 2048; small build 0.669 to 0.855 at 16 columns, 0.855 to 0.940 at 1024 (both filters alike) |
 | read DMA | 0.987 sample groups per clock at 100-cycle latency |
 
-Per-unit synthesis at 480 MHz on ASAP7 (`syn/run.sh synth <unit> <build>`), cells, flip-flops and worst setup slack at the slow corner, against the figures of the earlier transform datapaths:
+`make synth` (`syn/run.sh design <build>`) first synthesizes the top with its fifteen units as black boxes, which gives the parameters of every unit instance. Each unit variant is then synthesized alone by the OpenROAD flow on ASAP7, two at a time, and timed by OpenSTA at the slow (WC) and fast (BC) corners at 480 MHz with `syn/constraint.sdc`. The unit netlists are linked under the top and timed as one design, because the whole top does not fit the machine's memory in one synthesis. Before placement the reset is not timed and high-fanout nets are buffered as placement would buffer them. `ICU_SYN_REUSE=1` keeps unit netlists whose sources have not changed.
 
-| Unit | Build | Before | Now |
-|---|---|---|---|
-| `icu_fwd_dwt` | small | 254,155 cells, 44,071 flip-flops, +181.5 ps | 95,211 cells, 14,390 flip-flops, +847.9 ps |
-| `icu_fwd_dwt` | large | not measured | 114,829 cells, 15,831 flip-flops, +691.7 ps |
-| `icu_inv_dwt` | small | not measured (README listed -31 ps) | 110,746 cells, 17,552 flip-flops, +621.5 ps |
-| `icu_inv_dwt` | large | refused by the flow (an 18-deep delay line over 4,096 bits) | 126,677 cells, 17,845 flip-flops, +418.8 ps |
-| `icu_tree_writer` | small | 25,424 cells, 4,701 flip-flops, -132.0 ps | 26,268 cells, 4,825 flip-flops, +606.7 ps |
-| `icu_tree_writer` | large | 31,086 cells, 5,457 flip-flops, -280.6 ps | 31,593 cells, 5,583 flip-flops, +447.2 ps |
-| `icu_inv_fetch` | small, large | | 3,225 and 4,663 cells, +402.2 and +369.6 ps |
-| `icu_tree_addr` | small, large | 1,346 and 735 cells, +611.6 and +623.8 ps | 1,165 and 765 cells, +535.5 and +718.5 ps |
-| `icu_enc_lane` | small | 254,386 cells, 26,699 flip-flops | 15,455 flip-flops (Yosys generic synthesis with the RAMs as black boxes, not the flow) |
-| `icu_dec_lane` | small | 18,344 flip-flops (generic) | 16,575 flip-flops (generic) |
+Per-unit figures of `make synth` (cells, flip-flops, RAM macros and their bits, worst slack in ps at 480 MHz). They were taken on the design as it stood before the last changes to the coder lanes, the forward transform's input hold and the CRC-32, on both builds:
 
-The `icu_fwd_dwt` large figure was taken one revision before the last change to its queues, and the `icu_inv_dwt` figures before the canonical-signed-digit multiply was merged into it.
-`make synth` has not yet run to the end on either build, so this table holds per-unit runs only.
+| Unit (small build) | Cells | Flip-flops | Macros | Macro bits | WC setup | WC hold | BC setup | BC hold |
+|---|---|---|---|---|---|---|---|---|
+| `icu_enc_lane` | 166,584 | 15,467 | 48 | 393,216 | 32.6 | -30.0 | 901.8 | -30.0 |
+| `icu_dec_front` (with the decoder lane) | 139,593 | 18,206 | 40 | 327,680 | -820.0 | 34.6 | 495.1 | 24.1 |
+| `icu_recon_store` | 107,020 | 16,801 | 256 | 2,097,152 | 522.4 | 29.5 | 1018.0 | 24.6 |
+| `icu_inv_dwt` | 100,901 | 18,563 | 82 | 614,720 | 459.4 | 20.9 | 1023.3 | 7.3 |
+| `icu_fwd_dwt` | 95,211 | 14,390 | 51 | 393,216 | 568.8 | 20.9 | 1254.6 | 11.2 |
+| `icu_write_dma` | 31,468 | 5,635 | 4 | 5,888 | 513.7 | -30.0 | 766.1 | -30.0 |
+| `icu_tree_writer` | 26,158 | 4,839 | 46 | 286,720 | 562.4 | 36.6 | 823.7 | 10.9 |
+| `icu_scheduler` | 25,336 | 3,279 | 0 | 0 | 470.5 | 26.0 | 809.4 | 23.6 |
+| `icu_read_dma` | 21,252 | 3,017 | 9 | 28,992 | 511.4 | 35.5 | 715.8 | 10.9 |
+| `icu_assembler` | 9,951 | 943 | 0 | 0 | -538.2 | 22.3 | 459.1 | 21.6 |
+| `icu_job_queue` | 9,217 | 1,842 | 0 | 0 | 62.3 | 2.6 | 465.4 | 12.1 |
+| `icu_coef_store` | 3,168 | 185 | 88 | 2,179,072 | 883.8 | 2.6 | 1153.3 | 11.1 |
+| `icu_regs` | 3,004 | 479 | 0 | 0 | 431.3 | 26.9 | 638.9 | 23.7 |
+| `icu_sample_pack` | 2,985 | 584 | 0 | 0 | 1040.2 | 43.1 | 1259.8 | 31.3 |
+| `icu_quality` | 1,740 | 183 | 0 | 0 | 806.7 | 35.5 | 820.0 | 27.3 |
+
+| Unit (large build) | Cells | Flip-flops | Macros | Macro bits | WC setup | WC hold | BC setup | BC hold |
+|---|---|---|---|---|---|---|---|---|
+| `icu_fwd_dwt` | 119,778 | 17,154 | 96 | 786,432 | 470.3 | 21.0 | 991.7 | 11.4 |
+| `icu_inv_dwt` | 111,945 | 19,000 | 161 | 1,298,432 | 435.9 | 20.9 | 989.5 | 7.3 |
+| `icu_enc_lane`, lanes 0 to 3 | 91,658 to 93,160 each | 8,701 each | 24 each | 196,608 each | 173.4 to 322.1 | -30.0 | 896.4 to 931.0 | -30.0 |
+| `icu_tree_writer` | 31,728 | 5,597 | 68 | 671,744 | 612.5 | 31.6 | 823.7 | 12.6 |
+| `icu_write_dma` | 31,468 | 5,635 | 4 | 5,888 | 513.7 | -30.0 | 766.1 | -30.0 |
+| `icu_scheduler` | 25,446 | 3,282 | 0 | 0 | 540.4 | 31.6 | 789.8 | 25.3 |
+| `icu_read_dma` | 22,115 | 3,095 | 9 | 28,992 | 604.2 | 35.5 | 723.7 | 10.9 |
+| `icu_assembler` | 10,833 | 984 | 0 | 0 | -480.8 | 22.3 | 335.1 | 21.6 |
+| `icu_job_queue` | 8,962 | 1,842 | 0 | 0 | 134.5 | 2.6 | 489.4 | 12.1 |
+| `icu_quality` | 4,505 | 323 | 0 | 0 | 806.7 | 15.6 | 820.1 | 18.4 |
+| `icu_regs` | 2,826 | 479 | 0 | 0 | 425.2 | 26.9 | 640.4 | 23.7 |
+| `icu_dec_front`, `icu_recon_store`, `icu_coef_store`, `icu_sample_pack` | not measured (the flow synthesis of `icu_dec_front` with four decoder lanes was still in ABC after 2 h 21 min) | | | | | | | |
+
+The misses at the slow corner are all in the CRC-32 update, which took a 128-bit beat in one clock at a logic depth of 41 to 47. Written as and/xor terms with the state and data parts formed apart, `icu_assembler` (small) improved from -538.2 to -223.1 ps, still at depth 41 (`syn/run.sh synth icu_assembler small`).
+The -30 ps hold figures are input ports that drive RAM macro pins directly, where the SDC's 20 ps minimum input delay is below the macro's hold time; hold is repaired at placement, which was not run.
+
+Earlier per-unit runs of the transforms (`syn/run.sh synth <unit> <build>`) against the datapaths they replaced: `icu_fwd_dwt` small 254,155 cells and 44,071 flip-flops before, `icu_tree_writer` -132.0 ps (small) and -280.6 ps (large) before; `icu_enc_lane` small 254,386 cells and 26,699 flip-flops before the coder rework.
 
 `make formal` proves the tree address map a bijection (k-induction at both builds' full sizes) and the state rules of the encoder's word decode and entry visit and of the decoder's decision stage by induction; the table coherence runs of both lanes are bounded (16 and 14 clocks) and said so by `make formal`. `dv/formal/README.md` lists each proof.
 
@@ -140,8 +164,8 @@ The top-level cases that still fail are marked as known to fail and listed below
 - The decoder lane loses a clock beyond its refill in two places: on the small build behind a one-decision member word after a group split, because the member words after the first need a table read (`test_dec_lane_rate[small]` and `test_dec_lane_rate_full[small]`, strict xfail), and on the large build in one part of the noise case at 8 bits per sample and L = 2 to 4, cause not traced (`test_dec_lane_rate_full[large]`, strict xfail). Its phase-skip logic, in which the next phase depends on the search result of the same clock, has not been timed.
 - The forward transform holds its input while a coarse beat waits for the output port, so that level 1 stays within the tree writer's child table. At L = 4 and full rate this holds the input for 5,477 of 49,221 cycles at 2048 columns (large) and 5,482 of 46,532 at 1024 (small), and a segment at L = 4 takes 7.7% to 18% more cycles than without the hold (`test_fwd_keeps_up`, strict xfail). The forward 5/3 path runs the 9/7 pass schedule, and the shared engine switches level a row at a time rather than a row pair.
 - The inverse level-1 engine starts only after the shared engine has produced the first LL rows through every coarser level, so the inverse transform gives 1.573 samples per clock at 2048 columns and L = 4 against 1.879 at L = 1 (large build).
-- The encoder and decoder lanes have not been taken through the flow's synthesis and timing at 480 MHz; their figures above come from a generic Yosys synthesis. The likely critical paths are the one-clock searches over the per-word maps.
-- Before placement, `icu_inv_dwt` has -9.0 ps (large) and -2.2 ps (small) of hold slack at the fast corner and `icu_fwd_dwt` -1.5 ps (small); the flow repairs hold after clock-tree synthesis, and no layout has been run.
+- The CRC-32 update misses 480 MHz at the slow corner in `icu_assembler` (-223.1 ps small after the and/xor rewrite; -480.8 ps large before it) and in `icu_dec_front` (-820.0 ps small before it), because it takes a 128-bit beat in one clock. A register stage in front of the update, with one more clock before the CRC is read, is the next step. The lanes' figures in the synthesis table predate their last change, and the decoder lane's phase skip has not been timed.
+- Before placement, input ports that drive RAM macro pins directly show -30 ps of hold slack (`icu_enc_lane`, `icu_write_dma`), because the SDC's 20 ps minimum input delay is below the macro's hold time. The flow repairs hold after clock-tree synthesis, and no layout of these units has been run.
 - The state-rule proofs are unbounded for the encoder's word decode and entry visit and for the decoder's decision stage. Read-after-write coherence of the tables is proved only to 16 (encoder) and 14 (decoder) clocks, which reach no re-read of a written word, and the rule that a child word leaves `IDLE` only after its parent's split is checked in simulation only.
 - Mutant row 20 is waived on an argument and a partial eqy run (the six partitions that hold the changed logic), and row 8 on an argument, so both waivers allowed are used.
 - The equivalence proofs of the mutants cover the large build's parameters only.
@@ -149,5 +173,5 @@ The top-level cases that still fail are marked as known to fail and listed below
 - `make pnr` covers `icu_regs` only, and the gate-level reset check in Icarus has not been run (the platform's `fakeregfile` simulation models carry the one-port pin list).
 - Mutant row 37 survives as a test gap (survivor table of `dv/mutants/table.md`). Its mutated byte-swap loop runs 2^31 times in every evaluation of the decoder front end, so one simulated clock takes minutes and no cycle watchdog can end the run before the wall-clock limit, which is no kill. Verilator wraps the out-of-range part selects, so in simulation the mutant still computes the right bytes.
 - `make coverage` runs in CI and prints its figures, but CI does not fail on them yet, because the known-gap list of `dv/coverage/waivers.md` has not been filled from a complete run of the current design.
-- `make synth` is built (every unit synthesized alone with its instance's parameters, linked under the top and timed), but has not run to the end on either build; the figures above are per-unit runs.
+- `make synth` has not run to the end on the large build: the flow synthesis of `icu_dec_front` with four decoder lanes was still in ABC after 2 h 21 min on the loaded machine, so the large build has no linked-top timing or area total, and `icu_dec_front`, `icu_recon_store`, `icu_coef_store` and `icu_sample_pack` of the large build have no figures. A whole build takes over three hours on a loaded machine, most of it in ABC mapping.
 - The default `make test` set runs long, mostly the top-level codec sweep and the coverage build of the top (its one-time C++ compile alone takes over ten minutes on a loaded machine).

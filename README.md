@@ -68,7 +68,7 @@ Both builds write the same stream for the same segment.
 | `make pnr` | the OpenROAD flow through layout for the units in `PNR_UNITS` |
 
 The test command is `make test`.
-CI runs `.ci/run`, which installs what is missing, makes a Python environment in `.venv` and runs `make lint test elab coverage formal mutants` with coverage on and initial-state seed 1, then the unit tests again with seed 2.
+CI runs `.ci/run`, which installs what is missing and makes a Python environment in `.venv`. It runs `make formal` beside `make lint test elab coverage` (coverage on, initial-state seed 1), then `make mutants`, then the unit tests again with seed 2, and prints when each step starts. The simulation models compile their evaluation code at -O1 and their construction and coverage code at -O0.
 
 ## Measured results
 
@@ -174,4 +174,4 @@ The top-level cases that still fail are marked as known to fail and listed below
 - Mutant row 37 survives as a test gap (survivor table of `dv/mutants/table.md`). Its mutated byte-swap loop runs 2^31 times in every evaluation of the decoder front end, so one simulated clock takes minutes and no cycle watchdog can end the run before the wall-clock limit, which is no kill. Verilator wraps the out-of-range part selects, so in simulation the mutant still computes the right bytes.
 - `make coverage` runs in CI and prints its figures, but CI does not fail on them yet, because the known-gap list of `dv/coverage/waivers.md` has not been filled from a complete run of the current design.
 - `make synth` has not run to the end on the large build: the flow synthesis of `icu_dec_front` with four decoder lanes was still in ABC after 2 h 21 min on the loaded machine, so the large build has no linked-top timing or area total, and `icu_dec_front`, `icu_recon_store`, `icu_coef_store` and `icu_sample_pack` of the large build have no figures. A whole build takes over three hours on a loaded machine, most of it in ABC mapping.
-- The default `make test` set runs long, mostly the top-level codec sweep and the coverage build of the top (its one-time C++ compile alone takes over ten minutes on a loaded machine).
+- The default `make test` set with coverage takes most of the CI time: its top-level cases run 100 to 260 s each on a loaded machine, and the mutant step recompiles one unit bench per row.

@@ -125,6 +125,8 @@ Per-unit figures of `make synth` (cells, flip-flops, RAM macros and their bits, 
 | `icu_regs` | 3,004 | 479 | 0 | 0 | 431.3 | 26.9 | 638.9 | 23.7 |
 | `icu_sample_pack` | 2,985 | 584 | 0 | 0 | 1040.2 | 43.1 | 1259.8 | 31.3 |
 | `icu_quality` | 1,740 | 183 | 0 | 0 | 806.7 | 35.5 | 820.0 | 27.3 |
+| top-level glue | 21 | 0 | 0 | 0 | | | | |
+| linked top | 743,609 | 104,413 | 624 | 6,326,656 | -820.1 | 23.3 | 714.6 | 10.9 |
 
 | Unit (large build) | Cells | Flip-flops | Macros | Macro bits | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|
@@ -140,6 +142,8 @@ Per-unit figures of `make synth` (cells, flip-flops, RAM macros and their bits, 
 | `icu_quality` | 4,505 | 323 | 0 | 0 | 806.7 | 15.6 | 820.1 | 18.4 |
 | `icu_regs` | 2,826 | 479 | 0 | 0 | 425.2 | 26.9 | 640.4 | 23.7 |
 | `icu_dec_front`, `icu_recon_store`, `icu_coef_store`, `icu_sample_pack` | not measured (the flow synthesis of `icu_dec_front` with four decoder lanes was still in ABC after 2 h 21 min) | | | | | | | |
+
+On the small build `make synth` ran to the end: the linked top has 742,985 logic cells outside the RAM macros against the budget of 300,000, so the build misses its area budget by a factor of 2.5, and the run reports FAIL for that and for the timing miss below. The large build did not finish (known issues).
 
 The misses at the slow corner are all in the CRC-32 update, which took a 128-bit beat in one clock at a logic depth of 41 to 47. Written as and/xor terms with the state and data parts formed apart, `icu_assembler` (small) improved from -538.2 to -223.1 ps, still at depth 41 (`syn/run.sh synth icu_assembler small`).
 The -30 ps hold figures are input ports that drive RAM macro pins directly, where the SDC's 20 ps minimum input delay is below the macro's hold time; hold is repaired at placement, which was not run.
@@ -173,5 +177,6 @@ The top-level cases that still fail are marked as known to fail and listed below
 - `make pnr` covers `icu_regs` only, and the gate-level reset check in Icarus has not been run (the platform's `fakeregfile` simulation models carry the one-port pin list).
 - Mutant row 37 survives as a test gap (survivor table of `dv/mutants/table.md`). Its mutated byte-swap loop runs 2^31 times in every evaluation of the decoder front end, so one simulated clock takes minutes and no cycle watchdog can end the run before the wall-clock limit, which is no kill. Verilator wraps the out-of-range part selects, so in simulation the mutant still computes the right bytes.
 - `make coverage` runs in CI and prints its figures, but CI does not fail on them yet, because the known-gap list of `dv/coverage/waivers.md` has not been filled from a complete run of the current design.
+- The small build is far over its area budget: 742,985 logic cells outside the RAM macros against 300,000 (`make synth`). The largest units are `icu_enc_lane` (166,584 cells), `icu_dec_front` with the decoder lane (139,593), `icu_recon_store` (107,020 cells, 16,801 flip-flops), `icu_inv_dwt` (100,901) and `icu_fwd_dwt` (95,211). The first build could not be synthesized at all (about 1.02 million cells); the transform and coder reworks brought it to this figure, which stays listed.
 - `make synth` has not run to the end on the large build: the flow synthesis of `icu_dec_front` with four decoder lanes was still in ABC after 2 h 21 min on the loaded machine, so the large build has no linked-top timing or area total, and `icu_dec_front`, `icu_recon_store`, `icu_coef_store` and `icu_sample_pack` of the large build have no figures. A whole build takes over three hours on a loaded machine, most of it in ABC mapping.
 - The default `make test` set with coverage takes most of the CI time: its top-level cases run 100 to 260 s each on a loaded machine, and the mutant step recompiles one unit bench per row.

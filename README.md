@@ -176,7 +176,7 @@ The top-level cases that still fail are marked as known to fail and listed below
 - After an abort or an error of a decode job in S4, the top-level tests accept any bursts at the destination; they do not compare the bursts written before the abort with the model's samples.
 - `make pnr` covers `icu_regs` only, and the gate-level reset check in Icarus has not been run (the platform's `fakeregfile` simulation models carry the one-port pin list).
 - Mutant row 37 survives as a test gap (survivor table of `dv/mutants/table.md`). Its mutated byte-swap loop runs 2^31 times in every evaluation of the decoder front end, so one simulated clock takes minutes and no cycle watchdog can end the run before the wall-clock limit, which is no kill. Verilator wraps the out-of-range part selects, so in simulation the mutant still computes the right bytes.
-- `make coverage` runs in CI and prints its figures, but CI does not fail on them yet, because the known-gap list of `dv/coverage/waivers.md` has not been filled from a complete run of the current design.
+- Coverage: every RTL file reaches 90% of its lines and branches and every cover bin is hit in the default test set, except `icu_dec_lane.v`: 86.7% of lines and 87.9% of branches (`make coverage`, known gaps of `dv/coverage/waivers.md`). No test injects an uncorrectable error into a reconstruction word while a decoder lane reads it, and no test has a zero-length part that does not end the stream.
 - The small build is far over its area budget: 742,985 logic cells outside the RAM macros against 300,000 (`make synth`). The largest units are `icu_enc_lane` (166,584 cells), `icu_dec_front` with the decoder lane (139,593), `icu_recon_store` (107,020 cells, 16,801 flip-flops), `icu_inv_dwt` (100,901) and `icu_fwd_dwt` (95,211). The first build could not be synthesized at all (about 1.02 million cells); the transform and coder reworks brought it to this figure, which stays listed.
 - `make synth` has not run to the end on the large build: the flow synthesis of `icu_dec_front` with four decoder lanes was still in ABC after 2 h 21 min on the loaded machine, so the large build has no linked-top timing or area total, and `icu_dec_front`, `icu_recon_store`, `icu_coef_store` and `icu_sample_pack` of the large build have no figures. A whole build takes over three hours on a loaded machine, most of it in ABC mapping.
 - The default `make test` set with coverage takes most of the CI time: its top-level cases run 100 to 260 s each on a loaded machine, and the mutant step recompiles one unit bench per row.

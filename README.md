@@ -152,9 +152,7 @@ Earlier per-unit runs of the transforms (`syn/run.sh synth <unit> <build>`) agai
 
 `make formal` proves the tree address map a bijection (k-induction at both builds' full sizes) and the state rules of the encoder's word decode and entry visit and of the decoder's decision stage by induction; the table coherence runs of both lanes are bounded (16 and 14 clocks) and said so by `make formal`. `dv/formal/README.md` lists each proof.
 
-Runs on the design as it stands: `make lint` and `make elab` pass on both builds, `make formal` passes 13 of 13 proofs, and `make psnr` and the throughput runs gave the figures above.
-The default `make test` set was run in parts while the design changed (the model tests, each unit's tests, and the top-level sets of both builds after the last format change), and the mutant rows of the newest draw and the moved rows were run before the table's survivor list was written.
-A complete `.ci/run` on a clean clone was started on the final design and had not finished when these results were written, so its time against the thirty-minute aim is not measured.
+A run of `.ci/run` on a clean clone of the design as it stands, made before the coverage verdict was made binding, gave these results. `make lint` and `make elab` pass on both builds. The default `make test` set with coverage gave 311 passed and 3 known failures in 26 minutes on 8 workers. `make coverage` found the two gaps listed below, and `make formal` passed 13 of 13 proofs beside the tests.
 
 ## Status
 

@@ -76,7 +76,9 @@ def apply(repo, mutant):
 
 
 def run_test(repo, test, build_dir, timeout):
-    env = dict(os.environ, ICU_BUILD_DIR=str(build_dir))
+    # the regression stops at its first failing cocotb test: a later test of the same run can only add a
+    # watchdog wait, and a killed mutant needs one failure
+    env = dict(os.environ, ICU_BUILD_DIR=str(build_dir), COCOTB_MAX_FAILURES="1")
     command = [sys.executable, "-m", "pytest", "-x", "-q", "--runxfail", "-p", "no:cacheprovider", "-p", "no:xdist",
                test]
     # the test runs in a session of its own, so a time-out also stops the simulator under pytest

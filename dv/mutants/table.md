@@ -6,12 +6,17 @@ random source of 64 KiB that draw.py makes from the seed of each draw. A row lea
 does not build or its line is gone, and a later draw only adds rows until 30 are live. The table is committed
 before any run.
 
+Each row names the one test that judges it, and run.py stops that test's regression at its first failing
+cocotb test. Row 6 (a FIFO's write pointer) is judged by the read DMA's unit test, where the FIFO RAM's checker
+fails within 100 ns; the top-level codec case it named before failed only at its cycle watchdog, after
+12 minutes of wall-clock time on a loaded machine, near the 900 s wall-clock limit of CI.
+
 | row | line | kind | operator | old text | new text | test |
 |---|---|---|---|---|---|---|
 | 3 | icu_read_port.v:122 | control | swap_constant | `` beats_left_reg <= beats_left_reg - {{(ROW_BEAT_BITS - LEN_BITS) {1'b0}}, next_len}; `` | `` beats_left_reg <= beats_left_reg - {{(ROW_BEAT_BITS - LEN_BITS) {1'b1}}, next_len}; `` | dv/tests/unit/test_read_dma.py::test_read_dma[small] |
 | 4 | icu_tree_writer.v:90 | control | invert_condition | `` if (!rst_n \|\| flush) begin `` | `` if (!(!rst_n \|\| flush)) begin `` | dv/tests/unit/test_tree_writer.py::test_tree_writer[small] |
 | 5 | icu_scheduler.v:616 | control | off_by_one | `` s2_corr_reg <= 16'd0; `` | `` s2_corr_reg <= 16'd1; `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
-| 6 | icu_fifo.v:44 | control | swap_constant | `` wr_ptr_reg <= {PTR_BITS{1'b0}}; `` | `` wr_ptr_reg <= {PTR_BITS{1'b1}}; `` | dv/tests/top/test_top.py::test_top[small-top_codec_texture] |
+| 6 | icu_fifo.v:44 | control | swap_constant | `` wr_ptr_reg <= {PTR_BITS{1'b0}}; `` | `` wr_ptr_reg <= {PTR_BITS{1'b1}}; `` | dv/tests/unit/test_read_dma.py::test_read_dma[small] |
 | 8 | icu_inv_fetch.v:171 | control | or_to_and | `` if (!rst_n \|\| flush \|\| start) begin `` | `` if (!rst_n && flush \|\| start) begin `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
 | 9 | icu_scheduler.v:667 | control | off_by_one | `` s3_corr_reg <= 16'd0; `` | `` s3_corr_reg <= 16'd1; `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
 | 10 | icu_scheduler.v:625 | control | and_to_or | `` if (s2_finish && (s2_status != `ICU_ST_OK)) begin `` | `` if (s2_finish \|\| (s2_status != `ICU_ST_OK)) begin `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |

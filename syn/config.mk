@@ -37,6 +37,10 @@ export SYNTH_NETLIST_FILES = $(ICU_NETLISTS)
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
+# ABC maps with the flow's area script. The speed script took 2 h 20 min on the small decoder front end
+# alone and did not finish the large one, where the area script takes under half an hour.
+export ABC_AREA ?= 1
+
 # corners
 export CORNER = WC
 export CORNERS = WC BC

@@ -16,6 +16,27 @@ INSTANCE = re.compile(r"^(\s*)(\w+) #\((.*?)\n\s*\) (\S+)\s+\(", re.S | re.M)
 PARAMETER = re.compile(r"\.(\w+)\((\d+)'b([01]+)\)")
 
 
+MODULE = re.compile(r"^module\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(", re.M)
+
+
+def submodules_renamed(text, variant, netlist):
+    # a unit synthesized with its hierarchy kept carries submodules whose names other units and other
+    # variants of the same unit also use, so each gets its variant's name in front
+    for name in MODULE.findall(text):
+        if name == variant:
+            continue
+        plain = name.lstrip("\\")
+        fresh = f"{variant}__{re.sub(r'[^A-Za-z0-9_]', '_', plain)}"
+        if name.startswith("\\"):
+            text, count = re.subn(re.escape(name) + r"(?=\s)", fresh, text)
+        else:
+            text, count = re.subn(rf"^(\s*(?:module\s+)?){re.escape(name)}(?=[\s(])", rf"\g<1>{fresh}", text,
+                                  flags=re.M)
+        if count < 1:
+            raise SystemExit(f"units: submodule {name} of {netlist} not renamed")
+    return text
+
+
 def instances(text, units):
     found = []
     for match in INSTANCE.finditer(text):
@@ -84,7 +105,7 @@ def main():
         if count != 1:
             print(f"units: {netlist} has {count} modules named {module}", file=sys.stderr)
             return 1
-        (out / f"{variant}.v").write_text(renamed)
+        (out / f"{variant}.v").write_text(submodules_renamed(renamed, variant, netlist))
     return 0
 
 

@@ -17,6 +17,7 @@ module icu_dec_lane_tb #(
     input  wire [ 4*13-1:0] cfg_blocks,
     output wire [LANES-1:0] done,
     output wire [LANES-1:0] ecc_error,
+    output wire [LANES-1:0] ecc_corr,
 
     input  wire [    LANES-1:0] part_valid,
     output wire [    LANES-1:0] part_ready,
@@ -57,8 +58,6 @@ module icu_dec_lane_tb #(
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      // ECC corrections are counted by the store's own tests
-      /* verilator lint_off PINCONNECTEMPTY */
       icu_dec_lane #(
           .LANES       (LANES),
           .SAMPLE_BITS (SAMPLE_BITS),
@@ -74,7 +73,7 @@ module icu_dec_lane_tb #(
           .cfg_blocks   (cfg_blocks),
           .done         (done[lane]),
           .ecc_error    (ecc_error[lane]),
-          .ecc_corr     (),
+          .ecc_corr     (ecc_corr[lane]),
           .part_valid   (part_valid[lane]),
           .part_ready   (part_ready[lane]),
           .part_end     (part_end[lane]),
@@ -95,7 +94,6 @@ module icu_dec_lane_tb #(
           .yl_wr_addr   (yl_wr_addr[lane*ADDR_BITS+:ADDR_BITS]),
           .yl_wr_quad   (yl_wr_quad[lane*QUAD_BITS+:QUAD_BITS])
       );
-      /* verilator lint_on PINCONNECTEMPTY */
     end
   endgenerate
 

@@ -17,8 +17,11 @@ from icu_dec_env import read_y_buffer  # noqa: E402
 
 PERIOD_NS = 2
 WORD_BITS = 128
+LANE_PART = 1
 LANE_START = 2
 LANE_RUN = 3
+# idle cycles before a paused feed runs its hook, well past the store's write latency
+PAUSE_QUIET = 8
 # cycles a part may spend before its first decision and after its last
 REFILL_LIMIT = 8
 SET_IDLE, SET_TYPE_A, SET_TYPE_B, SET_DONE = range(4)
@@ -93,11 +96,19 @@ class LaneEnv:
         dut.rst_n.value = 1
         await FallingEdge(dut.clk)
 
-    async def decode(self, geo, n_top, passes, wr_buf=0, stats=None, abort_after=None, timeout=4000000):
-        """Feed every non-empty part to its lane and wait for every lane to finish."""
+    async def decode(self, geo, n_top, passes, wr_buf=0, stats=None, abort_after=None, timeout=4000000,
+                     send_empty=False, gap=0.0, pause=None):
+        """Feed the parts to their lanes and wait for every lane to finish.
+
+        Empty parts are left out unless send_empty is set, when they go as parts of length zero. With gap set,
+        a part or word not yet offered is held back with that probability in each cycle. With pause set to
+        (pass index, hook), the parts from that pass on are held until every lane is idle, and the hook runs
+        in a cycle where the testbench may write.
+        """
         dut = self.dut
         lanes = self.lanes
         self.wr_buf = wr_buf
+        self.corrections = [0] * lanes
         dut.wr_buf.value = wr_buf
         dut.yr_buf.value = 1 - wr_buf
         dut.cfg_levels.value = geo.levels
@@ -109,10 +120,13 @@ class LaneEnv:
             for v in range(4):
                 if parts[v]:
                     offset = self.rng.randrange(WORD_BITS)
-                    heads[v % lanes].append((0, v, n_top - 1 - index, offset, len(parts[v])))
+                    heads[v % lanes].append((0, v, n_top - 1 - index, offset, len(parts[v]), index))
                     words[v % lanes] += pack_part(parts[v], offset, self.rng)
+                elif send_empty:
+                    offset = self.rng.randrange(WORD_BITS)
+                    heads[v % lanes].append((0, v, n_top - 1 - index, offset, 0, index))
         for lane in range(lanes):
-            heads[lane].append((1, 0, 0, 0, 0))
+            heads[lane].append((1, 0, 0, 0, 0, len(passes)))
         dut.start.value = 1
         await FallingEdge(dut.clk)
         dut.start.value = 0
@@ -124,21 +138,32 @@ class LaneEnv:
         word_at = [0] * lanes
         part_track = [None] * lanes
         last = {}
+        part_shown = [False] * lanes
+        word_shown = [False] * lanes
+        held = pause is not None
+        quiet = 0
         while not all(finished):
+            if held and quiet >= PAUSE_QUIET:
+                pause[1]()
+                held = False
             pv = pe = ps = pp = po = pl = wv = 0
             wd = 0
             for k in range(lanes):
-                if head_at[k] < len(heads[k]):
-                    end, v, plane, offset, length = heads[k][head_at[k]]
-                    pv |= 1 << k
-                    pe |= end << k
-                    ps |= v << (2 * k)
-                    pp |= plane << (5 * k)
-                    po |= offset << (7 * k)
-                    pl |= length << (16 * k)
+                if head_at[k] < len(heads[k]) and not (held and heads[k][head_at[k]][5] >= pause[0]):
+                    part_shown[k] = part_shown[k] or not gap or self.rng.random() >= gap
+                    if part_shown[k]:
+                        end, v, plane, offset, length, _ = heads[k][head_at[k]]
+                        pv |= 1 << k
+                        pe |= end << k
+                        ps |= v << (2 * k)
+                        pp |= plane << (5 * k)
+                        po |= offset << (7 * k)
+                        pl |= length << (16 * k)
                 if word_at[k] < len(words[k]):
-                    wv |= 1 << k
-                    wd |= words[k][word_at[k]] << (128 * k)
+                    word_shown[k] = word_shown[k] or not gap or self.rng.random() >= gap
+                    if word_shown[k]:
+                        wv |= 1 << k
+                        wd |= words[k][word_at[k]] << (128 * k)
             for name, value in (("part_valid", pv), ("part_end", pe), ("part_sub", ps), ("part_plane", pp),
                                 ("part_offset", po), ("part_length", pl), ("word_valid", wv), ("word_data", wd)):
                 if last.get(name) != value:
@@ -148,13 +173,17 @@ class LaneEnv:
             part_ready = int(dut.part_ready.value)
             word_ready = int(dut.word_ready.value)
             done = int(dut.done.value)
+            corrected = int(dut.ecc_corr.value)
             for k in range(lanes):
                 if (pv >> k) & (part_ready >> k) & 1:
                     head_at[k] += 1
+                    part_shown[k] = False
                 if (wv >> k) & (word_ready >> k) & 1:
                     word_at[k] += 1
+                    word_shown[k] = False
                 if (done >> k) & 1:
                     finished[k] = True
+                self.corrections[k] += (corrected >> k) & 1
                 if stats is not None:
                     state = int(handles[k].lane_state_reg.value)
                     fired = int(decides[k].fire.value)
@@ -172,6 +201,10 @@ class LaneEnv:
                     elif track is not None:
                         self._close(stats, track, self.cycle)
                         part_track[k] = None
+            if held:
+                idle = all(int(h.lane_state_reg.value) == LANE_PART and not int(h.u_update.busy.value)
+                           and not (pv >> k) & 1 for k, h in enumerate(handles))
+                quiet = quiet + 1 if idle else 0
             assert self.cycle - begin < timeout, "lanes did not finish"
             if abort_after is not None and self.cycle - begin >= abort_after:
                 return None
@@ -267,20 +300,31 @@ def model_parts(hdr, passes, budget=None, avail=None, complete=False):
     return info.passes
 
 
-async def check_decode(env, hdr, parts, log=None, stats=None, states=True):
-    """Decode the parts on the lanes; Y and the state tables must match the model's decoder."""
+async def check_decode(env, hdr, parts, log=None, stats=None, states=True, ecc_error=0, corrected=0, skip=None,
+                       **feed):
+    """Decode the parts on the lanes; Y and the state tables must match the model's decoder.
+
+    ecc_error and corrected are masks of the lanes that must end with the error flag set and that must have
+    signalled a correction. The quad at skip, (bank, address), is left out of the Y comparison.
+    """
     from icu_model import tree
     from icu_model.coder import Decoder
     geo = tree.geometry(hdr.width, hdr.levels)
     dec = Decoder(geo.counts, hdr.levels)
     for index, pass_parts in enumerate(parts):
         dec.run_pass(hdr.n_top - 1 - index, pass_parts)
-    cycles = await env.decode(geo, hdr.n_top, parts, wr_buf=env.rng.randrange(2), stats=stats)
+    cycles = await env.decode(geo, hdr.n_top, parts, wr_buf=env.rng.randrange(2), stats=stats, **feed)
+    assert int(env.dut.ecc_error.value) == ecc_error, (
+        f"ecc_error {int(env.dut.ecc_error.value):#x}, expected {ecc_error:#x}")
+    seen_corrected = sum(1 << k for k, count in enumerate(env.corrections) if count)
+    assert seen_corrected == corrected, f"corrections per lane {env.corrections}, expected on lanes {corrected:#x}"
     image = tree.ram_image(dec.nodes(), hdr.levels, env.lanes, hdr.width)
     words = (4 // env.lanes) * geo.S * geo.Q
     seen = await env.read_y(words)
     for bank in range(env.lanes):
         for addr in range(words):
+            if (bank, addr) == skip:
+                continue
             want = image[bank][addr] or (0, 0, 0, 0)
             assert seen[bank][addr] == want, f"bank {bank} quad {addr}: {seen[bank][addr]} != {want}"
     if states:
@@ -480,7 +524,93 @@ async def abort_and_reset(dut):
         await check_decode(env, hdr, passes, log=dut._log)
 
 
-TESTS = ["levels_and_widths", "cut_passes", "directed_sets", "refinement_heavy", "abort_and_reset"]
+@cocotb.test()
+async def empty_parts(dut):
+    """Parts of length zero ahead of later parts and of the end, and parts and words offered with gaps."""
+    from icu_model.stream import build_stream
+    env = LaneEnv(dut, 37)
+    await env.reset()
+    bits = env.p["SAMPLE_BITS"]
+
+    # sub-streams 2 and 3 own no block of 16 columns at four levels
+    hdr, passes = segment("texture", 16, bits, "53", 4, 8)
+    assert all(parts[0] and not parts[2] and not parts[3] for parts in passes)
+    await check_decode(env, hdr, passes, log=dut._log, send_empty=True)
+    await check_decode(env, hdr, passes, log=dut._log, send_empty=True, gap=0.6)
+
+    # cuts and prefixes that leave the later sub-streams of the last pass empty
+    hdr, passes = segment("edges", 64, bits, "97", 3, 9)
+    whole, _ = build_stream(hdr, passes, 0)
+    cases = []
+    for size in range(24, len(whole), 5):
+        for parts in (model_parts(hdr, passes, budget=size), model_parts(hdr, passes, avail=size)):
+            if parts and parts[-1][0] and not parts[-1][3] and len(cases) < 4:
+                cases.append(parts)
+    assert len(cases) == 4, "no cut leaves the last sub-stream empty"
+    for index, parts in enumerate(cases):
+        await check_decode(env, hdr, parts, log=dut._log, send_empty=True, gap=0.5 if index % 2 else 0.0)
+
+    # whole passes with the lanes starved between parts
+    await check_decode(env, hdr, passes, log=dut._log, gap=0.8)
+
+
+def sign_magnitude(quad, coef_bits):
+    word = 0
+    for j, value in enumerate(quad):
+        word |= ((1 << (coef_bits - 1) if value < 0 else 0) | abs(value)) << (j * coef_bits)
+    return word
+
+
+@cocotb.test()
+async def ecc_errors(dut):
+    """Single and double bit errors injected into a stored quad between two passes that update it."""
+    from icu_model import tree
+    from icu_model.coder import Decoder
+    env = LaneEnv(dut, 38)
+    await env.reset()
+    bits = env.p["SAMPLE_BITS"]
+    coef_bits = env.coef_bits
+    quad_bits = 4 * coef_bits
+    hdr, passes = segment("texture", 64, bits, "53", 3, 10)
+    geo = tree.geometry(hdr.width, hdr.levels)
+    split = len(passes) // 2
+
+    # quads the lanes hold before the split pass, each refined in it
+    dec = Decoder(geo.counts, hdr.levels)
+    for index in range(split):
+        dec.run_pass(hdr.n_top - 1 - index, passes[index])
+    image = tree.ram_image(dec.nodes(), hdr.levels, env.lanes, hdr.width)
+
+    cases = (("single data bit", (coef_bits + 3,)),
+             ("data and check bit", (2, quad_bits + 1)),
+             ("two data bits", (5, 2 * coef_bits + 7)))
+    for number, (what, flips) in enumerate(cases):
+        bank = (number + 1) % env.lanes
+        held = [addr for addr, quad in enumerate(image[bank]) if quad and any(quad)]
+        addr = held[env.rng.randrange(len(held))]
+
+        def inject(bank=bank, addr=addr, flips=flips):
+            ram = dut.u_store.g_bank[bank].g_buf[env.wr_buf].u_ram.mem_reg
+            word = int(ram[addr].value)
+            want = sign_magnitude(image[bank][addr], coef_bits)
+            assert word & ((1 << quad_bits) - 1) == want, f"bank {bank} quad {addr} does not hold {image[bank][addr]}"
+            for bit in flips:
+                word ^= 1 << bit
+            ram[addr].value = word
+
+        dut._log.info("%s flipped in bank %d quad %d before pass %d of %d", what, bank, addr, split, len(passes))
+        if len(flips) == 1:
+            await check_decode(env, hdr, passes, log=dut._log, corrected=1 << bank, pause=(split, inject))
+        else:
+            await check_decode(env, hdr, passes, log=dut._log, ecc_error=1 << bank, skip=(bank, addr),
+                               pause=(split, inject))
+
+    # the flag clears at the next start
+    await check_decode(env, hdr, passes, log=dut._log)
+
+
+TESTS = ["levels_and_widths", "cut_passes", "directed_sets", "refinement_heavy", "abort_and_reset", "empty_parts",
+         "ecc_errors"]
 
 
 def sources():

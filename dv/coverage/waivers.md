@@ -22,5 +22,3 @@ The figures were measured at initial-state seed 1 on the top-level tests and par
 
 | unit | metric | figure | reason |
 |---|---|---|---|
-| icu_dec_lane.v | lines | 86.7 | Three statements are not reached: the flag set by an uncorrectable SECDED error on a reconstruction word that the lane reads for an update (no test injects an error into a word while a lane reads it), the return to the part state on a part of length zero that does not end the stream, and the default arm of the complete part-state case. |
-| icu_dec_lane.v | branches | 87.9 | The branches of the three statements above. |

@@ -1,11 +1,12 @@
 import importlib.util
+import itertools
 from pathlib import Path
 
 import cocotb
 import numpy as np
 import pytest
 
-from icu_tb import checks, expect, hier, launch, spec, stages
+from icu_tb import checks, destination, expect, hier, launch, spec, stages
 from icu_tb.driver import DQ_BASE, OUT_BASE
 from icu_tb.flows import bring_up, expect_int_status, record_write_cycle, segment
 from icu_tb.params import Case, params
@@ -334,22 +335,58 @@ async def follow_up(env, driver, bits):
     await finish_jobs(env, driver, [job], 2_000_000)
 
 
+def steady_channels(env):
+    # a cleared pause generator leaves its channel paused when it stopped on a pause, so a generator that
+    # never pauses takes its place
+    mem = env.mem
+    for channel in (mem.read_port.ar_channel, mem.read_port.r_channel, mem.write_port.aw_channel,
+                    mem.write_port.w_channel, mem.write_port.b_channel):
+        channel.set_pause_generator(itertools.repeat(False))
+
+
+def watch_addresses(env, job):
+    """Destination addresses of `job` in the order the memory accepts them on AW, before their data arrives."""
+    accepted = []
+    check = env.mem.check_address_phase
+
+    def spy(channel, addr, *rest):
+        if channel == "AW" and job.dest_addr <= addr < job.dest_addr + job.dest_region:
+            accepted.append(addr)
+        return check(channel, addr, *rest)
+    env.mem.check_address_phase = spy
+    return accepted
+
+
 @cocotb.test()
 async def top_stage_abort(dut):
     env, driver = await bring_up(dut)
     bits = largest_bits(env)
     samples, plan = stage_jobs(env, bits)
-    for kind, stage in plan:
-        what = f"abort in {stage} of a {kind} job"
+
+    # a second abort of a decode job is written as the address of its ninth sample burst is accepted, under
+    # backpressure and with write responses held back, so that burst's data is still going out
+    plan = [(kind, stage, 0) for kind, stage in plan] + [("decode", "S4", 9)]
+    for kind, stage, open_burst in plan:
+        what = f"abort in {stage} of a {kind} job" + (f" in sample burst {open_burst}" if open_burst else "")
         job = make_job(env, driver, kind, samples, bits)
         wptr = await env.apb.read(spec.OUT_WPTR)
         head = await env.apb.read(spec.CQ_HEAD)
+        if open_burst:
+            accepted = watch_addresses(env, job)
+            env.mem.bresp_delay = 300
+            env.mem.set_backpressure(0.5)
         await driver.submit(job)
         await stages.wait_stage(env, driver, job, stage)
+        if open_burst:
+            await env.wait_for(lambda: len(accepted) >= open_burst, 400_000, what=f"AW of sample burst {open_burst}")
+            done = len(destination.destination_bursts(env, job))
         await env.apb.write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ABORT)
+        if open_burst:
+            env.log.info("%s: abort written with %d sample bursts accepted, %d of them complete", what,
+                         len(accepted), done)
         job.expected = expect.failed(job, spec.ST_ABORTED)
 
-        # rows written before the abort stay written, because bursts that have gone out cannot be recalled
+        # bursts issued before the abort stay written, so the destination is compared after the follow-up
         job.partial_writes = kind == "decode" and stage == "S4"
 
         async def halted():
@@ -358,6 +395,12 @@ async def top_stage_abort(dut):
         status = await env.apb.read(spec.STATUS)
         env.check(status >> 8 & 0xF == spec.HALT_ABORTED, f"{what}: HALT_CODE {status >> 8 & 0xF}")
         await driver.wait_all(10_000)
+        if open_burst:
+            env.mem.bresp_delay = 0
+            steady_channels(env)
+            del env.mem.check_address_phase
+            env.check(len(destination.destination_bursts(env, job)) >= open_burst,
+                      f"{what}: the open sample burst did not complete")
         checks.all_jobs(env, [job])
         env.check(await env.apb.read(spec.CQ_HEAD) == (head + 1) % driver.cq_size, f"{what}: CQ_HEAD")
         env.check(await env.apb.read(spec.OUT_WPTR) == wptr, f"{what}: OUT_WPTR moved for an aborted stream")
@@ -367,6 +410,9 @@ async def top_stage_abort(dut):
         # resume at the committed write pointer
         await env.apb.write(spec.CTRL, spec.CTRL_ENABLE)
         await follow_up(env, driver, bits)
+        if job.partial_writes:
+            written = destination.check_partial(env, driver, job, what)
+            env.check(written > 0, f"{what}: no sample byte written, though the abort followed a sample burst")
     env.finish()
 
 
@@ -425,6 +471,9 @@ async def top_stage_write_errors(dut):
         await follow_up(env, driver, bits)
         if kind == "encode":
             env.check(driver.done[-1].record.offset == fill, "the stream after a failed one does not reuse its space")
+        else:
+            written = destination.check_partial(env, driver, job, f"write error in {stage} of a {kind} job")
+            env.check(written > 0, f"write error in {stage}: no sample byte written before row 16 failed")
     env.finish()
 
 

@@ -9,7 +9,7 @@ The later change to group sets and compact length fields was reviewed in the sam
 Each row gives the failing case, its severity, the fix and the tests or runs that cover it.
 A test named here is in the default ``make test`` set unless the row names another target (``make test-slow``, ``make formal``, ``make psnr`` or ``make synth``).
 Unit and top-level tests are named by their cocotb test, with the pytest test that runs it where the name alone is not clear.
-Where a row says that part of a fix has no test, or that its test is known to fail, the README's known issues should carry it.
+A row that says part of a fix has no test, or that its test is known to fail, belongs in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -32,7 +32,7 @@ Where a row says that part of a fix has no test, or that its test is known to fa
      - Each sub-stream keeps its own block count, the address stride is ceil(blocks / 4), and a sub-stream with no blocks emits empty parts.
      - The model tests ``test_bijection_small`` (widths 16 to 160 at every L), ``test_substream_counts_listed`` and ``test_empty_substreams`` cover the counts.
        ``test_tree_addr`` and ``segments_match_model`` of ``test_tree_writer`` run W = 16, 48 and 80 at every L, ``lane_cases`` of the encoder lane runs W = 16, 48, 80 and 128, and ``test_dec_front`` runs W = 16 and 48 in ``lossless_round_trip`` and ``budget_passes``.
-       The ``top_sweep_*`` cases include W = 16, 48 and 80, and the tree-map proofs of ``make formal`` cover every width up to the build's maximum.
+       The four ``top_sweep`` cases of R1 include W = 16, 48 and 80, and the tree-map proofs of ``make formal`` cover every width up to the build's maximum.
    * - R3
      - With decode-back off a record could report OK while the last stream bursts still awaited their write response, so a late SLVERR left a partial stream marked complete.
      - serious

@@ -24,7 +24,7 @@ params = $(shell $(PYTHON) -c 'import ast, sys; \
     getattr(n.targets[0], "id", "") == "BUILD_PARAMS"); \
   print(" ".join(f"-G{k}={v}" for k, v in table[sys.argv[1]].items()))' $(1))
 
-.PHONY: all lint test test-slow elab coverage formal mutants synth pnr model psnr clean tools-lint tools-elab tools-test
+.PHONY: all lint test test-slow elab coverage formal mutants synth pnr psnr clean tools-lint tools-elab tools-test
 
 all: lint test elab
 
@@ -110,9 +110,6 @@ synth:
 
 pnr:
 	@for unit in $(PNR_UNITS); do syn/run.sh pnr $$unit small || exit 1; done
-
-model:
-	@echo "$@: not built yet" >&2; exit 1
 
 MUTANT_ARGS ?=
 

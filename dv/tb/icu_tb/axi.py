@@ -5,6 +5,7 @@ configurable latency with many bursts in flight, write responses can be held bac
 with SLVERR. Every burst is logged and checked against the port rules of the interface specification.
 """
 
+import itertools
 import logging
 import random
 from collections import deque
@@ -297,7 +298,8 @@ class IcuMemory:
                 channel_rng = random.Random(self.rng.random() + seed_offset + index)
                 channel.set_pause_generator(_pattern_pause(channel_rng, probability))
             else:
-                channel.clear_pause_generator()
+                # a cleared generator leaves its channel paused when it stopped on a pause
+                channel.set_pause_generator(itertools.repeat(False))
 
     def add_read_error(self, start, end, nth=None, resp=AxiResp.SLVERR):
         rule = ErrorRule(start, end, write=False, nth=nth, resp=resp)

@@ -1,5 +1,4 @@
 import importlib.util
-import itertools
 from pathlib import Path
 
 import cocotb
@@ -335,15 +334,6 @@ async def follow_up(env, driver, bits):
     await finish_jobs(env, driver, [job], 2_000_000)
 
 
-def steady_channels(env):
-    # a cleared pause generator leaves its channel paused when it stopped on a pause, so a generator that
-    # never pauses takes its place
-    mem = env.mem
-    for channel in (mem.read_port.ar_channel, mem.read_port.r_channel, mem.write_port.aw_channel,
-                    mem.write_port.w_channel, mem.write_port.b_channel):
-        channel.set_pause_generator(itertools.repeat(False))
-
-
 def watch_addresses(env, job):
     """Destination addresses of `job` in the order the memory accepts them on AW, before their data arrives."""
     accepted = []
@@ -397,7 +387,7 @@ async def top_stage_abort(dut):
         await driver.wait_all(10_000)
         if open_burst:
             env.mem.bresp_delay = 0
-            steady_channels(env)
+            env.mem.set_backpressure(0)
             del env.mem.check_address_phase
             env.check(len(destination.destination_bursts(env, job)) >= open_burst,
                       f"{what}: the open sample burst did not complete")

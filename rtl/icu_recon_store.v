@@ -45,6 +45,10 @@ module icu_recon_store #(
   localparam WORD_BITS = QUAD_BITS + CHECK_BITS;
   localparam MAG_BITS = COEF_BITS - 1;
   localparam BANK_SELECT_BITS = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam FLAG_BITS = 64;
+  localparam FLAG_WORDS = BANK_QUADS / FLAG_BITS;
+  localparam FLAG_INDEX_BITS = $clog2(FLAG_BITS);
+  localparam FLAG_ADDR_BITS = $clog2(FLAG_WORDS);
 
   // inverse transform request, spread to the banks
   wire [BANK_SELECT_BITS-1:0] yr_bank_index;
@@ -66,9 +70,10 @@ module icu_recon_store #(
   reg yr_valid_2_reg;
   reg [BANK_SELECT_BITS-1:0] yr_bank_2_reg;
   reg [LANES*WORD_BITS-1:0] yr_word_2_reg;
-  reg [LANES-1:0] yr_written_2_reg;
+  reg yr_buf_2_reg;
 
-  // per-bank read results after the RAM output register
+  // per-bank read results, the data after the RAM output register and the
+  // written flags one cycle later
   wire [LANES*WORD_BITS-1:0] bank_rdata_buf0;
   wire [LANES*WORD_BITS-1:0] bank_rdata_buf1;
   wire [LANES-1:0] bank_written_buf0;
@@ -109,6 +114,97 @@ module icu_recon_store #(
           .check(wr_check)
       );
 
+      // Written flags sit in flag words of FLAG_BITS quads, one lookup copy
+      // and one update copy per buffer. A write reads its flag word at the
+      // request and merges its flag two cycles later. A clear sets the
+      // buffer's cleared bits, which read a flag word as zero until its next
+      // merge.
+      wire [FLAG_ADDR_BITS-1:0] update_raddr = lane_wr_addr[ADDR_BITS-1:FLAG_INDEX_BITS];
+      wire [FLAG_BITS-1:0] update_rdata[0:1];
+      wire [1:0] merge_cleared;
+
+      // merge stage
+      reg flag_valid_reg;
+      reg flag_buf_reg;
+      reg [ADDR_BITS-1:0] flag_addr_reg;
+      reg [FLAG_BITS-1:0] update_word_reg;
+
+      // a write landing in a clear cycle is dropped, as the clear wins
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          flag_valid_reg <= 1'b0;
+        end else begin
+          flag_valid_reg <= wr_valid_reg && !clear;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (wr_valid_reg) begin
+          flag_buf_reg <= wr_buf;
+          flag_addr_reg <= wr_addr_reg;
+          update_word_reg <= wr_buf ? update_rdata[1] : update_rdata[0];
+        end
+      end
+
+      wire [FLAG_ADDR_BITS-1:0] flag_waddr = flag_addr_reg[ADDR_BITS-1:FLAG_INDEX_BITS];
+      wire [FLAG_INDEX_BITS-1:0] flag_index = flag_addr_reg[FLAG_INDEX_BITS-1:0];
+
+      // The update copy was read two cycles before the merge, so the words
+      // merged in the last two cycles are forwarded. The older one also
+      // stands in for a lookup that collided with its write.
+      reg last_valid_reg;
+      reg last_buf_reg;
+      reg [FLAG_ADDR_BITS-1:0] last_waddr_reg;
+      reg [FLAG_BITS-1:0] last_word_reg;
+      reg prev_valid_reg;
+      reg prev_buf_reg;
+      reg [FLAG_ADDR_BITS-1:0] prev_waddr_reg;
+      reg [FLAG_BITS-1:0] prev_word_reg;
+
+      wire last_hit = last_valid_reg && (last_buf_reg == flag_buf_reg) &&
+          (last_waddr_reg == flag_waddr);
+      wire prev_hit = prev_valid_reg && (prev_buf_reg == flag_buf_reg) &&
+          (prev_waddr_reg == flag_waddr);
+      reg [FLAG_BITS-1:0] flag_base;
+      wire [FLAG_BITS-1:0] flag_wdata;
+
+      always @(*) begin
+        if (merge_cleared[flag_buf_reg]) begin
+          flag_base = {FLAG_BITS{1'b0}};
+        end else if (last_hit) begin
+          flag_base = last_word_reg;
+        end else if (prev_hit) begin
+          flag_base = prev_word_reg;
+        end else begin
+          flag_base = update_word_reg;
+        end
+      end
+
+      assign flag_wdata = flag_base | ({{(FLAG_BITS - 1) {1'b0}}, 1'b1} << flag_index);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          last_valid_reg <= 1'b0;
+          prev_valid_reg <= 1'b0;
+        end else begin
+          last_valid_reg <= flag_valid_reg;
+          prev_valid_reg <= last_valid_reg;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (flag_valid_reg) begin
+          last_buf_reg   <= flag_buf_reg;
+          last_waddr_reg <= flag_waddr;
+          last_word_reg  <= flag_wdata;
+        end
+        if (last_valid_reg) begin
+          prev_buf_reg   <= last_buf_reg;
+          prev_waddr_reg <= last_waddr_reg;
+          prev_word_reg  <= last_word_reg;
+        end
+      end
+
       // two buffers of this bank
       genvar buffer;
       for (buffer = 0; buffer < 2; buffer = buffer + 1) begin : g_buf
@@ -118,24 +214,6 @@ module icu_recon_store #(
         wire [ADDR_BITS-1:0] ram_raddr = is_write_buf ? lane_rd_addr : yr_addr;
         wire ram_we = wr_valid_reg && is_write_buf;
         wire [WORD_BITS-1:0] ram_rdata;
-
-        // written flags, cleared for the lanes' buffer at segment start
-        reg [BANK_QUADS-1:0] written_reg;
-        reg written_rd_reg;
-
-        always @(posedge clk) begin
-          if (!rst_n) begin
-            written_reg <= {BANK_QUADS{1'b0}};
-          end else if (clear && is_write_buf) begin
-            written_reg <= {BANK_QUADS{1'b0}};
-          end else if (ram_we) begin
-            written_reg[wr_addr_reg] <= 1'b1;
-          end
-        end
-
-        always @(posedge clk) begin
-          if (ram_re) written_rd_reg <= written_reg[ram_raddr];
-        end
 
         icu_ram_1r1w #(
             .DEPTH(BANK_QUADS),
@@ -150,12 +228,95 @@ module icu_recon_store #(
             .wdata({wr_check, wr_quad_reg})
         );
 
+        // cleared bits, one per flag word
+        wire flag_here = flag_valid_reg && (flag_buf_reg == buffer[0]);
+        wire [FLAG_ADDR_BITS-1:0] look_raddr = ram_raddr[ADDR_BITS-1:FLAG_INDEX_BITS];
+        reg [FLAG_WORDS-1:0] cleared_reg;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            cleared_reg <= {FLAG_WORDS{1'b1}};
+          end else if (clear && is_write_buf) begin
+            cleared_reg <= {FLAG_WORDS{1'b1}};
+          end else if (flag_here) begin
+            cleared_reg[flag_waddr] <= 1'b0;
+          end
+        end
+
+        assign merge_cleared[buffer] = cleared_reg[flag_waddr];
+
+        // flag word copies
+        wire [FLAG_BITS-1:0] look_rdata;
+
+        icu_ram_1r1w #(
+            .DEPTH(FLAG_WORDS),
+            .WIDTH(FLAG_BITS)
+        ) u_look_ram (
+            .clk  (clk),
+            .re   (ram_re),
+            .raddr(look_raddr),
+            .rdata(look_rdata),
+            .we   (flag_here),
+            .waddr(flag_waddr),
+            .wdata(flag_wdata)
+        );
+
+        icu_ram_1r1w #(
+            .DEPTH(FLAG_WORDS),
+            .WIDTH(FLAG_BITS)
+        ) u_update_ram (
+            .clk  (clk),
+            .re   (ln_wr_en[lane]),
+            .raddr(update_raddr),
+            .rdata(update_rdata[buffer]),
+            .we   (flag_here),
+            .waddr(flag_waddr),
+            .wdata(flag_wdata)
+        );
+
+        // flag lookup, one cycle behind the data
+        reg look_valid_1_reg;
+        reg look_hit_1_reg;
+        reg look_cleared_1_reg;
+        reg [FLAG_INDEX_BITS-1:0] look_index_1_reg;
+        reg look_hit_2_reg;
+        reg look_cleared_2_reg;
+        reg [FLAG_INDEX_BITS-1:0] look_index_2_reg;
+        reg [FLAG_BITS-1:0] look_word_2_reg;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            look_valid_1_reg <= 1'b0;
+          end else begin
+            look_valid_1_reg <= ram_re;
+          end
+        end
+
+        // a lookup of the word merged in the same cycle takes that merge's
+        // word, which is prev_word_reg two cycles later
+        always @(posedge clk) begin
+          if (ram_re) begin
+            look_hit_1_reg <= flag_here && (flag_waddr == look_raddr);
+            look_cleared_1_reg <= cleared_reg[look_raddr];
+            look_index_1_reg <= ram_raddr[FLAG_INDEX_BITS-1:0];
+          end
+          if (look_valid_1_reg) begin
+            look_hit_2_reg <= look_hit_1_reg;
+            look_cleared_2_reg <= look_cleared_1_reg;
+            look_index_2_reg <= look_index_1_reg;
+            look_word_2_reg <= look_rdata;
+          end
+        end
+
+        wire look_written = look_hit_2_reg ? prev_word_reg[look_index_2_reg] :
+            (!look_cleared_2_reg && look_word_2_reg[look_index_2_reg]);
+
         if (buffer == 0) begin : g_out0
           assign bank_rdata_buf0[lane*WORD_BITS+:WORD_BITS] = ram_rdata;
-          assign bank_written_buf0[lane] = written_rd_reg;
+          assign bank_written_buf0[lane] = look_written;
         end else begin : g_out1
           assign bank_rdata_buf1[lane*WORD_BITS+:WORD_BITS] = ram_rdata;
-          assign bank_written_buf1[lane] = written_rd_reg;
+          assign bank_written_buf1[lane] = look_written;
         end
       end
 
@@ -163,7 +324,7 @@ module icu_recon_store #(
       reg ln_valid_1_reg;
       reg ln_valid_2_reg;
       reg [WORD_BITS-1:0] ln_word_2_reg;
-      reg ln_written_2_reg;
+      reg ln_buf_2_reg;
       reg [QUAD_BITS-1:0] ln_quad_3_reg;
       reg ln_corr_3_reg;
       reg ln_written_3_reg;
@@ -171,6 +332,7 @@ module icu_recon_store #(
       wire [QUAD_BITS-1:0] ln_fixed;
       wire ln_fixed_corr;
       wire ln_fixed_uncorr;
+      wire ln_written_2 = ln_buf_2_reg ? bank_written_buf1[lane] : bank_written_buf0[lane];
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -186,13 +348,13 @@ module icu_recon_store #(
         if (ln_valid_1_reg) begin
           ln_word_2_reg <= wr_buf ? bank_rdata_buf1[lane*WORD_BITS+:WORD_BITS] :
               bank_rdata_buf0[lane*WORD_BITS+:WORD_BITS];
-          ln_written_2_reg <= wr_buf ? bank_written_buf1[lane] : bank_written_buf0[lane];
+          ln_buf_2_reg <= wr_buf;
         end
         if (ln_valid_2_reg) begin
-          ln_quad_3_reg <= ln_written_2_reg ? ln_fixed : {QUAD_BITS{1'b0}};
-          ln_written_3_reg <= ln_written_2_reg;
-          ln_corr_3_reg <= ln_written_2_reg && ln_fixed_corr;
-          ln_uncorr_3_reg <= ln_written_2_reg && ln_fixed_uncorr;
+          ln_quad_3_reg <= ln_written_2 ? ln_fixed : {QUAD_BITS{1'b0}};
+          ln_written_3_reg <= ln_written_2;
+          ln_corr_3_reg <= ln_written_2 && ln_fixed_corr;
+          ln_uncorr_3_reg <= ln_written_2 && ln_fixed_uncorr;
         end
       end
 
@@ -238,12 +400,13 @@ module icu_recon_store #(
     if (yr_valid_1_reg) begin
       yr_bank_2_reg <= yr_bank_1_reg;
       yr_word_2_reg <= yr_buf ? bank_rdata_buf1 : bank_rdata_buf0;
-      yr_written_2_reg <= yr_buf ? bank_written_buf1 : bank_written_buf0;
+      yr_buf_2_reg <= yr_buf;
     end
   end
 
   wire [WORD_BITS-1:0] yr_word = yr_word_2_reg[yr_bank_2_reg*WORD_BITS+:WORD_BITS];
-  wire yr_written = yr_written_2_reg[yr_bank_2_reg];
+  wire [LANES-1:0] yr_written_2 = yr_buf_2_reg ? bank_written_buf1 : bank_written_buf0;
+  wire yr_written = yr_written_2[yr_bank_2_reg];
   wire [QUAD_BITS-1:0] yr_fixed;
   wire yr_fixed_corr;
   wire yr_fixed_uncorr;

@@ -1,6 +1,7 @@
 module icu_recon_store_chk #(
     parameter LANES = 4,
     parameter QUAD_BITS = 88,
+    parameter BANK_QUADS = 4096,
     parameter ADDR_BITS = 12
 ) (
     input wire                       clk,
@@ -9,10 +10,19 @@ module icu_recon_store_chk #(
     input wire                       clear,
     input wire [          LANES-1:0] ln_rd_en,
     input wire [LANES*ADDR_BITS-1:0] ln_rd_addr,
+    input wire [LANES*QUAD_BITS-1:0] ln_rd_quad,
+    input wire [          LANES-1:0] ln_rd_written,
+    input wire [          LANES-1:0] ln_rd_corr,
+    input wire [          LANES-1:0] ln_rd_uncorr,
     input wire [          LANES-1:0] ln_wr_en,
     input wire [LANES*ADDR_BITS-1:0] ln_wr_addr,
     input wire                       yr_buf,
-    input wire                       yr_en
+    input wire                       yr_en,
+    input wire [                1:0] yr_bank,
+    input wire [      ADDR_BITS-1:0] yr_addr,
+    input wire [      QUAD_BITS-1:0] yr_quad,
+    input wire                       yr_corr,
+    input wire                       yr_uncorr
 );
 
   // the inverse transform never reads the buffer the lanes own
@@ -40,13 +50,54 @@ module icu_recon_store_chk #(
       end
       assert property (@(posedge clk) disable iff (!rst_n)
                        last_wr_en && ln_rd_en[lane] |-> rd_addr != last_wr_addr);
+
+      // reference written flags, one per quad
+      logic [BANK_QUADS-1:0] written[2];
+
+      always_ff @(posedge clk) begin
+        for (int buffer = 0; buffer < 2; buffer++) begin
+          if (!rst_n || (clear && wr_buf == buffer[0])) begin
+            written[buffer] <= '0;
+          end else if (last_wr_en && wr_buf == buffer[0]) begin
+            written[buffer][last_wr_addr] <= 1'b1;
+          end
+        end
+      end
+
+      // lane reads three cycles on
+      logic [2:0] read_pending;
+      logic [2:0] read_expected;
+
+      always_ff @(posedge clk) begin
+        read_pending  <= {read_pending[1:0], rst_n && ln_rd_en[lane]};
+        read_expected <= {read_expected[1:0], written[wr_buf][rd_addr]};
+      end
+
+      written_flag: assert property (@(posedge clk) disable iff (!rst_n)
+          read_pending[2] |-> ln_rd_written[lane] == read_expected[2]);
+      unwritten_reads_zero: assert property (@(posedge clk) disable iff (!rst_n)
+          read_pending[2] && !read_expected[2] |->
+          ln_rd_quad[lane*QUAD_BITS+:QUAD_BITS] == '0 && !ln_rd_corr[lane] && !ln_rd_uncorr[lane]);
+
+      // inverse transform reads of this bank
+      logic [2:0] yr_pending;
+      logic [2:0] yr_expected;
+
+      always_ff @(posedge clk) begin
+        yr_pending  <= {yr_pending[1:0], rst_n && yr_en && (LANES == 1 || int'(yr_bank) == lane)};
+        yr_expected <= {yr_expected[1:0], written[yr_buf][yr_addr]};
+      end
+
+      yr_unwritten_reads_zero: assert property (@(posedge clk) disable iff (!rst_n)
+          yr_pending[2] && !yr_expected[2] |-> yr_quad == '0 && !yr_corr && !yr_uncorr);
     end
   endgenerate
 
 endmodule
 
 bind icu_recon_store icu_recon_store_chk #(
-    .LANES    (LANES),
-    .QUAD_BITS(QUAD_BITS),
-    .ADDR_BITS(ADDR_BITS)
+    .LANES     (LANES),
+    .QUAD_BITS (QUAD_BITS),
+    .BANK_QUADS(BANK_QUADS),
+    .ADDR_BITS (ADDR_BITS)
 ) u_recon_store_chk (.*);

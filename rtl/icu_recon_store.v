@@ -114,11 +114,11 @@ module icu_recon_store #(
           .check(wr_check)
       );
 
-      // Written flags sit in flag words of FLAG_BITS quads, one lookup copy
-      // and one update copy per buffer. A write reads its flag word at the
-      // request and merges its flag two cycles later. A clear sets the
-      // buffer's cleared bits, which read a flag word as zero until its next
-      // merge.
+      // Written flags are kept in flag words of FLAG_BITS quads. Each buffer
+      // has a lookup copy and an update copy, so that a lane read and the
+      // read-modify-write of a lane write can both read in one cycle. A clear
+      // only sets the buffer's cleared bits, which read a word as zero until
+      // its next merge.
       wire [FLAG_ADDR_BITS-1:0] update_raddr = lane_wr_addr[ADDR_BITS-1:FLAG_INDEX_BITS];
       wire [FLAG_BITS-1:0] update_rdata[0:1];
       wire [1:0] merge_cleared;
@@ -400,7 +400,7 @@ module icu_recon_store #(
     if (yr_valid_1_reg) begin
       yr_bank_2_reg <= yr_bank_1_reg;
       yr_word_2_reg <= yr_buf ? bank_rdata_buf1 : bank_rdata_buf0;
-      yr_buf_2_reg <= yr_buf;
+      yr_buf_2_reg  <= yr_buf;
     end
   end
 

@@ -185,6 +185,12 @@ flow icu_top "${build}_boxed" clean_synth >/dev/null
 ICU_BLACKBOXES="${units[*]}" flow icu_top "${build}_boxed" "$boxed/1_2_yosys.v"
 variants=$(python3 "$repo/syn/units.py" list --top "$boxed/1_2_yosys.v" --units "${units[*]}")
 
+# fingerprint <module>: content hashes of the unit's RTL and of the flow set-up
+fingerprint() {
+  (cd "$repo" && { python3 syn/units.py sources --rtl rtl --module "$1" | sed "s|^rtl/||; s|^|rtl/|"
+    ls syn/config.mk syn/constraint.sdc syn/icu_ram_*_asap7.v; } | xargs sha1sum)
+}
+
 # variant <name> <module> <params>: synthesis alone, then timing
 variant() {
   local name=$1 module=$2 params=$3
@@ -192,21 +198,23 @@ variant() {
   local results=$work/results/asap7/$module/${build}_$name
   export ICU_TOP_PARAMS=${params//=/ }
 
-  # ICU_SYN_REUSE=1 keeps a netlist synthesized with the same parameters after the last change to the RTL
-  # or the flow set-up
+  # ICU_SYN_REUSE=1 keeps a netlist synthesized with the same parameters from the same sources of the unit
+  # and the same flow set-up
+  local sources
+  sources=$(fingerprint "$module")
   if [ "${ICU_SYN_REUSE:-0}" = 1 ] && [ -f "$results/1_synth.odb" ] && [ -f "$results/1_2_yosys.v" ] &&
     [ "$(cat "$results/parameters.txt" 2>/dev/null)" = "$module $params" ] &&
-    [ -z "$(find "$repo/rtl" "$repo/syn/config.mk" "$repo/syn/constraint.sdc" "$repo/syn"/icu_ram_*_asap7.v \
-      -newer "$results/1_2_yosys.v" 2>/dev/null | head -1)" ]; then
+    [ "$(cat "$results/sources.txt" 2>/dev/null)" = "$sources" ]; then
     echo "design $build: $name reuses the netlist of $(date -r "$results/1_2_yosys.v" '+%F %T')"
   else
-    rm -f "$results/parameters.txt"
+    rm -f "$results/parameters.txt" "$results/sources.txt"
     if ! { flow "$module" "${build}_$name" clean_synth && flow "$module" "${build}_$name" synth; } >"$log" 2>&1; then
       tail -20 "$log"
       echo "design $build: synthesis of $name stopped early"
       return 1
     fi
     echo "$module $params" >"$results/parameters.txt"
+    echo "$sources" >"$results/sources.txt"
   fi
   cp "$results/1_2_yosys.v" "$netlists/$name.v"
   timing "$module" "${build}_$name" synth

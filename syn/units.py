@@ -5,6 +5,8 @@ list: print one line per unit variant of the black-boxed top netlist, as
   variant module instances NAME=VALUE ...
 link: write the top netlist with every unit instance pointing at its variant's
   module, and each unit netlist with its top module renamed to its variant.
+sources: print the RTL files a module is built from, itself, its submodules and
+  their include files.
 """
 
 import argparse
@@ -37,6 +39,23 @@ def submodules_renamed(text, variant, netlist):
     return text
 
 
+def sources(rtl, module):
+    # submodules are found by name, as the flow's -y search finds them
+    found, todo = [], [module]
+    while todo:
+        name = todo.pop()
+        path = rtl / f"{name}.v"
+        if path in found or not path.exists():
+            continue
+        found.append(path)
+        text = path.read_text()
+        for include in re.findall(r'`include\s+"([^"]+)"', text):
+            if rtl / include not in found:
+                found.append(rtl / include)
+        todo += re.findall(r"^\s*(icu_\w+)\s*(?:#\s*\(|\w+\s*\()", text, flags=re.M)
+    return sorted(str(path) for path in found)
+
+
 def instances(text, units):
     found = []
     for match in INSTANCE.finditer(text):
@@ -63,12 +82,17 @@ def variants(found):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("mode", choices=("list", "link"))
-    parser.add_argument("--top", required=True, help="black-boxed top netlist")
-    parser.add_argument("--units", required=True, help="unit module names, space separated")
+    parser.add_argument("mode", choices=("list", "link", "sources"))
+    parser.add_argument("--top", help="black-boxed top netlist")
+    parser.add_argument("--units", help="unit module names, space separated")
+    parser.add_argument("--rtl", help="RTL folder (sources)")
+    parser.add_argument("--module", help="module (sources)")
     parser.add_argument("--netlists", help="folder holding <variant>.v unit netlists (link)")
     parser.add_argument("--out", help="output folder (link)")
     args = parser.parse_args()
+    if args.mode == "sources":
+        print("\n".join(sources(Path(args.rtl), args.module)))
+        return 0
 
     text = Path(args.top).read_text()
     units = set(args.units.split())

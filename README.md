@@ -37,6 +37,7 @@ The RTL is Verilog-2005 in `rtl/`, and the testbench is cocotb on Verilator in `
 | `SAMPLE_BITS` | 16 | 12 |
 | file list | `rtl/icu_large.f` | `rtl/icu_small.f` |
 
+The two file lists name the same files, and the parameters of each build are set in `BUILD_PARAMS` of `dv/tests/icu_sim.py`, which `make params-<build>` prints for the lint, elaboration and synthesis targets.
 Both builds write the same stream for the same segment.
 
 ## Features
@@ -47,9 +48,9 @@ Both builds write the same stream for the same segment.
 - Forward and inverse transforms with two lifting engines each: one for level 1 at `SAMPLES_PER_CLOCK` samples per clock and one shared by levels 2 to 4 at one sample per clock. Both engines run the reversible 5/3 and the fixed-point 9/7 filter with orthonormal band scaling, and every 9/7 constant multiply is a two-stage shift-and-add tree in canonical signed digits.
 - Tree-order coefficient buffers with SECDED, built-in max-plane tables, double buffering.
 - Encoder and decoder lanes with state tables and group-set tables in 1R1W RAM, per-word search maps in flip-flops, lazy initialisation and a look-ahead that fetches the next word with work while the current one is coded.
-- Group sets above the blocks (one per band and four local blocks), so a quiet band costs about what classic SPIHT pays for it.
+- Group sets above the blocks (one per band and four local blocks), which a quiet band reaches in place of each block's own sets (`make psnr` prints the bits spent on them).
 - Stream format version 2: four sub-streams per pass, a width code and compact length fields per pass, a cut pass whose width depends on the room alone, exact byte budgets, CRC-32.
-- Decode-back of every encode stream from the output ring, decode-only jobs with header, width-code, length-field and CRC checks, and reconstruction at interval midpoints.
+- Decode-back of an encode stream from the output ring when its descriptor asks for it, decode-only jobs with header, width-code, length-field and CRC checks, and reconstruction at interval midpoints.
 - A quality monitor giving maximum absolute error and the 48-bit sum of squared errors, and the lossless fault.
 
 ## Using the repository
@@ -63,7 +64,7 @@ Both builds write the same stream for the same segment.
 | `make coverage` | line, branch and cover-point coverage of the test run, judged per RTL file against 90% (`dv/coverage/waivers.md` lists exclusions and known gaps) |
 | `make formal` | SymbiYosys proofs of the tree address map and the state-table rules (`dv/formal/README.md`) |
 | `make mutants` | the mutation run of `dv/mutants/table.md` |
-| `make psnr` | the PSNR and bit-count reports of the model |
+| `make psnr` | the PSNR and bit-count reports of the model; it fails while a PSNR target is missed |
 | `make synth` | every unit of both builds synthesized alone on ASAP7, linked under the top and timed at 480 MHz (`syn/run.sh design <build>`) |
 | `make pnr` | the OpenROAD flow through layout for the units in `PNR_UNITS` |
 
@@ -77,8 +78,8 @@ Throughput and PSNR are measured on the segments of `dv/tests/cases/cases.py`.
 
 | Target (requirements) | Measured | Command | Met |
 |---|---|---|---|
-| Large build sustains 1 sample per clock at 2 bits per sample, decode-back on, 100-cycle read latency | 1.278 samples per clock on textured segments (51,291 cycles per 32 by 2048 segment, 16-bit), 1.225 on 64-column-periodic ones, with lane shares of decisions from 16.8% to 37.5% | `make test-slow` (`top_throughput`, `top_throughput_periodic`) | yes |
-| Small build sustains 0.25 samples per clock under the same conditions | 0.599 samples per clock (54,738 cycles per 32 by 1024 segment) | `make test-slow` (`top_throughput_small`) | yes |
+| Large build sustains 1 sample per clock at 2 bits per sample, decode-back on, 100-cycle read latency | 1.278 samples per clock on texture and 64-column-periodic segments in turn (51,284 cycles per 32 by 2048 segment, 16-bit), 1.226 on periodic segments alone; each lane's share of the part bits up to the cut, taken from the model's stream, is 12.3% to 37.5% | `make test-slow` (`top_throughput`, `top_throughput_periodic`) | yes |
+| Small build sustains 0.25 samples per clock under the same conditions | 0.600 samples per clock (54,573 cycles per 32 by 1024 segment) | `make test-slow` (`top_throughput_small`) | yes |
 | 9/7 fixed point within 0.05 dB of double precision at 0.5, 1 and 2 bits per sample | largest difference 0.017 dB (16-bit, 32 by 2048, 2 bits per sample) | `make psnr` | yes |
 | Tree-order scan within 0.3 dB of classic SPIHT at the same budgets | met at 32 by 2048 (largest loss 0.19 dB); missed at 32 by 128 (up to 1.35 dB) | `make psnr` | no |
 | 5/3 bit-exact on every test segment | every lossless case of the model, unit and top-level tests decodes exactly | `make test` | yes |
@@ -92,15 +93,13 @@ Scan-order loss in dB (classic SPIHT minus tree order, same header and CRC, mean
 | 12-bit, 32 by 128 | 1.25 (0.88) | 0.80 (0.63) | 0.43 (0.16) |
 | 16-bit, 32 by 128 | 1.35 (0.78) | 0.39 (0.52) | 0.49 (0.50) |
 
-With the fixed 12-bit length fields and the per-block root sets of format version 1, the same table read 0.66 to 1.37 dB at 32 by 2048 and 0.55 to 2.87 dB at 32 by 128.
-
 Unit rates, from the unit tests' own reports (`make test`, rates at full width from `make test-slow`):
 
 | Unit | Measured |
 |---|---|
 | encoder lane | decisions per clock of pass time on texture coded to plane 0, lane 0: 0.977 to 0.990 at 16 columns, 0.997 to 0.9987 at 128, 0.9995 to 0.9999 at full width (L = 1 to 4, both builds); the prescan adds 4 clocks per block at L = 2 to 4 and 1 at L = 1 |
 | decoder lane | decisions per clock in parts, texture at 2 bits per sample: 0.885 to 0.962 at 16 columns and 0.983 to 0.992 at 128 (L = 1 to 4, both builds), with a refill of 5 to 6 clocks per part; at full width no part loses a clock beyond the refill |
-| forward transform | input samples per clock at full rate: large build 1.99 (L = 1) and 1.60 (L = 4) at 16 columns, 1.999 and 1.609 at 128, 2.000 and 1.714 at 2048 (49,221 cycles per segment at L = 4); small build 0.998 to 1.000 at L = 1 and 0.81 to 0.86 at L = 4 |
+| forward transform | input samples per clock at full rate: large build 1.99 (L = 1) and 1.60 (L = 4) at 16 columns, 1.999 and 1.609 at 128, 2.000 and 1.714 at 2048, counted up to the last input beat (49,221 cycles per segment at L = 4 up to the last output beat, about 1.33 samples per clock); small build 0.998 to 1.000 at L = 1 and 0.81 to 0.86 at L = 4 |
 | inverse transform | large build 1.039 to 1.575 at 16 columns, 1.516 to 1.838 at 128, 1.573 to 1.879 at 2048; small build 0.669 to 0.855 at 16 columns, 0.855 to 0.940 at 1024 (both filters alike) |
 | read DMA | 0.987 sample groups per clock at 100-cycle latency |
 
@@ -157,7 +156,7 @@ A run of `.ci/run` on a clean clone of the design as it stands, made before the 
 ## Status
 
 Both builds run the whole path at the top level: descriptor fetch and checks, 5/3 and 9/7 encoding at one to four levels, budget cuts, the output ring, decode-back with the quality figures, decode-only jobs (also of streams written by the other build), SECDED correction and uncorrectable errors, AXI errors and abort at each stage, and reset in mid-traffic.
-The top-level cases that still fail are marked as known to fail and listed below.
+No top-level case is marked as known to fail. The unit cases that are (strict xfail) are listed below.
 
 ## Known issues
 
@@ -171,10 +170,13 @@ The top-level cases that still fail are marked as known to fail and listed below
 - The state-rule proofs are unbounded for the encoder's word decode and entry visit and for the decoder's decision stage. Read-after-write coherence of the tables is proved only to 16 (encoder) and 14 (decoder) clocks, which reach no re-read of a written word, and the rule that a child word leaves `IDLE` only after its parent's split is checked in simulation only.
 - Mutant row 20 is waived on an argument and a partial eqy run (the six partitions that hold the changed logic), and row 8 on an argument, so both waivers allowed are used.
 - The equivalence proofs of the mutants cover the large build's parameters only.
-- After an abort or an error of a decode job in S4, the top-level tests accept any bursts at the destination; they do not compare the bursts written before the abort with the model's samples.
+- After an uncorrectable reconstruction error in a decode job, the top-level tests accept any bursts at the destination, because the specification does not say what the bursts written before the error hold. After an abort or an AXI write error in S4 every written byte is compared with the model and every other byte must be unchanged (`top_stage_abort`, `top_stage_write_errors`).
 - `make pnr` covers `icu_regs` only, and the gate-level reset check in Icarus has not been run (the platform's `fakeregfile` simulation models carry the one-port pin list).
 - Mutant row 37 survives as a test gap (survivor table of `dv/mutants/table.md`). Its mutated byte-swap loop runs 2^31 times in every evaluation of the decoder front end, so one simulated clock takes minutes and no cycle watchdog can end the run before the wall-clock limit, which is no kill. Verilator wraps the out-of-range part selects, so in simulation the mutant still computes the right bytes.
-- Coverage: every RTL file reaches 90% of its lines and branches and every cover bin is hit in the default test set, except `icu_dec_lane.v`: 86.7% of lines and 87.9% of branches (`make coverage`, known gaps of `dv/coverage/waivers.md`). No test injects an uncorrectable error into a reconstruction word while a decoder lane reads it, and no test has a zero-length part that does not end the stream.
+- Coverage: every RTL file reaches 90% of its lines and branches and every cover bin is hit in the default test set (`make coverage`); `icu_dec_lane.v` reaches 93.3% of lines and 93.9% of branches from its own unit tests alone.
+- The counters' saturation at 2^32 - 1 is specified and built but no test reaches it.
+- The throughput runs take each lane's share from the part bits of the model's stream, not from the lanes, and no run checks the shares against a limit. Alternating encode and decode-only jobs are checked for order and results but not for throughput (`top_alternating_jobs`).
+- No decoder test is fed a worst-case part, so the decoder's input buffers are not checked at that size, and no rate report covers a segment in which every group set splits in one plane.
 - The small build is far over its area budget: 742,985 logic cells outside the RAM macros against 300,000 (`make synth`). The largest units are `icu_enc_lane` (166,584 cells), `icu_dec_front` with the decoder lane (139,593), `icu_recon_store` (107,020 cells, 16,801 flip-flops), `icu_inv_dwt` (100,901) and `icu_fwd_dwt` (95,211). The first build could not be synthesized at all (about 1.02 million cells); the transform and coder reworks brought it to this figure, which stays listed.
 - `make synth` has not run to the end on the large build: the flow synthesis of `icu_dec_front` with four decoder lanes was still in ABC after 2 h 21 min on the loaded machine, so the large build has no linked-top timing or area total, and `icu_dec_front`, `icu_recon_store`, `icu_coef_store` and `icu_sample_pack` of the large build have no figures. A whole build takes over three hours on a loaded machine, most of it in ABC mapping.
 - The default `make test` set with coverage takes most of the CI time: its top-level cases run 100 to 260 s each on a loaded machine, and the mutant step recompiles one unit bench per row.

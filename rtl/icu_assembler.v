@@ -532,6 +532,7 @@ module icu_assembler #(
           if (count_reg < 9'd128) state_reg <= ST_CRC_BYTES;
         end
 
+        // the checksum settles two clocks after its last input, so the clock without a byte is needed
         ST_CRC_BYTES: begin
           if (crc_byte) byte_index_reg <= byte_index_reg + 1'b1;
           else state_reg <= ST_CRC_APPEND;

@@ -564,6 +564,7 @@ module icu_dec_front #(
         FR_CRC_WORDS: begin
           if ((word_index_reg == crc_end_word) && !advance) state_reg <= FR_CRC_BYTES;
         end
+        // the checksum settles two clocks after its last input, so the clock without a byte is needed
         FR_CRC_BYTES: if (byte_count_reg == tail_bytes_reg) state_reg <= FR_CRC_READ;
         FR_CRC_READ: begin
           if (!crc_spans || head_valid) begin

@@ -31,10 +31,13 @@ module icu_assembler_chk #(
     input wire [WIDTH_CODE_BITS-1:0] code_reg,
     input wire [WIDTH_CODE_BITS-1:0] width_bound_reg,
     input wire [WIDTH_CODE_BITS-1:0] cut_width_reg,
-    input wire                  cut_reg
+    input wire                  cut_reg,
+    input wire                  crc_beat,
+    input wire                  crc_byte
 );
 
   localparam [4:0] ST_FIELDS = 5'd10;
+  localparam [4:0] ST_CRC_APPEND = 5'd16;
 
   // stream port handshake
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -63,6 +66,10 @@ module icu_assembler_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) state_reg == ST_FIELDS |-> field_index_reg <= 3'd4);
   assert property (@(posedge clk) disable iff (!rst_n) lane_stop |-> limited_reg);
   assert property (@(posedge clk) disable iff (!rst_n) done && !limited_reg |-> !result_cut);
+
+  // an input reaches the checksum two clocks later, so none may come in the clock before it is read
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_reg == ST_CRC_APPEND |-> !crc_beat && !crc_byte && !$past(crc_beat) && !$past(crc_byte));
 
 endmodule
 

@@ -22,10 +22,13 @@ module icu_dec_front_chk (
     input wire [15:0] sub_part_max,
     input wire [18:0] word_index_reg,
     input wire [ 4:0] code_reg,
-    input wire [ 4:0] geo_field_bits
+    input wire [ 4:0] geo_field_bits,
+    input wire        crc_word_en,
+    input wire        crc_byte_en
 );
 
   localparam [4:0] FR_FIELD = 5'd4;
+  localparam [4:0] FR_CRC_READ = 5'd10;
 
   // read command handshake
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -42,6 +45,11 @@ module icu_dec_front_chk (
 
   // fields are read only at a width the bound allows
   assert property (@(posedge clk) disable iff (!rst_n) state_reg == FR_FIELD |-> code_reg <= geo_field_bits);
+
+  // an input reaches the checksum two clocks later, so none may come in the clock before the comparison
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_reg == FR_CRC_READ |-> !crc_word_en && !crc_byte_en && !$past(crc_word_en) &&
+                   !$past(crc_byte_en));
 
   // a job starts idle and ends with one of the decoder's status codes
   assert property (@(posedge clk) disable iff (!rst_n) start |-> state_reg == 5'd0);

@@ -403,6 +403,68 @@ async def stage_flush_and_reset(dut):
         await bench.encode(nodes, hdr, passes, 0, immediate=(action == "reset"))
 
 
+CRC_PERIOD_NS = 2
+
+
+def crc_expected(inputs, clears, cycle):
+    """zlib's CRC-32 of the bytes the checksum holds at the falling edge that starts `cycle`: a clear resets it and
+    drops the input of its own cycle and of the cycle before, and an input shows two clocks after it is given."""
+    last_clear = max((c for c in clears if c <= cycle - 1), default=-1)
+    data = b"".join(inputs[c] for c in range(last_clear + 1, cycle - 1) if inputs[c])
+    return zlib.crc32(data)
+
+
+# runs on its own toplevel only, from test_crc32
+@cocotb.test(skip=os.environ.get("COCOTB_TOPLEVEL") != "icu_crc32")
+async def crc_sequences(dut):
+    """Beats and bytes back to back, in either order, with gaps, a beat and a byte together (the beat counts), and
+    clears next to inputs, checked against zlib in every clock."""
+    rng = random.Random(707)
+    cocotb.start_soon(Clock(dut.clk, CRC_PERIOD_NS, unit="ns").start())
+    dut.rst_n.value = 0
+    dut.clear.value = 0
+    dut.beat_valid.value = 0
+    dut.byte_valid.value = 0
+    dut.beat_data.value = 0
+    dut.byte_data.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+    # the check value of the CRC-32 catalogue comes first
+    script = [("byte", bytes([value])) for value in b"123456789"] + [("idle", None)] * 2
+    kinds = ["beat"] * 6 + ["byte"] * 4 + ["idle"] * 3 + ["both", "clear", "clear_beat"]
+    for _ in range(4000):
+        kind = rng.choice(kinds)
+        script.append((kind, rng.randbytes(16) if kind in ("beat", "both", "clear_beat") else rng.randbytes(1)))
+
+    inputs = []
+    clears = {-1}
+    checked = 0
+    for cycle, (kind, data) in enumerate(script):
+        seen = int(dut.crc.value)
+        expected = crc_expected(inputs, clears, cycle)
+        assert seen == expected, f"clock {cycle}: crc {seen:#010x}, zlib {expected:#010x}"
+        checked += 1
+        if cycle == 11:
+            assert seen == 0xCBF43926, f"check value {seen:#010x}"
+
+        noise = rng.randbytes(17)
+        beat = kind in ("beat", "both", "clear_beat")
+        byte = kind in ("byte", "both")
+        dut.clear.value = int(kind in ("clear", "clear_beat"))
+        dut.beat_valid.value = int(beat)
+        dut.byte_valid.value = int(byte)
+        dut.beat_data.value = int.from_bytes(data if beat else noise[:16], "little")
+        dut.byte_data.value = data[-1] if byte else noise[16]
+        inputs.append(data if beat else data if byte else None)
+        if kind in ("clear", "clear_beat"):
+            clears.add(cycle)
+        await FallingEdge(dut.clk)
+    dut._log.info("%d clocks match zlib", checked)
+
+
 STAGE_BUILDS = [("large", None), ("small", None), ("large", 128), ("small", 256)]
 
 
@@ -428,3 +490,8 @@ def test_assembler(build, buffer_words):
         [RTL / f for f in STAGE_SOURCES] + [HERE / "icu_enc_stage_tb.v"] + [CHECKERS / f for f in STAGE_CHECKERS],
         "test_assembler", HERE, parameters=stage_params, checkers=False, extra_env=env, testcase=testcase,
         timeout_cycles=400000)
+
+
+def test_crc32():
+    run("crc32", "icu_crc32", [RTL / "icu_crc32.v"], "test_assembler", HERE, testcase="crc_sequences",
+        checkers=False, timeout_cycles=20000)

@@ -165,59 +165,62 @@ module icu_enc_search #(
     for (t = 0; t < 4; t = t + 1) set_targets[t] = set_address + (t[ADDRESS_BITS-1:0] << set_shift);
   end
 
+  // A set marks one child word, or the first words of up to four sibling blocks. They all lie in the chunk
+  // of the first target, so the set is applied as one chunk of bits.
+  reg [CHUNK-1:0] set_bits;
+  integer s;
+  always @(*) begin
+    set_bits = {CHUNK{1'b0}};
+    for (s = 0; s < 4; s = s + 1) begin
+      if (set_mask[s] && chunk_of(set_targets[s]) == set_chunk) set_bits[set_targets[s][CHUNK_BITS-1:0]] = 1'b1;
+    end
+  end
+
   function automatic [CHUNK-1:0] updated;
     input [CHUNK-1:0] value;
     input [CHUNK_INDEX_BITS-1:0] chunk;
     input integer kind;
-    integer i;
     begin
       updated = value;
-      if (write_valid && write_chunk == chunk)
-        updated[write_address[CHUNK_BITS-1:0]] = write_bits[kind];
-      if (set_valid && kind == 1) begin
-        for (i = 0; i < 4; i = i + 1) begin
-          if (set_mask[i] && chunk_of(set_targets[i]) == chunk)
-            updated[set_targets[i][CHUNK_BITS-1:0]] = 1'b1;
-        end
-      end
+      if (write_valid && write_chunk == chunk) updated[write_address[CHUNK_BITS-1:0]] = write_bits[kind];
+      if (set_valid && kind == 1 && set_chunk == chunk) updated = updated | set_bits;
     end
   endfunction
 
   integer c;
   reg [CHUNK-1:0] write_chunk_next[0:KINDS-1];
-  reg [CHUNK-1:0] set_chunk_next[0:KINDS-1];
   always @(*) begin
     for (c = 0; c < KINDS; c = c + 1) begin
       write_chunk_next[c] = updated(chunk_bits(map_reg[c*WORDS+:WORDS], write_chunk), write_chunk, c);
-      set_chunk_next[c]   = updated(chunk_bits(map_reg[c*WORDS+:WORDS], set_chunk), set_chunk, c);
     end
   end
 
-  // bit positions in the flat maps
-  wire [31:0] write_index = {{(32 - ADDRESS_BITS) {1'b0}}, write_address};
-  wire [31:0] write_chunk_index = {{(32 - CHUNK_INDEX_BITS) {1'b0}}, write_chunk};
-  wire [31:0] set_chunk_index = {{(32 - CHUNK_INDEX_BITS) {1'b0}}, set_chunk};
+  // sets only ever reach the sorting map
+  wire [CHUNK-1:0] set_chunk_next = updated(chunk_bits(map_reg[WORDS+:WORDS], set_chunk), set_chunk, 1);
 
+  // whole chunks are written back, so each map bit takes a chunk decode rather than a word decode
   integer k;
   integer m;
-  integer b;
+  integer h;
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       map_reg <= {(KINDS * WORDS) {1'b0}};
       summary_reg <= {(SUMMARIES * CHUNKS) {1'b0}};
     end else begin
-      for (k = 0; k < KINDS; k = k + 1) begin
-        if (write_valid) map_reg[k*WORDS+write_index] <= write_bits[k];
-        for (m = 0; m < MASKS; m = m + 1) begin
-          if (write_valid)
-            summary_reg[(k*MASKS+m)*CHUNKS+write_chunk_index] <= |(write_chunk_next[k] & cfg_masks[m*CHUNK+:CHUNK]);
-          if (set_valid)
-            summary_reg[(k*MASKS+m)*CHUNKS+set_chunk_index] <= |(set_chunk_next[k] & cfg_masks[m*CHUNK+:CHUNK]);
+      for (h = 0; h < CHUNKS; h = h + 1) begin
+        for (k = 0; k < KINDS; k = k + 1) begin
+          if (write_valid && write_chunk == h[CHUNK_INDEX_BITS-1:0]) begin
+            map_reg[(k*CHUNKS+h)*CHUNK+:CHUNK] <= write_chunk_next[k];
+            for (m = 0; m < MASKS; m = m + 1) begin
+              summary_reg[(k*MASKS+m)*CHUNKS+h] <= |(write_chunk_next[k] & cfg_masks[m*CHUNK+:CHUNK]);
+            end
+          end
         end
-      end
-      if (set_valid) begin
-        for (b = 0; b < 4; b = b + 1) begin
-          if (set_mask[b]) map_reg[WORDS+set_targets[b]] <= 1'b1;
+        if (set_valid && set_chunk == h[CHUNK_INDEX_BITS-1:0]) begin
+          map_reg[(CHUNKS+h)*CHUNK+:CHUNK] <= set_chunk_next;
+          for (m = 0; m < MASKS; m = m + 1) begin
+            summary_reg[(MASKS+m)*CHUNKS+h] <= |(set_chunk_next & cfg_masks[m*CHUNK+:CHUNK]);
+          end
         end
       end
     end

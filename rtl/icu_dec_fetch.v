@@ -16,6 +16,10 @@ module icu_dec_fetch #(
     input wire [WORD_BITS-1:0] group_last,
     input wire [          3:0] last_members,
 
+    input  wire                  pick_valid,
+    input  wire                  pick_step,
+    input  wire [           2:0] pick_phase,
+    input  wire [   WORD_BITS:0] pick_front,
     input  wire                  issue_valid,
     input  wire                  issue_step,
     input  wire [           2:0] issue_phase,
@@ -26,13 +30,13 @@ module icu_dec_fetch #(
     input  wire                  issue_group_written,
     input  wire                  search_sorting,
     input  wire [           2:0] search_phase,
-    input  wire                  search_issue,
-    input  wire [   WORD_BITS:0] search_next,
-    input  wire                  search_next_written,
     output wire                  credit,
-    output wire                  skip,
-    output reg                   limit_valid,
-    output reg  [   WORD_BITS:0] limit,
+    output reg                   limit_valid_reg,
+    output reg  [   WORD_BITS:0] limit_reg,
+    output wire                  fast_valid,
+    output reg  [           2:0] fast_phase_reg,
+    output reg  [ WORD_BITS-1:0] fast_addr_reg,
+    input  wire                  fast_take,
 
     input wire                  decide_active,
     input wire                  decide_done,
@@ -208,25 +212,49 @@ module icu_dec_fetch #(
     end
   end
 
-  // a child word activated where the search waits is never written yet, so it is
-  // queued at once with every entry TYPE_A instead of being read
-  wire fast_room = search_sorting && (search_phase == decide_phase + 3'd1) && !search_issue &&
-      !search_next_written && !issue_valid && !f2_valid_reg && (queue_count_reg != QUEUE_DEPTH);
-  wire member_fast = members_en && fast_room && ({1'b0, members_addr} == search_next);
-  assign skip = (child_en && fast_room && ({1'b0, child_addr} == search_next)) || member_fast;
+  // a child word activated in the last clock was never written, so when the search takes it next
+  // it is queued with every entry TYPE_A instead of being read
+  reg fast_pending_reg;
+  reg fast_member_reg;
+  reg [WORD_BITS-1:0] fast_group_reg;
+  reg [BLOCK_BITS-1:0] fast_block_reg;
+  reg [DATA_BITS-1:0] fast_word_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      fast_pending_reg <= 1'b0;
+    end else begin
+      fast_pending_reg <= child_en || members_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (child_en || members_en) begin
+      fast_member_reg <= members_en;
+      fast_phase_reg  <= decide_phase + 3'd1;
+      fast_addr_reg   <= members_en ? members_addr : child_addr;
+      fast_group_reg  <= write_addr;
+      fast_block_reg  <= decide_block;
+      fast_word_reg   <= write_word;
+    end
+  end
+
+  assign fast_valid = fast_pending_reg && !pick_valid && !issue_valid && !f2_valid_reg &&
+      (queue_count_reg != QUEUE_DEPTH);
   wire [ENTRY_BITS-1:0] child_entry = {
     1'b1,
-    search_phase,
-    search_next[WORD_BITS-1:0],
-    write_addr,
-    decide_block,
-    member_fast,
-    write_word,
+    fast_phase_reg,
+    fast_addr_reg,
+    fast_group_reg,
+    fast_block_reg,
+    fast_member_reg,
+    fast_word_reg,
     1'b0,
     {DATA_BITS{1'b0}}
   };
-  wire in_valid = f2_valid_reg || skip;
-  wire [ENTRY_BITS-1:0] in_entry = f2_valid_reg ? f2_live : child_entry;
+  wire [ENTRY_BITS-1:0] child_live = snoop(child_entry, write_en, write_group, write_addr, write_word);
+  wire in_valid = f2_valid_reg || fast_take;
+  wire [ENTRY_BITS-1:0] in_entry = f2_valid_reg ? f2_live : child_live;
 
   wire queue_any = (queue_count_reg != {COUNT_BITS{1'b0}});
   wire next_valid = queue_any || in_valid;
@@ -254,10 +282,10 @@ module icu_dec_fetch #(
     if (push) queue_reg[push_index] <= in_entry;
   end
 
-  wire [COUNT_BITS:0] in_flight = {1'b0, queue_count_reg} + {{COUNT_BITS{1'b0}}, f2_valid_reg} +
-      {{COUNT_BITS{1'b0}}, issue_valid};
+  wire [COUNT_BITS+1:0] in_flight = {2'b00, queue_count_reg} + {{(COUNT_BITS + 1) {1'b0}}, f2_valid_reg} +
+      {{(COUNT_BITS + 1) {1'b0}}, issue_valid} + {{(COUNT_BITS + 1) {1'b0}}, pick_valid};
   assign credit = (in_flight < QUEUE_DEPTH);
-  assign empty = !issue_valid && !f2_valid_reg && !queue_any;
+  assign empty = !pick_valid && !issue_valid && !f2_valid_reg && !queue_any;
   assign write_busy = wb_valid_reg;
 
   // first word that an undecided word of the phase before the one searched can
@@ -293,12 +321,27 @@ module icu_dec_fetch #(
       ({{(WIDE_BITS - BLOCK_BITS) {1'b0}}, frontier_block} << block_shift);
   /* verilator lint_on UNUSEDSIGNAL */
   wire [WORD_BITS:0] frontier_limit = frontier_wide[WORD_BITS:0];
+
+  // the word in the pick stage is the newest, so it only counts when nothing older does or when it
+  // stands for the whole part
+  wire pick_prior = pick_valid && pick_step && (pick_phase == prior_phase);
+  wire pick_first = pick_prior && (!frontier_valid || (pick_phase == PHASE_GROUP));
+  wire queue_open = frontier_valid || pick_prior;
+  wire [WORD_BITS:0] queue_limit = pick_first ? pick_front : frontier_limit;
   wire decide_open = decide_active && decide_step && (decide_phase == prior_phase) && open_valid;
 
-  always @(*) begin
-    limit_valid = hold_search && (frontier_valid || decide_open);
-    limit = frontier_limit;
-    if (decide_open && (!frontier_valid || ({1'b0, open_addr} < frontier_limit))) limit = {1'b0, open_addr};
+  // the limit is registered, which only delays it, because inside one phase it never moves back
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      limit_valid_reg <= 1'b0;
+    end else begin
+      limit_valid_reg <= hold_search && (queue_open || decide_open);
+    end
+  end
+
+  always @(posedge clk) begin
+    limit_reg <= queue_limit;
+    if (decide_open && (!queue_open || ({1'b0, open_addr} < queue_limit))) limit_reg <= {1'b0, open_addr};
   end
 
   // lazy initialisation: unwritten words, and level-1 entries whose band split

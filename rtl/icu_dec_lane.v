@@ -191,14 +191,18 @@ module icu_dec_lane #(
   wire fetch_sorting;
   wire [2:0] fetch_phase;
   wire fetch_credit;
-  wire fetch_issue;
-  wire [WORD_BITS:0] fetch_next;
-  wire fetch_next_written;
+  wire fast_valid;
+  wire [2:0] fast_phase;
+  wire [WORD_BITS-1:0] fast_addr;
+  wire fast_take;
+  wire pick_valid;
+  wire pick_step;
+  wire [2:0] pick_phase;
+  wire [WORD_BITS:0] pick_front;
   wire open_valid;
   wire [WORD_BITS-1:0] open_addr;
   wire limit_valid;
   wire [WORD_BITS:0] limit;
-  wire child_fast;
   wire f1_valid;
   wire f1_step;
   wire [2:0] f1_phase;
@@ -251,12 +255,16 @@ module icu_dec_lane #(
       .sorting            (fetch_sorting),
       .phase              (fetch_phase),
       .credit             (fetch_credit),
-      .skip               (child_fast),
-      .issue_now          (fetch_issue),
-      .next_word          (fetch_next),
-      .next_written       (fetch_next_written),
       .limit_valid        (limit_valid),
       .limit              (limit),
+      .fast_valid         (fast_valid),
+      .fast_phase         (fast_phase),
+      .fast_addr          (fast_addr),
+      .fast_take          (fast_take),
+      .pick_valid_reg     (pick_valid),
+      .pick_step_reg      (pick_step),
+      .pick_phase_reg     (pick_phase),
+      .pick_front         (pick_front),
       .issue_valid_reg    (f1_valid),
       .issue_step_reg     (f1_step),
       .issue_phase_reg    (f1_phase),
@@ -310,6 +318,10 @@ module icu_dec_lane #(
       .block_shift        (block_shift),
       .group_last         (group_last_reg),
       .last_members       (last_members_reg),
+      .pick_valid         (pick_valid),
+      .pick_step          (pick_step),
+      .pick_phase         (pick_phase),
+      .pick_front         (pick_front),
       .issue_valid        (f1_valid),
       .issue_step         (f1_step),
       .issue_phase        (f1_phase),
@@ -320,13 +332,13 @@ module icu_dec_lane #(
       .issue_group_written(f1_group_written),
       .search_sorting     (fetch_sorting),
       .search_phase       (fetch_phase),
-      .search_issue       (fetch_issue),
-      .search_next        (fetch_next),
-      .search_next_written(fetch_next_written),
       .credit             (fetch_credit),
-      .skip               (child_fast),
-      .limit_valid        (limit_valid),
-      .limit              (limit),
+      .limit_valid_reg    (limit_valid),
+      .limit_reg          (limit),
+      .fast_valid         (fast_valid),
+      .fast_phase_reg     (fast_phase),
+      .fast_addr_reg      (fast_addr),
+      .fast_take          (fast_take),
       .decide_active      (dec_active),
       .decide_done        (visit_done),
       .decide_step        (dec_step),

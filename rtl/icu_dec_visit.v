@@ -20,13 +20,18 @@ module icu_dec_visit #(
     output wire                 sorting,
     output wire [          2:0] phase,
 
-    input  wire               credit,
-    input  wire               skip,
-    output wire               issue_now,
-    output wire [WORD_BITS:0] next_word,
-    output wire               next_written,
-    input  wire               limit_valid,
-    input  wire [WORD_BITS:0] limit,
+    input  wire                 credit,
+    input  wire                 limit_valid,
+    input  wire [  WORD_BITS:0] limit,
+    input  wire                 fast_valid,
+    input  wire [          2:0] fast_phase,
+    input  wire [WORD_BITS-1:0] fast_addr,
+    output wire                 fast_take,
+
+    output reg                pick_valid_reg,
+    output reg                pick_step_reg,
+    output reg  [        2:0] pick_phase_reg,
+    output wire [WORD_BITS:0] pick_front,
 
     output reg                   issue_valid_reg,
     output reg                   issue_step_reg,
@@ -67,10 +72,12 @@ module icu_dec_visit #(
   localparam WIDE_BITS = WORD_BITS + BLOCK_BITS + 1;
 
   reg running_reg;
-  wire issue;
   reg step_reg;
   reg [2:0] phase_reg;
   reg [WORD_BITS:0] pos_reg;
+  reg after_reg;
+  reg settle_reg;
+  wire issue;
 
   // summary bits, one per table word
   reg [WORDS-1:0] state_written_reg;
@@ -105,54 +112,91 @@ module icu_dec_visit #(
     endcase
   end
 
-  // past the first word that an undecided split can still activate, words are
-  // taken only while none is skipped, because a skipped word may gain work later
-  wire hold_phase = step_reg && level_phase && limit_valid;
-  wire [WORD_BITS:0] gate_from = (hold_phase && (limit > pos_reg)) ? limit : pos_reg;
-
   wire [WORD_BITS:0] range_end = level_phase ? state_end : group_end;
 
-  // next word of the level phase at or after the gate
-  wire [WORD_BITS:0] pos_block4 = {gate_from[WORD_BITS:2], 2'b00};
-  wire [WORD_BITS:0] pos_block16 = {gate_from[WORD_BITS:4], 4'b0000};
-  localparam [WORD_BITS:0] STEP4 = 4;
-  localparam [WORD_BITS:0] STEP16 = 16;
-  localparam [WORD_BITS:0] STEP17 = 17;
-  reg [WORD_BITS:0] next_pos;
-  always @(*) begin
-    next_pos = gate_from;
-    if (cfg_levels == 3'd4) begin
-      case (phase_reg)
-        3'd2: if (gate_from[3:0] != 4'd0) next_pos = pos_block16 + STEP16;
-        3'd3: begin
-          if (gate_from[3:0] == 4'd0) next_pos = gate_from + 1'b1;
-          else if (gate_from[3:2] != 2'b00) next_pos = pos_block16 + STEP17;
-        end
-        default: if (gate_from[3:2] == 2'b00) next_pos = pos_block16 + STEP4;
+  // lowest set bit, as groups of eight to keep the tree shallow
+  function automatic [2:0] first_of_eight;
+    input [7:0] value;
+    begin
+      casez (value)
+        8'b???????1: first_of_eight = 3'd0;
+        8'b??????10: first_of_eight = 3'd1;
+        8'b?????100: first_of_eight = 3'd2;
+        8'b????1000: first_of_eight = 3'd3;
+        8'b???10000: first_of_eight = 3'd4;
+        8'b??100000: first_of_eight = 3'd5;
+        8'b?1000000: first_of_eight = 3'd6;
+        default: first_of_eight = 3'd7;
       endcase
-    end else if (cfg_levels == 3'd3) begin
-      if (phase_reg == 3'd2) begin
-        if (gate_from[1:0] != 2'd0) next_pos = pos_block4 + STEP4;
-      end else if (gate_from[1:0] == 2'd0) begin
-        next_pos = gate_from + 1'b1;
-      end
     end
-  end
+  endfunction
 
+  function automatic [5:0] first_of_64;
+    input [63:0] value;
+    integer i;
+    reg [7:0] byte_any;
+    reg [2:0] byte_index;
+    begin
+      for (i = 0; i < 8; i = i + 1) byte_any[i] = |value[8*i+:8];
+      byte_index  = first_of_eight(byte_any);
+      first_of_64 = {byte_index, first_of_eight(value[8*byte_index+:8])};
+    end
+  endfunction
+
+  // two or more bits set, by pairs of (any, two) so that no carry chain is built
+  function automatic two_of_64;
+    input [63:0] value;
+    integer i;
+    integer level;
+    reg [63:0] any;
+    reg [63:0] two;
+    begin
+      any = value;
+      two = 64'd0;
+      for (level = 32; level >= 1; level = level / 2) begin
+        for (i = 0; i < level; i = i + 1) begin
+          two[i] = two[2*i] || two[2*i+1] || (any[2*i] && any[2*i+1]);
+          any[i] = any[2*i] || any[2*i+1];
+        end
+      end
+      two_of_64 = two[0];
+    end
+  endfunction
+
+  function automatic [63:0] widen;
+    input [ROW_BITS-1:0] value;
+    integer i;
+    begin
+      widen = 64'd0;
+      for (i = 0; i < ROW_BITS; i = i + 1) widen[i] = value[i];
+    end
+  endfunction
+
+  function automatic [63:0] widen_rows;
+    input [ROWS-1:0] value;
+    integer i;
+    begin
+      widen_rows = 64'd0;
+      for (i = 0; i < ROWS; i = i + 1) widen_rows[i] = value[i];
+    end
+  endfunction
+
+  // window of the search: after the word last issued, or from the phase start, up to the range end
   wire [ROW_INDEX_BITS-1:0] pos_row = pos_reg[WORD_BITS:COL_BITS];
   wire [COL_BITS-1:0] pos_col = pos_reg[COL_BITS-1:0];
   wire [ROW_INDEX_BITS-1:0] end_row = range_end[WORD_BITS:COL_BITS];
   wire [COL_BITS-1:0] end_col = range_end[COL_BITS-1:0];
+  wire [ROW_BITS-1:0] from_col = {ROW_BITS{1'b1}} << pos_col;
+  wire [ROW_BITS-1:0] from_pos = after_reg ? {from_col[ROW_BITS-2:0], 1'b0} : from_col;
+  wire [ROW_BITS-1:0] before_end = ~({ROW_BITS{1'b1}} << end_col);
 
   // two-level first-set search
-  wire [ROW_BITS-1:0] from_pos = {ROW_BITS{1'b1}} << pos_col;
-  wire [ROW_BITS-1:0] before_end = ~({ROW_BITS{1'b1}} << end_col);
   reg [ROWS-1:0] row_any;
   reg [ROW_BITS-1:0] rows_masked[0:(1<<ROW_INDEX_BITS)-1];
   reg [ROW_BITS-1:0] row_window;
   integer row;
-  integer row_search;
-  integer c;
+  integer row_encoded;
+  integer row_limited;
   always @(*) begin
     row_any = {ROWS{1'b0}};
     row_window = {ROW_BITS{1'b0}};
@@ -168,40 +212,113 @@ module icu_dec_visit #(
     end
   end
 
-  reg [ROW_INDEX_BITS-1:0] first_row;
+  // every row encodes its own first word, so the row choice only selects a result
+  reg [COL_BITS-1:0] row_first[0:(1<<ROW_INDEX_BITS)-1];
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [5:0] row_first_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
   always @(*) begin
-    first_row = {ROW_INDEX_BITS{1'b0}};
-    for (row_search = ROWS - 1; row_search >= 0; row_search = row_search - 1) begin
-      if (row_any[row_search]) first_row = row_search[ROW_INDEX_BITS-1:0];
+    row_first_wide = 6'd0;
+    for (row_encoded = 0; row_encoded < (1 << ROW_INDEX_BITS); row_encoded = row_encoded + 1) begin
+      row_first[row_encoded] = {COL_BITS{1'b0}};
+    end
+    for (row_encoded = 0; row_encoded < ROWS; row_encoded = row_encoded + 1) begin
+      row_first_wide = first_of_64(widen(rows_masked[row_encoded]));
+      row_first[row_encoded] = row_first_wide[COL_BITS-1:0];
     end
   end
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [5:0] first_row_wide = first_of_64(widen_rows(row_any));
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ROW_INDEX_BITS-1:0] first_row = first_row_wide[ROW_INDEX_BITS-1:0];
   wire [ROW_BITS-1:0] row_bits = rows_masked[first_row];
-  reg  [COL_BITS-1:0] first_col;
-  always @(*) begin
-    first_col = {COL_BITS{1'b0}};
-    for (c = ROW_BITS - 1; c >= 0; c = c - 1) begin
-      if (row_bits[c]) first_col = c[COL_BITS-1:0];
-    end
-  end
+  wire [COL_BITS-1:0] first_col = row_first[first_row];
 
   wire found = |row_any;
   // another word with work after the one found
-  wire more = ((row_any & (row_any - 1'b1)) != {ROWS{1'b0}}) || ((row_bits & (row_bits - 1'b1)) != {ROW_BITS{1'b0}});
+  wire more = two_of_64(widen_rows(row_any)) || two_of_64(widen(row_bits));
   /* verilator lint_off WIDTHTRUNC */
   wire [WORD_BITS-1:0] found_addr = {first_row, first_col};
   /* verilator lint_on WIDTHTRUNC */
 
-  // block of the word found, and the group word above it
-  wire [WORD_BITS-1:0] state_offset = found_addr - state_base;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [WORD_BITS-1:0] group_offset = found_addr - group_base;
-  // a group word covers four blocks, so its first block needs two bits more than the word index
-  wire [WORD_BITS-1:0] level_block = state_offset >> block_shift;
-  wire [WORD_BITS-1:0] found_group = level_phase ? (group_base + (level_block >> 2)) : found_addr;
-  wire [WIDE_BITS-1:0] found_block_wide = level_phase ? {{(WIDE_BITS - WORD_BITS) {1'b0}}, level_block} :
-      {{(WIDE_BITS - WORD_BITS - 2) {1'b0}}, group_offset, 2'b00};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // a word with work before the limit, found without waiting for the address
+  wire [ROW_INDEX_BITS-1:0] limit_row = limit[WORD_BITS:COL_BITS];
+  wire [COL_BITS-1:0] limit_col = limit[COL_BITS-1:0];
+  wire [ROW_BITS-1:0] before_limit = ~({ROW_BITS{1'b1}} << limit_col);
+  reg [ROWS-1:0] rows_before_limit;
+  always @(*) begin
+    for (row_limited = 0; row_limited < ROWS; row_limited = row_limited + 1) begin
+      rows_before_limit[row_limited] = (row_limited[ROW_INDEX_BITS-1:0] < limit_row);
+    end
+  end
+  wire below_limit = ((row_any & rows_before_limit) != {ROWS{1'b0}}) ||
+      ((rows_masked[limit_row] & before_limit) != {ROW_BITS{1'b0}});
+
+  // next word of the level phase at or after a word
+  localparam [WORD_BITS:0] STEP4 = 4;
+  localparam [WORD_BITS:0] STEP16 = 16;
+  localparam [WORD_BITS:0] STEP17 = 17;
+  localparam [WORD_BITS:0] STEP1 = 1;
+
+  function automatic [WORD_BITS:0] pattern_next;
+    input [WORD_BITS:0] from;
+    reg [WORD_BITS:0] block4;
+    reg [WORD_BITS:0] block16;
+    begin
+      block4 = {from[WORD_BITS:2], 2'b00};
+      block16 = {from[WORD_BITS:4], 4'b0000};
+      pattern_next = from;
+      if (cfg_levels == 3'd4) begin
+        case (phase_reg)
+          3'd2: if (from[3:0] != 4'd0) pattern_next = block16 + STEP16;
+          3'd3: begin
+            if (from[3:0] == 4'd0) pattern_next = from + STEP1;
+            else if (from[3:2] != 2'b00) pattern_next = block16 + STEP17;
+          end
+          default: if (from[3:2] == 2'b00) pattern_next = block16 + STEP4;
+        endcase
+      end else if (cfg_levels == 3'd3) begin
+        if (phase_reg == 3'd2) begin
+          if (from[1:0] != 2'd0) pattern_next = block4 + STEP4;
+        end else if (from[1:0] == 2'd0) begin
+          pattern_next = from + STEP1;
+        end
+      end
+    end
+  endfunction
+
+  // next word of the level phase after a word of the phase
+  function automatic [WORD_BITS:0] pattern_after;
+    input [WORD_BITS:0] word;
+    reg [4:0] distance;
+    begin
+      distance = 5'd1;
+      if (cfg_levels == 3'd4) begin
+        case (phase_reg)
+          3'd2: distance = 5'd16;
+          3'd3: if (word[1:0] == 2'd3) distance = 5'd14;
+          default: if (word[3:0] == 4'd15) distance = 5'd5;
+        endcase
+      end else if (cfg_levels == 3'd3) begin
+        if (phase_reg == 3'd2) distance = 5'd4;
+        else if (word[1:0] == 2'd3) distance = 5'd2;
+      end
+      pattern_after = word + {{(WORD_BITS - 4) {1'b0}}, distance};
+    end
+  endfunction
+
+  // Past the first word that an undecided split can still activate (the limit), words are taken only
+  // while none is skipped, because a skipped word may gain work later. The word that may be taken there
+  // is the next one of the phase after both the last word issued and the limit. Each candidate looks up
+  // its own summary bit so that the lookup does not wait for the comparison.
+  wire held = step_reg && level_phase && limit_valid;
+  wire [WORD_BITS:0] next_from_pos = after_reg ? pattern_after(pos_reg) : pattern_next(pos_reg);
+  wire [WORD_BITS:0] next_from_limit = pattern_next(limit);
+  wire limit_ahead = (next_from_limit > next_from_pos);
+  wire work_from_pos = (next_from_pos < range_end) && bitmap[next_from_pos[WORD_BITS-1:0]];
+  wire work_from_limit = (next_from_limit < range_end) && bitmap[next_from_limit[WORD_BITS-1:0]];
+  wire next_has_work = limit_ahead ? work_from_limit : work_from_pos;
 
   // phases with work, per sub-stream
   // Refinement work follows significance, which is never cleared. A level phase of the sorting step
@@ -277,66 +394,111 @@ module icu_dec_visit #(
     end
   endfunction
 
+  // both targets come from registers, and the issue of this clock only picks one
   wire [3:0] start_target = first_with_work({1'b0, PHASE_ROOT}, 1'b0);
-  wire [3:0] advance_target = first_with_work(successor({step_reg, phase_reg}), phase_issued_reg || issue || skip);
+  wire [3:0] pending_target = first_with_work(successor({step_reg, phase_reg}), 1'b1);
+  wire [3:0] idle_target = first_with_work(successor({step_reg, phase_reg}), 1'b0);
+  wire [3:0] advance_target = (phase_issued_reg || issue) ? pending_target : idle_target;
   wire next_step = advance_target[3];
   wire [2:0] next_phase = advance_target[2:0];
   wire next_level = (next_phase >= PHASE_LEVEL1) && (next_phase != PHASE_END);
   wire start_level = (start_target[2:0] >= PHASE_LEVEL1) && (start_target[2:0] != PHASE_END);
 
-  wire searching = running_reg && (phase_reg != PHASE_END);
-  // the phase is left with its last word, or at once when it has none
-  wire allowed = !hold_phase || ({1'b0, found_addr} < limit) || ({1'b0, found_addr} == next_pos);
-  assign issue = searching && credit && found && allowed;
-  wire advance = searching && !hold_phase && (!found || (issue && !more));
+  // The limit arrives registered and was computed for the phase searched in the clock before, so a
+  // sorting level phase waits one clock after it is entered.
+  wire settling = settle_reg && step_reg && level_phase;
+  wire searching = running_reg && (phase_reg != PHASE_END) && !settling;
+  assign issue = searching && credit && found && (!held || below_limit || next_has_work);
+  wire advance = searching && !held && (!found || (issue && !more));
+
+  // an activated word that was never written goes to the queue without a table read
+  assign fast_take = issue && fast_valid && step_reg && (phase_reg == fast_phase) && (found_addr == fast_addr) &&
+      !state_written_reg[fast_addr];
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       running_reg <= 1'b0;
       phase_reg <= PHASE_END;
       step_reg <= 1'b0;
-      issue_valid_reg <= 1'b0;
+      after_reg <= 1'b0;
+      settle_reg <= 1'b0;
+      pick_valid_reg <= 1'b0;
     end else if (start) begin
       running_reg <= 1'b1;
       step_reg <= start_target[3];
       phase_reg <= start_target[2:0];
       pos_reg <= start_level ? {1'b0, state_base} : {1'b0, group_base};
-      issue_valid_reg <= 1'b0;
+      after_reg <= 1'b0;
+      settle_reg <= 1'b1;
+      pick_valid_reg <= 1'b0;
     end else begin
-      issue_valid_reg <= issue;
-      if (skip) begin
-        pos_reg <= next_pos + 1'b1;
-      end else if (advance) begin
+      pick_valid_reg <= issue && !fast_take;
+      settle_reg <= advance;
+      if (advance) begin
         step_reg  <= next_step;
         phase_reg <= next_phase;
         pos_reg   <= next_level ? {1'b0, state_base} : {1'b0, group_base};
+        after_reg <= 1'b0;
       end else if (issue) begin
-        pos_reg <= {1'b0, found_addr} + 1'b1;
+        pos_reg   <= {1'b0, found_addr};
+        after_reg <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (!rst_n || start || (advance && !skip)) begin
+    if (!rst_n || start || advance) begin
       phase_issued_reg <= 1'b0;
-    end else if (issue || skip) begin
+    end else if (issue) begin
       phase_issued_reg <= 1'b1;
     end
   end
 
+  // pick stage: the word taken, before its block and group word are known
+  reg [WORD_BITS-1:0] pick_addr_reg;
   always @(posedge clk) begin
     if (issue) begin
-      issue_step_reg  <= step_reg;
-      issue_phase_reg <= phase_reg;
-      issue_addr_reg  <= found_addr;
-      issue_group_reg <= found_group;
-      issue_block_reg <= found_block_wide[BLOCK_BITS-1:0];
+      pick_step_reg  <= step_reg;
+      pick_phase_reg <= phase_reg;
+      pick_addr_reg  <= found_addr;
     end
   end
 
-  assign issue_now = issue;
-  assign next_word = next_pos;
-  assign next_written = state_written_reg[next_pos[WORD_BITS-1:0]];
+  // block of the word taken, and the group word above it
+  wire pick_level = (pick_phase_reg >= PHASE_LEVEL1);
+  wire [WORD_BITS-1:0] state_offset = pick_addr_reg - state_base;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WORD_BITS-1:0] group_offset = pick_addr_reg - group_base;
+  // a group word covers four blocks, so its first block needs two bits more than the word index
+  wire [WORD_BITS-1:0] level_block = state_offset >> block_shift;
+  wire [WORD_BITS-1:0] pick_group = pick_level ? (group_base + (level_block >> 2)) : pick_addr_reg;
+  wire [WIDE_BITS-1:0] pick_block_wide = pick_level ? {{(WIDE_BITS - WORD_BITS) {1'b0}}, level_block} :
+      {{(WIDE_BITS - WORD_BITS - 2) {1'b0}}, group_offset, 2'b00};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The first word a picked word can activate is in its own block, or for a group word in a member
+  // block that is not known yet, so the start of the part stands for it.
+  wire [WORD_BITS:0] block_mask = {(WORD_BITS + 1) {1'b1}} << block_shift;
+  assign pick_front = pick_level ? ({1'b0, pick_addr_reg} & block_mask) : {1'b0, state_base};
+
+  always @(posedge clk) begin
+    if (!rst_n || abort || start) begin
+      issue_valid_reg <= 1'b0;
+    end else begin
+      issue_valid_reg <= pick_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick_valid_reg) begin
+      issue_step_reg  <= pick_step_reg;
+      issue_phase_reg <= pick_phase_reg;
+      issue_addr_reg  <= pick_addr_reg;
+      issue_group_reg <= pick_group;
+      issue_block_reg <= pick_block_wide[BLOCK_BITS-1:0];
+    end
+  end
+
   assign finished = running_reg && (phase_reg == PHASE_END);
   assign sorting = step_reg;
   assign phase = phase_reg;

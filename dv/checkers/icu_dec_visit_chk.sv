@@ -13,6 +13,7 @@ module icu_dec_visit_chk #(
     input wire                  found,
     input wire [WORD_BITS-1:0]  found_addr,
     input wire [WORD_BITS:0]    pos_reg,
+    input wire                  after_reg,
     input wire [WORD_BITS:0]    range_end,
     input wire [WORDS-1:0]      bitmap,
     input wire [2:0]            phase_reg,
@@ -23,8 +24,13 @@ module icu_dec_visit_chk #(
     input wire [WORD_BITS-1:0]  group_base,
     input wire [WORD_BITS:0]    group_end,
     input wire [2:0]            cfg_levels,
-    input wire                  skip,
     input wire                  advance,
+    input wire                  held,
+    input wire                  below_limit,
+    input wire [WORD_BITS:0]    limit,
+    input wire                  fast_take,
+    input wire                  pick_valid_reg,
+    input wire                  issue_valid_reg,
     input wire [2:0]            next_phase,
     input wire                  next_step,
     input wire [3:0]            start_target,
@@ -36,7 +42,7 @@ module icu_dec_visit_chk #(
   // a word is issued only with room behind it, inside the window, and with work
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> credit);
   assert property (@(posedge clk) disable iff (!rst_n)
-                   searching && found |-> {1'b0, found_addr} >= pos_reg && {1'b0, found_addr} < range_end);
+                   searching && found |-> {1'b0, found_addr} >= pos_reg + after_reg && {1'b0, found_addr} < range_end);
   assert property (@(posedge clk) disable iff (!rst_n) searching && found |-> bitmap[found_addr]);
   assert property (@(posedge clk) disable iff (!rst_n)
                    searching && found && level_phase |-> found_addr >= state_base && {1'b0, found_addr} < state_end);
@@ -97,11 +103,33 @@ module icu_dec_visit_chk #(
     passed_reg <= 1'b0;
     if (rst_n && !abort && start) begin
       passed_reg <= passed_with_work({1'b0, 3'd0}, start_target);
-    end else if (rst_n && !abort && advance && !skip) begin
+    end else if (rst_n && !abort && advance) begin
       passed_reg <= passed_with_work(after({step_reg, phase_reg}), {next_step, next_phase});
     end
   end
   assert property (@(posedge clk) disable iff (!rst_n) !passed_reg);
+
+  // past the limit only the next word of the phase is taken, so no word that may still gain work is passed
+  function automatic logic in_phase(input int word);
+    if (phase_reg < 3'd2) return 1'b1;
+    return level_of(word) == phase_reg;
+  endfunction
+
+  function automatic logic skips_word(input int from, input int to);
+    logic any = 1'b0;
+    for (int word = from; word < to; word++) begin
+      if (in_phase(word)) any = 1'b1;
+    end
+    return any;
+  endfunction
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   issue && held && !below_limit |->
+                   !skips_word((limit > pos_reg + after_reg) ? int'(limit) : int'(pos_reg + after_reg), int'(found_addr)));
+
+  // a word goes either to the table read or straight to the queue
+  assert property (@(posedge clk) disable iff (!rst_n || abort || start) issue && !fast_take |=> pick_valid_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || abort || start) pick_valid_reg |=> issue_valid_reg);
 
 endmodule
 

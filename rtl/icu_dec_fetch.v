@@ -33,10 +33,10 @@ module icu_dec_fetch #(
     output wire                  credit,
     output reg                   limit_valid_reg,
     output reg  [   WORD_BITS:0] limit_reg,
-    output wire                  fast_valid,
-    output reg  [           2:0] fast_phase_reg,
-    output reg  [ WORD_BITS-1:0] fast_addr_reg,
-    input  wire                  fast_take,
+    input  wire                  search_wait,
+    input  wire [ WORD_BITS-1:0] search_wait_addr,
+    input  wire                  search_wait_written,
+    output wire                  skip,
 
     input wire                  decide_active,
     input wire                  decide_done,
@@ -212,49 +212,17 @@ module icu_dec_fetch #(
     end
   end
 
-  // a child word activated in the last clock was never written, so when the search takes it next
-  // it is queued with every entry TYPE_A instead of being read
-  reg fast_pending_reg;
-  reg fast_member_reg;
-  reg [WORD_BITS-1:0] fast_group_reg;
-  reg [BLOCK_BITS-1:0] fast_block_reg;
-  reg [DATA_BITS-1:0] fast_word_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || abort) begin
-      fast_pending_reg <= 1'b0;
-    end else begin
-      fast_pending_reg <= child_en || members_en;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (child_en || members_en) begin
-      fast_member_reg <= members_en;
-      fast_phase_reg  <= decide_phase + 3'd1;
-      fast_addr_reg   <= members_en ? members_addr : child_addr;
-      fast_group_reg  <= write_addr;
-      fast_block_reg  <= decide_block;
-      fast_word_reg   <= write_word;
-    end
-  end
-
-  assign fast_valid = fast_pending_reg && !pick_valid && !issue_valid && !f2_valid_reg &&
-      (queue_count_reg != QUEUE_DEPTH);
+  // a child word activated where the search waits is never written yet, so it is
+  // queued at once with every entry TYPE_A instead of being read
+  wire fast_room = search_wait && !search_wait_written && (search_phase == decide_phase + 3'd1) && !pick_valid &&
+      !issue_valid && !f2_valid_reg && (queue_count_reg != QUEUE_DEPTH);
+  wire member_fast = members_en && fast_room && (members_addr == search_wait_addr);
+  assign skip = (child_en && fast_room && (child_addr == search_wait_addr)) || member_fast;
   wire [ENTRY_BITS-1:0] child_entry = {
-    1'b1,
-    fast_phase_reg,
-    fast_addr_reg,
-    fast_group_reg,
-    fast_block_reg,
-    fast_member_reg,
-    fast_word_reg,
-    1'b0,
-    {DATA_BITS{1'b0}}
+    1'b1, search_phase, search_wait_addr, write_addr, decide_block, member_fast, write_word, 1'b0, {DATA_BITS{1'b0}}
   };
-  wire [ENTRY_BITS-1:0] child_live = snoop(child_entry, write_en, write_group, write_addr, write_word);
-  wire in_valid = f2_valid_reg || fast_take;
-  wire [ENTRY_BITS-1:0] in_entry = f2_valid_reg ? f2_live : child_live;
+  wire in_valid = f2_valid_reg || skip;
+  wire [ENTRY_BITS-1:0] in_entry = f2_valid_reg ? f2_live : child_entry;
 
   wire queue_any = (queue_count_reg != {COUNT_BITS{1'b0}});
   wire next_valid = queue_any || in_valid;

@@ -191,10 +191,10 @@ module icu_dec_lane #(
   wire fetch_sorting;
   wire [2:0] fetch_phase;
   wire fetch_credit;
-  wire fast_valid;
-  wire [2:0] fast_phase;
-  wire [WORD_BITS-1:0] fast_addr;
-  wire fast_take;
+  wire child_fast;
+  wire wait_valid;
+  wire [WORD_BITS-1:0] wait_addr;
+  wire wait_written;
   wire pick_valid;
   wire pick_step;
   wire [2:0] pick_phase;
@@ -257,10 +257,10 @@ module icu_dec_lane #(
       .credit             (fetch_credit),
       .limit_valid        (limit_valid),
       .limit              (limit),
-      .fast_valid         (fast_valid),
-      .fast_phase         (fast_phase),
-      .fast_addr          (fast_addr),
-      .fast_take          (fast_take),
+      .skip               (child_fast),
+      .wait_valid_reg     (wait_valid),
+      .wait_addr_reg      (wait_addr),
+      .wait_written       (wait_written),
       .pick_valid_reg     (pick_valid),
       .pick_step_reg      (pick_step),
       .pick_phase_reg     (pick_phase),
@@ -335,10 +335,10 @@ module icu_dec_lane #(
       .credit             (fetch_credit),
       .limit_valid_reg    (limit_valid),
       .limit_reg          (limit),
-      .fast_valid         (fast_valid),
-      .fast_phase_reg     (fast_phase),
-      .fast_addr_reg      (fast_addr),
-      .fast_take          (fast_take),
+      .search_wait        (wait_valid),
+      .search_wait_addr   (wait_addr),
+      .search_wait_written(wait_written),
+      .skip               (child_fast),
       .decide_active      (dec_active),
       .decide_done        (visit_done),
       .decide_step        (dec_step),

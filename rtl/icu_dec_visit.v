@@ -23,10 +23,10 @@ module icu_dec_visit #(
     input  wire                 credit,
     input  wire                 limit_valid,
     input  wire [  WORD_BITS:0] limit,
-    input  wire                 fast_valid,
-    input  wire [          2:0] fast_phase,
-    input  wire [WORD_BITS-1:0] fast_addr,
-    output wire                 fast_take,
+    input  wire                 skip,
+    output reg                  wait_valid_reg,
+    output reg  [WORD_BITS-1:0] wait_addr_reg,
+    output wire                 wait_written,
 
     output reg                pick_valid_reg,
     output reg                pick_step_reg,
@@ -319,6 +319,7 @@ module icu_dec_visit #(
   wire work_from_pos = (next_from_pos < range_end) && bitmap[next_from_pos[WORD_BITS-1:0]];
   wire work_from_limit = (next_from_limit < range_end) && bitmap[next_from_limit[WORD_BITS-1:0]];
   wire next_has_work = limit_ahead ? work_from_limit : work_from_pos;
+  wire [WORD_BITS:0] next_pos = limit_ahead ? next_from_limit : next_from_pos;
 
   // phases with work, per sub-stream
   // Refinement work follows significance, which is never cleared. A level phase of the sorting step
@@ -398,7 +399,7 @@ module icu_dec_visit #(
   wire [3:0] start_target = first_with_work({1'b0, PHASE_ROOT}, 1'b0);
   wire [3:0] pending_target = first_with_work(successor({step_reg, phase_reg}), 1'b1);
   wire [3:0] idle_target = first_with_work(successor({step_reg, phase_reg}), 1'b0);
-  wire [3:0] advance_target = (phase_issued_reg || issue) ? pending_target : idle_target;
+  wire [3:0] advance_target = (phase_issued_reg || issue || skip) ? pending_target : idle_target;
   wire next_step = advance_target[3];
   wire [2:0] next_phase = advance_target[2:0];
   wire next_level = (next_phase >= PHASE_LEVEL1) && (next_phase != PHASE_END);
@@ -411,9 +412,23 @@ module icu_dec_visit #(
   assign issue = searching && credit && found && (!held || below_limit || next_has_work);
   wire advance = searching && !held && (!found || (issue && !more));
 
-  // an activated word that was never written goes to the queue without a table read
-  assign fast_take = issue && fast_valid && step_reg && (phase_reg == fast_phase) && (found_addr == fast_addr) &&
-      !state_written_reg[fast_addr];
+  // The word the search waits at is registered, so that a split activating it in the next clock can
+  // queue it at once with every entry TYPE_A instead of a table read. The limit of that clock was
+  // computed before the split, so it cannot have passed the word, and the search takes nothing then.
+  wire waiting = searching && held && !issue && !below_limit && !next_has_work && (next_pos < range_end);
+  assign wait_written = state_written_reg[wait_addr_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n || abort || start) begin
+      wait_valid_reg <= 1'b0;
+    end else begin
+      wait_valid_reg <= waiting && !skip;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (waiting) wait_addr_reg <= next_pos[WORD_BITS-1:0];
+  end
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -432,9 +447,12 @@ module icu_dec_visit #(
       settle_reg <= 1'b1;
       pick_valid_reg <= 1'b0;
     end else begin
-      pick_valid_reg <= issue && !fast_take;
+      pick_valid_reg <= issue;
       settle_reg <= advance;
-      if (advance) begin
+      if (skip) begin
+        pos_reg   <= {1'b0, wait_addr_reg};
+        after_reg <= 1'b1;
+      end else if (advance) begin
         step_reg  <= next_step;
         phase_reg <= next_phase;
         pos_reg   <= next_level ? {1'b0, state_base} : {1'b0, group_base};
@@ -449,7 +467,7 @@ module icu_dec_visit #(
   always @(posedge clk) begin
     if (!rst_n || start || advance) begin
       phase_issued_reg <= 1'b0;
-    end else if (issue) begin
+    end else if (issue || skip) begin
       phase_issued_reg <= 1'b1;
     end
   end

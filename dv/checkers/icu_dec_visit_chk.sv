@@ -28,7 +28,8 @@ module icu_dec_visit_chk #(
     input wire                  held,
     input wire                  below_limit,
     input wire [WORD_BITS:0]    limit,
-    input wire                  fast_take,
+    input wire                  skip,
+    input wire                  wait_valid_reg,
     input wire                  pick_valid_reg,
     input wire                  issue_valid_reg,
     input wire [2:0]            next_phase,
@@ -127,8 +128,9 @@ module icu_dec_visit_chk #(
                    issue && held && !below_limit |->
                    !skips_word((limit > pos_reg + after_reg) ? int'(limit) : int'(pos_reg + after_reg), int'(found_addr)));
 
-  // a word goes either to the table read or straight to the queue
-  assert property (@(posedge clk) disable iff (!rst_n || abort || start) issue && !fast_take |=> pick_valid_reg);
+  // a word goes either to the table read or, when the search waits at it, straight to the queue
+  assert property (@(posedge clk) disable iff (!rst_n || abort || start) issue |=> pick_valid_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) skip |-> wait_valid_reg && !issue && !advance);
   assert property (@(posedge clk) disable iff (!rst_n || abort || start) pick_valid_reg |=> issue_valid_reg);
 
 endmodule

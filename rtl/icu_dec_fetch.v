@@ -12,31 +12,31 @@ module icu_dec_fetch #(
     input wire run,
 
     input wire [WORD_BITS-1:0] state_base,
+    input wire [WORD_BITS-1:0] group_base,
     input wire [          3:0] block_shift,
     input wire [WORD_BITS-1:0] group_last,
     input wire [          3:0] last_members,
 
-    input  wire                  pick_valid,
-    input  wire                  pick_step,
-    input  wire [           2:0] pick_phase,
-    input  wire [   WORD_BITS:0] pick_front,
-    input  wire                  issue_valid,
-    input  wire                  issue_step,
-    input  wire [           2:0] issue_phase,
-    input  wire [ WORD_BITS-1:0] issue_addr,
-    input  wire [ WORD_BITS-1:0] issue_group,
-    input  wire [BLOCK_BITS-1:0] issue_block,
-    input  wire                  issue_state_written,
-    input  wire                  issue_group_written,
-    input  wire                  search_sorting,
-    input  wire [           2:0] search_phase,
-    output wire                  credit,
-    output reg                   limit_valid_reg,
-    output reg  [   WORD_BITS:0] limit_reg,
-    input  wire                  search_wait,
-    input  wire [ WORD_BITS-1:0] search_wait_addr,
-    input  wire                  search_wait_written,
-    output wire                  skip,
+    input  wire                 pick_valid,
+    input  wire                 pick_step,
+    input  wire [          2:0] pick_phase,
+    input  wire [  WORD_BITS:0] pick_front,
+    input  wire                 issue_valid,
+    input  wire                 issue_step,
+    input  wire [          2:0] issue_phase,
+    input  wire [WORD_BITS-1:0] issue_addr,
+    input  wire [WORD_BITS-1:0] issue_group,
+    input  wire                 issue_state_written,
+    input  wire                 issue_group_written,
+    input  wire                 search_sorting,
+    input  wire [          2:0] search_phase,
+    output wire                 credit,
+    output reg                  limit_valid_reg,
+    output reg  [  WORD_BITS:0] limit_reg,
+    input  wire                 search_wait,
+    input  wire [WORD_BITS-1:0] search_wait_addr,
+    input  wire                 search_wait_written,
+    output wire                 skip,
 
     input wire                  decide_active,
     input wire                  decide_done,
@@ -156,6 +156,18 @@ module icu_dec_fetch #(
     end
   end
 
+  // block of the word read; a group word covers four blocks, so its first block needs two bits more
+  // than the word index
+  localparam WIDE_BITS = WORD_BITS + BLOCK_BITS + 1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WORD_BITS-1:0] state_offset = issue_addr - state_base;
+  wire [WORD_BITS-1:0] group_offset = issue_addr - group_base;
+  wire [WORD_BITS-1:0] level_block = state_offset >> block_shift;
+  wire [WIDE_BITS-1:0] issue_block_wide = f1_reads_state ? {{(WIDE_BITS - WORD_BITS) {1'b0}}, level_block} :
+      {{(WIDE_BITS - WORD_BITS - 2) {1'b0}}, group_offset, 2'b00};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BLOCK_BITS-1:0] issue_block = issue_block_wide[BLOCK_BITS-1:0];
+
   always @(posedge clk) begin
     f2_meta_reg <= {issue_step, issue_phase, issue_addr, issue_group, issue_block};
     f2_state_written_reg <= issue_state_written;
@@ -265,10 +277,6 @@ module icu_dec_fetch #(
   always @(*) begin
     frontier_valid = 1'b0;
     frontier_block = {BLOCK_BITS{1'b0}};
-    if (issue_valid && issue_step && (issue_phase == prior_phase)) begin
-      frontier_valid = 1'b1;
-      frontier_block = issue_block;
-    end
     if (f2_valid_reg && f2_entry[ENTRY_BITS-1] && (f2_entry[ENTRY_BITS-2-:3] == prior_phase)) begin
       frontier_valid = 1'b1;
       frontier_block = f2_entry[ENTRY_BITS-META_BITS+BLOCK_BITS-1-:BLOCK_BITS];
@@ -282,7 +290,6 @@ module icu_dec_fetch #(
     end
   end
 
-  localparam WIDE_BITS = WORD_BITS + BLOCK_BITS + 1;
   // only the low bits of the sum are kept
   /* verilator lint_off UNUSEDSIGNAL */
   wire [WIDE_BITS-1:0] frontier_wide = {{(WIDE_BITS - WORD_BITS) {1'b0}}, state_base} +
@@ -290,12 +297,17 @@ module icu_dec_fetch #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [WORD_BITS:0] frontier_limit = frontier_wide[WORD_BITS:0];
 
-  // the word in the pick stage is the newest, so it only counts when nothing older does or when it
-  // stands for the whole part
+  // Words in the pick and read stages are newer, so they count only when nothing older does. Their
+  // block is not known yet, so a level word stands for the start of its own block and a group word
+  // for the start of the part.
+  wire [WORD_BITS:0] block_mask = {(WORD_BITS + 1) {1'b1}} << block_shift;
+  wire issue_prior = issue_valid && issue_step && (issue_phase == prior_phase);
   wire pick_prior = pick_valid && pick_step && (pick_phase == prior_phase);
-  wire pick_first = pick_prior && (!frontier_valid || (pick_phase == PHASE_GROUP));
-  wire queue_open = frontier_valid || pick_prior;
-  wire [WORD_BITS:0] queue_limit = pick_first ? pick_front : frontier_limit;
+  wire issue_group_prior = issue_prior && (issue_phase <= PHASE_GROUP);
+  wire [WORD_BITS:0] early_limit = issue_prior ? ({1'b0, issue_addr} & block_mask) : pick_front;
+  wire queue_open = frontier_valid || issue_prior || pick_prior;
+  wire [WORD_BITS:0] queue_limit = issue_group_prior ? {1'b0, state_base} :
+      frontier_valid ? frontier_limit : early_limit;
   wire decide_open = decide_active && decide_step && (decide_phase == prior_phase) && open_valid;
 
   // the limit is registered, which only delays it, because inside one phase it never moves back

@@ -208,7 +208,6 @@ module icu_dec_lane #(
   wire [2:0] f1_phase;
   wire [WORD_BITS-1:0] f1_addr;
   wire [WORD_BITS-1:0] f1_group;
-  wire [BLOCK_BITS-1:0] f1_block;
   wire f1_state_written;
   wire f1_group_written;
   wire stop;
@@ -236,9 +235,8 @@ module icu_dec_lane #(
   wire [3:0] members_mask;
 
   icu_dec_visit #(
-      .WORDS     (WORDS),
-      .WORD_BITS (WORD_BITS),
-      .BLOCK_BITS(BLOCK_BITS)
+      .WORDS    (WORDS),
+      .WORD_BITS(WORD_BITS)
   ) u_visit (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -270,7 +268,6 @@ module icu_dec_lane #(
       .issue_phase_reg    (f1_phase),
       .issue_addr_reg     (f1_addr),
       .issue_group_reg    (f1_group),
-      .issue_block_reg    (f1_block),
       .issue_state_written(f1_state_written),
       .issue_group_written(f1_group_written),
       .state_update_en    (dec_write_en && !dec_group),
@@ -315,6 +312,7 @@ module icu_dec_lane #(
       .abort              (pipe_abort),
       .run                (fetch_run),
       .state_base         (state_base_reg),
+      .group_base         (group_base_reg),
       .block_shift        (block_shift),
       .group_last         (group_last_reg),
       .last_members       (last_members_reg),
@@ -327,7 +325,6 @@ module icu_dec_lane #(
       .issue_phase        (f1_phase),
       .issue_addr         (f1_addr),
       .issue_group        (f1_group),
-      .issue_block        (f1_block),
       .issue_state_written(f1_state_written),
       .issue_group_written(f1_group_written),
       .search_sorting     (fetch_sorting),

@@ -1,7 +1,6 @@
 module icu_dec_visit #(
     parameter WORDS = 1024,
-    parameter WORD_BITS = $clog2(WORDS),
-    parameter BLOCK_BITS = 13
+    parameter WORD_BITS = $clog2(WORDS)
 ) (
     input wire clk,
     input wire rst_n,
@@ -33,14 +32,13 @@ module icu_dec_visit #(
     output reg  [        2:0] pick_phase_reg,
     output wire [WORD_BITS:0] pick_front,
 
-    output reg                   issue_valid_reg,
-    output reg                   issue_step_reg,
-    output reg  [           2:0] issue_phase_reg,
-    output reg  [ WORD_BITS-1:0] issue_addr_reg,
-    output reg  [ WORD_BITS-1:0] issue_group_reg,
-    output reg  [BLOCK_BITS-1:0] issue_block_reg,
-    output wire                  issue_state_written,
-    output wire                  issue_group_written,
+    output reg                  issue_valid_reg,
+    output reg                  issue_step_reg,
+    output reg  [          2:0] issue_phase_reg,
+    output reg  [WORD_BITS-1:0] issue_addr_reg,
+    output reg  [WORD_BITS-1:0] issue_group_reg,
+    output wire                 issue_state_written,
+    output wire                 issue_group_written,
 
     input wire                 state_update_en,
     input wire [          2:0] state_update_phase,
@@ -69,7 +67,6 @@ module icu_dec_visit #(
   localparam COL_BITS = $clog2(ROW_BITS);
   localparam ROWS = WORDS / ROW_BITS;
   localparam ROW_INDEX_BITS = WORD_BITS + 1 - COL_BITS;
-  localparam WIDE_BITS = WORD_BITS + BLOCK_BITS + 1;
 
   reg running_reg;
   reg step_reg;
@@ -409,7 +406,12 @@ module icu_dec_visit #(
   // sorting level phase waits one clock after it is entered.
   wire settling = settle_reg && step_reg && level_phase;
   wire searching = running_reg && (phase_reg != PHASE_END) && !settling;
-  assign issue = searching && credit && found && (!held || below_limit || next_has_work);
+
+  // only a level-1 word needs the pick stage, for its group word, and a word that bypasses the stage
+  // waits while it is occupied so that words stay in order
+  wire needs_pick = (phase_reg == PHASE_LEVEL1);
+  wire order_free = !pick_valid_reg || needs_pick;
+  assign issue = searching && credit && order_free && found && (!held || below_limit || next_has_work);
   wire advance = searching && !held && (!found || (issue && !more));
 
   // The word the search waits at is registered, so that a split activating it in the next clock can
@@ -447,7 +449,7 @@ module icu_dec_visit #(
       settle_reg <= 1'b1;
       pick_valid_reg <= 1'b0;
     end else begin
-      pick_valid_reg <= issue;
+      pick_valid_reg <= issue && needs_pick;
       settle_reg <= advance;
       if (skip) begin
         pos_reg   <= {1'b0, wait_addr_reg};
@@ -472,48 +474,45 @@ module icu_dec_visit #(
     end
   end
 
-  // pick stage: the word taken, before its block and group word are known
+  // pick stage: a level-1 word, before its group word is known
   reg [WORD_BITS-1:0] pick_addr_reg;
   always @(posedge clk) begin
-    if (issue) begin
+    if (issue && needs_pick) begin
       pick_step_reg  <= step_reg;
       pick_phase_reg <= phase_reg;
       pick_addr_reg  <= found_addr;
     end
   end
 
-  // block of the word taken, and the group word above it
-  wire pick_level = (pick_phase_reg >= PHASE_LEVEL1);
+  // a group word covers four blocks
   wire [WORD_BITS-1:0] state_offset = pick_addr_reg - state_base;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [WORD_BITS-1:0] group_offset = pick_addr_reg - group_base;
-  // a group word covers four blocks, so its first block needs two bits more than the word index
   wire [WORD_BITS-1:0] level_block = state_offset >> block_shift;
-  wire [WORD_BITS-1:0] pick_group = pick_level ? (group_base + (level_block >> 2)) : pick_addr_reg;
-  wire [WIDE_BITS-1:0] pick_block_wide = pick_level ? {{(WIDE_BITS - WORD_BITS) {1'b0}}, level_block} :
-      {{(WIDE_BITS - WORD_BITS - 2) {1'b0}}, group_offset, 2'b00};
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WORD_BITS-1:0] pick_group = group_base + (level_block >> 2);
 
-  // The first word a picked word can activate is in its own block, or for a group word in a member
-  // block that is not known yet, so the start of the part stands for it.
-  wire [WORD_BITS:0] block_mask = {(WORD_BITS + 1) {1'b1}} << block_shift;
-  assign pick_front = pick_level ? ({1'b0, pick_addr_reg} & block_mask) : {1'b0, state_base};
+  // the first word a picked word can activate is in its own block
+  wire [  WORD_BITS:0] block_mask = {(WORD_BITS + 1) {1'b1}} << block_shift;
+  assign pick_front = {1'b0, pick_addr_reg} & block_mask;
 
   always @(posedge clk) begin
     if (!rst_n || abort || start) begin
       issue_valid_reg <= 1'b0;
     end else begin
-      issue_valid_reg <= pick_valid_reg;
+      issue_valid_reg <= pick_valid_reg || (issue && !needs_pick);
     end
   end
 
+  // a root or group word is its own group word, and a word below level 1 reads no group word
   always @(posedge clk) begin
     if (pick_valid_reg) begin
       issue_step_reg  <= pick_step_reg;
       issue_phase_reg <= pick_phase_reg;
       issue_addr_reg  <= pick_addr_reg;
       issue_group_reg <= pick_group;
-      issue_block_reg <= pick_block_wide[BLOCK_BITS-1:0];
+    end else if (issue) begin
+      issue_step_reg  <= step_reg;
+      issue_phase_reg <= phase_reg;
+      issue_addr_reg  <= found_addr;
+      issue_group_reg <= found_addr;
     end
   end
 

@@ -1,7 +1,6 @@
 module icu_dec_visit_chk #(
     parameter WORDS = 1024,
-    parameter WORD_BITS = 10,
-    parameter BLOCK_BITS = 13
+    parameter WORD_BITS = 10
 ) (
     input wire                  clk,
     input wire                  rst_n,
@@ -129,14 +128,15 @@ module icu_dec_visit_chk #(
                    !skips_word((limit > pos_reg + after_reg) ? int'(limit) : int'(pos_reg + after_reg), int'(found_addr)));
 
   // a word goes either to the table read or, when the search waits at it, straight to the queue
-  assert property (@(posedge clk) disable iff (!rst_n || abort || start) issue |=> pick_valid_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || abort || start)
+                   issue |=> (($past(phase_reg) == 3'd2) ? pick_valid_reg : issue_valid_reg));
+  assert property (@(posedge clk) disable iff (!rst_n) issue && pick_valid_reg |-> phase_reg == 3'd2);
   assert property (@(posedge clk) disable iff (!rst_n) skip |-> wait_valid_reg && !issue && !advance);
   assert property (@(posedge clk) disable iff (!rst_n || abort || start) pick_valid_reg |=> issue_valid_reg);
 
 endmodule
 
 bind icu_dec_visit icu_dec_visit_chk #(
-    .WORDS     (WORDS),
-    .WORD_BITS (WORD_BITS),
-    .BLOCK_BITS(BLOCK_BITS)
+    .WORDS    (WORDS),
+    .WORD_BITS(WORD_BITS)
 ) u_dec_visit_chk (.*);

@@ -191,20 +191,23 @@ module icu_dec_lane #(
   wire fetch_sorting;
   wire [2:0] fetch_phase;
   wire fetch_credit;
-  wire fetch_issue;
-  wire [WORD_BITS:0] fetch_next;
-  wire fetch_next_written;
+  wire child_fast;
+  wire wait_valid;
+  wire [WORD_BITS-1:0] wait_addr;
+  wire wait_written;
+  wire pick_valid;
+  wire pick_step;
+  wire [2:0] pick_phase;
+  wire [WORD_BITS:0] pick_front;
   wire open_valid;
   wire [WORD_BITS-1:0] open_addr;
   wire limit_valid;
   wire [WORD_BITS:0] limit;
-  wire child_fast;
   wire f1_valid;
   wire f1_step;
   wire [2:0] f1_phase;
   wire [WORD_BITS-1:0] f1_addr;
   wire [WORD_BITS-1:0] f1_group;
-  wire [BLOCK_BITS-1:0] f1_block;
   wire f1_state_written;
   wire f1_group_written;
   wire stop;
@@ -232,9 +235,8 @@ module icu_dec_lane #(
   wire [3:0] members_mask;
 
   icu_dec_visit #(
-      .WORDS     (WORDS),
-      .WORD_BITS (WORD_BITS),
-      .BLOCK_BITS(BLOCK_BITS)
+      .WORDS    (WORDS),
+      .WORD_BITS(WORD_BITS)
   ) u_visit (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -251,18 +253,21 @@ module icu_dec_lane #(
       .sorting            (fetch_sorting),
       .phase              (fetch_phase),
       .credit             (fetch_credit),
-      .skip               (child_fast),
-      .issue_now          (fetch_issue),
-      .next_word          (fetch_next),
-      .next_written       (fetch_next_written),
       .limit_valid        (limit_valid),
       .limit              (limit),
+      .skip               (child_fast),
+      .wait_valid_reg     (wait_valid),
+      .wait_addr_reg      (wait_addr),
+      .wait_written       (wait_written),
+      .pick_valid_reg     (pick_valid),
+      .pick_step_reg      (pick_step),
+      .pick_phase_reg     (pick_phase),
+      .pick_front         (pick_front),
       .issue_valid_reg    (f1_valid),
       .issue_step_reg     (f1_step),
       .issue_phase_reg    (f1_phase),
       .issue_addr_reg     (f1_addr),
       .issue_group_reg    (f1_group),
-      .issue_block_reg    (f1_block),
       .issue_state_written(f1_state_written),
       .issue_group_written(f1_group_written),
       .state_update_en    (dec_write_en && !dec_group),
@@ -307,26 +312,30 @@ module icu_dec_lane #(
       .abort              (pipe_abort),
       .run                (fetch_run),
       .state_base         (state_base_reg),
+      .group_base         (group_base_reg),
       .block_shift        (block_shift),
       .group_last         (group_last_reg),
       .last_members       (last_members_reg),
+      .pick_valid         (pick_valid),
+      .pick_step          (pick_step),
+      .pick_phase         (pick_phase),
+      .pick_front         (pick_front),
       .issue_valid        (f1_valid),
       .issue_step         (f1_step),
       .issue_phase        (f1_phase),
       .issue_addr         (f1_addr),
       .issue_group        (f1_group),
-      .issue_block        (f1_block),
       .issue_state_written(f1_state_written),
       .issue_group_written(f1_group_written),
       .search_sorting     (fetch_sorting),
       .search_phase       (fetch_phase),
-      .search_issue       (fetch_issue),
-      .search_next        (fetch_next),
-      .search_next_written(fetch_next_written),
       .credit             (fetch_credit),
+      .limit_valid_reg    (limit_valid),
+      .limit_reg          (limit),
+      .search_wait        (wait_valid),
+      .search_wait_addr   (wait_addr),
+      .search_wait_written(wait_written),
       .skip               (child_fast),
-      .limit_valid        (limit_valid),
-      .limit              (limit),
       .decide_active      (dec_active),
       .decide_done        (visit_done),
       .decide_step        (dec_step),

@@ -635,7 +635,11 @@ def run_build(build, name, testcase, extra_env=None):
 
 
 RATE_GAPS = ("a group split activates member words whose state must be read from the table, so a clock is lost "
-             "behind a member word with one decision (small build, texture at 32 by 16, L = 2)")
+             "behind a member word with one decision (small build, texture at 32 by 16, L = 2), and the search "
+             "waits a clock at the start of a sorting level phase for its registered limit")
+
+SEARCH_GAPS = ("the search waits a clock at the start of a sorting level phase for its registered limit, and level-1 "
+               "words pass a pick stage, so parts lose 3 clocks at L = 3 and 6 at L = 4 (texture at 32 by 16)")
 
 
 NOISE_GAPS = ("the noise case (5/3, 8 bits per sample) loses 2 clocks in one part at L = 2 to 4 at 16 and 128 "
@@ -653,7 +657,7 @@ def test_dec_lane(build):
     run_build(build, f"dec_lane_{build}", TESTS)
 
 
-@pytest.mark.parametrize("build", rate_builds())
+@pytest.mark.parametrize("build", rate_builds(SEARCH_GAPS))
 def test_dec_lane_rate(build):
     run_build(build, f"dec_lane_{build}_rate", "decision_rate")
 

@@ -98,56 +98,61 @@ Unit rates, from the unit tests' own reports (`make test`, rates at full width f
 | Unit | Measured |
 |---|---|
 | encoder lane | decisions per clock of pass time on texture coded to plane 0, lane 0: 0.977 to 0.990 at 16 columns, 0.997 to 0.9987 at 128, 0.9995 to 0.9999 at full width (L = 1 to 4, both builds); the prescan adds 4 clocks per block at L = 2 to 4 and 1 at L = 1 |
-| decoder lane | decisions per clock in parts, texture at 2 bits per sample: 0.885 to 0.962 at 16 columns and 0.983 to 0.992 at 128 (L = 1 to 4, both builds), with a refill of 5 to 6 clocks per part; at full width no part loses a clock beyond the refill |
+| decoder lane | decisions per clock in parts, texture at 2 bits per sample: 0.871 to 0.958 at 16 columns and 0.981 to 0.992 at 128 (L = 1 to 4, both builds), with a refill of 5 to 8 clocks per part |
 | forward transform | input samples per clock at full rate: large build 1.99 (L = 1) and 1.60 (L = 4) at 16 columns, 1.999 and 1.609 at 128, 2.000 and 1.714 at 2048, counted up to the last input beat (49,221 cycles per segment at L = 4 up to the last output beat, about 1.33 samples per clock); small build 0.998 to 1.000 at L = 1 and 0.81 to 0.86 at L = 4 |
 | inverse transform | large build 1.039 to 1.575 at 16 columns, 1.516 to 1.838 at 128, 1.573 to 1.879 at 2048; small build 0.669 to 0.855 at 16 columns, 0.855 to 0.940 at 1024 (both filters alike) |
 | read DMA | 0.987 sample groups per clock at 100-cycle latency |
 
-`make synth` (`syn/run.sh design <build>`) first synthesizes the top with its fifteen units as black boxes, which gives the parameters of every unit instance. Each unit variant is then synthesized alone by the OpenROAD flow on ASAP7, two at a time, and timed by OpenSTA at the slow (WC) and fast (BC) corners at 480 MHz with `syn/constraint.sdc`. The unit netlists are linked under the top and timed as one design, because the whole top does not fit the machine's memory in one synthesis. Before placement the reset is not timed and high-fanout nets are buffered as placement would buffer them. `ICU_SYN_REUSE=1` keeps unit netlists whose sources have not changed.
+`make synth` (`syn/run.sh design <build>`) first synthesizes the top with its fifteen units as black boxes, which gives the parameters of every unit instance. Each unit variant is then synthesized alone by the OpenROAD flow on ASAP7, `ICU_SYN_JOBS` at a time (two by default), and timed by OpenSTA at the slow (WC) and fast (BC) corners at 480 MHz with `syn/constraint.sdc`. The unit netlists are linked under the top and timed as one design, because the whole top does not fit the machine's memory in one synthesis. Before placement the reset is not timed and high-fanout nets are buffered as placement would buffer them. ABC maps with the flow's area script: the speed script took 2 h 20 min on the small `icu_dec_front` alone and had not finished the large one after 2 h 21 min, where the area script takes under half an hour on an idle machine. `ICU_SYN_REUSE=1` keeps a unit netlist whose parameters, own sources (`syn/units.py sources`) and flow set-up are unchanged.
 
-Per-unit figures of `make synth` (cells, flip-flops, RAM macros and their bits, worst slack in ps at 480 MHz). They were taken on the design as it stood before the last changes to the coder lanes, the forward transform's input hold and the CRC-32, on both builds:
+`make synth` ran to the end on both builds on the design before the last changes to the CRC-32, the decoder lane's search, the encoder lane's search maps and the reconstruction store's written flags. Both builds miss their area budget and 480 MHz, so both runs report FAIL. The small build was run again with those changes, reusing the unchanged units; the rows marked * are from that run.
 
 | Unit (small build) | Cells | Flip-flops | Macros | Macro bits | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|
-| `icu_enc_lane` | 166,584 | 15,467 | 48 | 393,216 | 32.6 | -30.0 | 901.8 | -30.0 |
-| `icu_dec_front` (with the decoder lane) | 139,593 | 18,206 | 40 | 327,680 | -820.0 | 34.6 | 495.1 | 24.1 |
-| `icu_recon_store` | 107,020 | 16,801 | 256 | 2,097,152 | 522.4 | 29.5 | 1018.0 | 24.6 |
-| `icu_inv_dwt` | 100,901 | 18,563 | 82 | 614,720 | 459.4 | 20.9 | 1023.3 | 7.3 |
-| `icu_fwd_dwt` | 95,211 | 14,390 | 51 | 393,216 | 568.8 | 20.9 | 1254.6 | 11.2 |
-| `icu_write_dma` | 31,468 | 5,635 | 4 | 5,888 | 513.7 | -30.0 | 766.1 | -30.0 |
-| `icu_tree_writer` | 26,158 | 4,839 | 46 | 286,720 | 562.4 | 36.6 | 823.7 | 10.9 |
-| `icu_scheduler` | 25,336 | 3,279 | 0 | 0 | 470.5 | 26.0 | 809.4 | 23.6 |
-| `icu_read_dma` | 21,252 | 3,017 | 9 | 28,992 | 511.4 | 35.5 | 715.8 | 10.9 |
-| `icu_assembler` | 9,951 | 943 | 0 | 0 | -538.2 | 22.3 | 459.1 | 21.6 |
-| `icu_job_queue` | 9,217 | 1,842 | 0 | 0 | 62.3 | 2.6 | 465.4 | 12.1 |
-| `icu_coef_store` | 3,168 | 185 | 88 | 2,179,072 | 883.8 | 2.6 | 1153.3 | 11.1 |
-| `icu_regs` | 3,004 | 479 | 0 | 0 | 431.3 | 26.9 | 638.9 | 23.7 |
-| `icu_sample_pack` | 2,985 | 584 | 0 | 0 | 1040.2 | 43.1 | 1259.8 | 31.3 |
-| `icu_quality` | 1,740 | 183 | 0 | 0 | 806.7 | 35.5 | 820.0 | 27.3 |
-| top-level glue | 21 | 0 | 0 | 0 | | | | |
-| linked top | 743,609 | 104,413 | 624 | 6,326,656 | -820.1 | 23.3 | 714.6 | 10.9 |
+| `icu_enc_lane` * | 126,128 | 15,606 | 48 | 393,216 | 316.0 | -30.0 | 911.5 | -30.0 |
+| `icu_dec_front` (with the decoder lane) | 142,659 | 18,243 | 40 | 327,680 | -1955.0 | 35.7 | 141.3 | 11.8 |
+| `icu_inv_dwt` | 97,949 | 18,563 | 82 | 614,720 | 714.7 | 32.3 | 1077.7 | 1.5 |
+| `icu_fwd_dwt` | 97,884 | 14,393 | 51 | 393,216 | 831.4 | 37.6 | 1160.5 | 11.0 |
+| `icu_write_dma` | 31,173 | 5,635 | 4 | 5,888 | 725.9 | -30.0 | 781.5 | -30.0 |
+| `icu_tree_writer` | 27,478 | 4,839 | 46 | 286,720 | 474.5 | 31.6 | 823.7 | 10.9 |
+| `icu_scheduler` | 26,690 | 3,279 | 0 | 0 | 640.8 | 32.7 | 807.8 | 26.5 |
+| `icu_recon_store` * | 25,662 | 1,058 | 260 | 2,129,920 | 811.5 | -30.0 | 1155.4 | -30.0 |
+| `icu_read_dma` | 24,627 | 3,017 | 9 | 28,992 | 552.9 | 31.6 | 696.8 | 10.8 |
+| `icu_assembler` * | 11,614 | 977 | 0 | 0 | 171.3 | 31.6 | 510.4 | 25.3 |
+| `icu_job_queue` | 9,014 | 1,842 | 0 | 0 | 199.1 | 2.6 | 528.7 | 12.1 |
+| `icu_regs` | 3,536 | 479 | 0 | 0 | 525.8 | 17.0 | 682.0 | 18.9 |
+| `icu_sample_pack` | 3,345 | 584 | 0 | 0 | 1038.0 | 53.9 | 1253.8 | 35.7 |
+| `icu_coef_store` | 3,312 | 185 | 88 | 2,179,072 | 734.9 | 2.6 | 1093.3 | 12.1 |
+| `icu_quality` | 2,093 | 183 | 0 | 0 | 763.0 | 31.6 | 812.3 | 25.3 |
+| top-level glue | 26 | 0 | 0 | 0 | | | | |
+| linked top, before the changes | 753,245 | 104,594 | 624 | 6,326,656 | -1955.0 | 23.3 | 146.0 | 10.8 |
 
 | Unit (large build) | Cells | Flip-flops | Macros | Macro bits | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|
-| `icu_fwd_dwt` | 119,778 | 17,154 | 96 | 786,432 | 470.3 | 21.0 | 991.7 | 11.4 |
-| `icu_inv_dwt` | 111,945 | 19,000 | 161 | 1,298,432 | 435.9 | 20.9 | 989.5 | 7.3 |
-| `icu_enc_lane`, lanes 0 to 3 | 91,658 to 93,160 each | 8,701 each | 24 each | 196,608 each | 173.4 to 322.1 | -30.0 | 896.4 to 931.0 | -30.0 |
-| `icu_tree_writer` | 31,728 | 5,597 | 68 | 671,744 | 612.5 | 31.6 | 823.7 | 12.6 |
-| `icu_write_dma` | 31,468 | 5,635 | 4 | 5,888 | 513.7 | -30.0 | 766.1 | -30.0 |
-| `icu_scheduler` | 25,446 | 3,282 | 0 | 0 | 540.4 | 31.6 | 789.8 | 25.3 |
-| `icu_read_dma` | 22,115 | 3,095 | 9 | 28,992 | 604.2 | 35.5 | 723.7 | 10.9 |
-| `icu_assembler` | 10,833 | 984 | 0 | 0 | -480.8 | 22.3 | 335.1 | 21.6 |
-| `icu_job_queue` | 8,962 | 1,842 | 0 | 0 | 134.5 | 2.6 | 489.4 | 12.1 |
-| `icu_quality` | 4,505 | 323 | 0 | 0 | 806.7 | 15.6 | 820.1 | 18.4 |
-| `icu_regs` | 2,826 | 479 | 0 | 0 | 425.2 | 26.9 | 640.4 | 23.7 |
-| `icu_dec_front`, `icu_recon_store`, `icu_coef_store`, `icu_sample_pack` | not measured (the flow synthesis of `icu_dec_front` with four decoder lanes was still in ABC after 2 h 21 min) | | | | | | | |
+| `icu_dec_front` (with four decoder lanes) | 295,156 | 39,411 | 96 | 786,432 | -1538.2 | 35.7 | 213.8 | 11.6 |
+| `icu_recon_store` | 234,699 | 34,469 | 512 | 4,194,304 | 493.2 | 29.5 | 997.9 | 19.4 |
+| `icu_fwd_dwt` | 120,045 | 17,157 | 96 | 786,432 | 836.5 | 39.5 | 1164.7 | 11.3 |
+| `icu_inv_dwt` | 106,977 | 19,000 | 161 | 1,298,432 | 691.8 | 25.6 | 1065.4 | -1.9 |
+| `icu_enc_lane`, lanes 0 to 3 | 82,951 to 83,391 each | 8,838 each | 24 each | 196,608 each | 237.5 to 297.1 | -30.0 | 901.7 to 951.5 | -30.0 |
+| `icu_tree_writer` | 32,744 | 5,597 | 68 | 671,744 | 473.8 | 31.6 | 823.7 | 12.6 |
+| `icu_write_dma` | 31,173 | 5,635 | 4 | 5,888 | 725.9 | -30.0 | 781.5 | -30.0 |
+| `icu_scheduler` | 26,910 | 3,282 | 0 | 0 | 627.9 | 32.7 | 807.8 | 26.5 |
+| `icu_read_dma` | 24,707 | 3,095 | 9 | 28,992 | 579.9 | 31.6 | 710.3 | 10.8 |
+| `icu_assembler` | 15,570 | 984 | 0 | 0 | -924.1 | 31.6 | 399.1 | 25.3 |
+| `icu_coef_store` | 9,670 | 857 | 176 | 4,358,144 | 692.9 | 2.6 | 1073.5 | 12.1 |
+| `icu_job_queue` | 8,966 | 1,842 | 0 | 0 | 285.4 | 2.6 | 572.1 | 12.1 |
+| `icu_quality` | 7,128 | 323 | 0 | 0 | 694.8 | 33.2 | 768.2 | 28.2 |
+| `icu_sample_pack` | 3,788 | 583 | 0 | 0 | 976.9 | 53.9 | 1226.3 | 35.7 |
+| `icu_regs` | 3,561 | 479 | 0 | 0 | 520.7 | 31.6 | 680.5 | 25.3 |
+| top-level glue | 26 | 0 | 0 | 0 | | | | |
+| linked top | 1,253,470 | 168,066 | 1,218 | 12,916,800 | -1570.0 | 23.3 | 323.1 | 10.8 |
 
-On the small build `make synth` ran to the end: the linked top has 742,985 logic cells outside the RAM macros against the budget of 300,000, so the build misses its area budget by a factor of 2.5, and the run reports FAIL for that and for the timing miss below. The large build did not finish (known issues).
+Before the changes the small build had 752,621 logic cells outside the RAM macros against its budget of 300,000, and the large build 1,252,252 against 700,000. The changes take 120,055 cells out of the three small units marked *, and in per-unit synthesis the large `icu_recon_store` falls to 78,491 cells and 3,738 flip-flops (`syn/run.sh synth icu_recon_store large`). The large build was not run again, and the small top was not linked again, so neither has a total after the changes.
 
-The misses at the slow corner are all in the CRC-32 update, which took a 128-bit beat in one clock at a logic depth of 41 to 47. Written as and/xor terms with the state and data parts formed apart, `icu_assembler` (small) improved from -538.2 to -223.1 ps, still at depth 41 (`syn/run.sh synth icu_assembler small`).
-The -30 ps hold figures are input ports that drive RAM macro pins directly, where the SDC's 20 ps minimum input delay is below the macro's hold time; hold is repaired at placement, which was not run.
+The setup misses before the changes were the CRC-32 update (`icu_assembler`, -975.3 ps small and -924.1 ps large with the area script) and the decoder lane's search (`icu_dec_front`, paths from the header's level count or the search position to the search's phase and position registers, -1,955.0 ps small and -1,570.0 ps large in the linked top, at a logic depth of 103 to 122). The CRC-32 now forms the data term of a beat in one clock and folds it into the state in the next, at a depth of 13 and 12, and `icu_assembler` passes on both builds (small above; large +243.5 ps with the speed script, `syn/run.sh synth icu_assembler large`). The decoder search was restructured (row summaries, a registered limit and a pick stage for level-1 words), and the decoder lane alone now misses by 81.1 ps at a depth of 59 (`syn/run.sh synth icu_dec_lane small`).
+The -30 ps hold figures are input ports that drive RAM macro pins directly, where the SDC's 20 ps minimum input delay is below the macro's hold time. In the linked top those pins are driven by flip-flops of other units and hold is positive.
 
-Earlier per-unit runs of the transforms (`syn/run.sh synth <unit> <build>`) against the datapaths they replaced: `icu_fwd_dwt` small 254,155 cells and 44,071 flip-flops before, `icu_tree_writer` -132.0 ps (small) and -280.6 ps (large) before; `icu_enc_lane` small 254,386 cells and 26,699 flip-flops before the coder rework.
+Earlier per-unit runs with the speed script (`syn/run.sh synth <unit> <build>`): `icu_fwd_dwt` small 254,155 cells and 44,071 flip-flops before the shared engines, `icu_tree_writer` -132.0 ps (small) and -280.6 ps (large) before its configuration terms were registered, and `icu_enc_lane` small 254,386 cells and 26,699 flip-flops before the coder rework.
 
 `make formal` proves the tree address map a bijection (k-induction at both builds' full sizes) and the state rules of the encoder's word decode and entry visit and of the decoder's decision stage by induction; the table coherence runs of both lanes are bounded (16 and 14 clocks) and said so by `make formal`. `dv/formal/README.md` lists each proof.
 
@@ -162,11 +167,11 @@ No top-level case is marked as known to fail. The unit cases that are (strict xf
 
 - The scan-order target of 0.3 dB against classic SPIHT is met at 32 by 2048 and missed at 32 by 128 (1.25, 0.80 and 0.43 dB at 12 bits, 1.35, 0.39 and 0.49 dB at 16 bits, table above). Width codes and length fields cause 0.16 to 0.88 dB of it. In the model, a four-way tree of sets above the groups of four blocks measured 0.15 dB better at 16 bits and 0.03 dB at 12 bits (`make psnr`); it is not built.
 - On sparse segments at L = 3 and 4 the encoder lane's level phase still waits for undecided entries of the phase before, about 9 clocks per part (one coefficient at 16 columns and L = 3: 88 clocks without a decision over 9 parts, where a refill of 10 clocks per segment and 2L + 2 per part would give 82). The rate tests allow 10 + 2L + 1 clocks per part and pass. Lanes 1 to 3 of the large build run in the top-level tests; their own unit cases are marked slow.
-- The decoder lane loses a clock beyond its refill in two places: on the small build behind a one-decision member word after a group split, because the member words after the first need a table read (`test_dec_lane_rate[small]` and `test_dec_lane_rate_full[small]`, strict xfail), and on the large build in one part of the noise case at 8 bits per sample and L = 2 to 4, cause not traced (`test_dec_lane_rate_full[large]`, strict xfail). Its phase-skip logic, in which the next phase depends on the search result of the same clock, has not been timed.
+- The decoder lane loses clocks beyond its refill: on the small build behind a one-decision member word after a group split, because the member words after the first need a table read, and on both builds at 32 by 16 and L = 3 and 4 because its search waits a clock for its registered limit at the start of each sorting level phase and level-1 words pass a pick stage (3 and 6 clocks on the large build; `test_dec_lane_rate[large]` and `[small]`, strict xfail). Its rates at 16 columns fell from 0.885 to 0.962 to 0.871 to 0.958 with the restructured search; full width was not measured after it. On the large build one part of the noise case at 8 bits per sample and L = 2 to 4 loses clocks, cause not traced (`test_dec_lane_rate_full[large]`, strict xfail).
 - The forward transform holds its input while a coarse beat waits for the output port, so that level 1 stays within the tree writer's child table. At L = 4 and full rate this holds the input for 5,477 of 49,221 cycles at 2048 columns (large) and 5,482 of 46,532 at 1024 (small), and a segment at L = 4 takes 7.7% to 18% more cycles than without the hold (`test_fwd_keeps_up`, strict xfail). The forward 5/3 path runs the 9/7 pass schedule, and the shared engine switches level a row at a time rather than a row pair.
 - The inverse level-1 engine starts only after the shared engine has produced the first LL rows through every coarser level, so the inverse transform gives 1.573 samples per clock at 2048 columns and L = 4 against 1.879 at L = 1 (large build).
-- The CRC-32 update misses 480 MHz at the slow corner in `icu_assembler` (-223.1 ps small after the and/xor rewrite; -480.8 ps large before it) and in `icu_dec_front` (-820.0 ps small before it), because it takes a 128-bit beat in one clock. A register stage in front of the update, with one more clock before the CRC is read, is the next step. The lanes' figures in the synthesis table predate their last change, and the decoder lane's phase skip has not been timed.
-- Before placement, input ports that drive RAM macro pins directly show -30 ps of hold slack (`icu_enc_lane`, `icu_write_dma`), because the SDC's 20 ps minimum input delay is below the macro's hold time. The flow repairs hold after clock-tree synthesis, and no layout of these units has been run.
+- The decoder lane misses 480 MHz after its second attempt: its search, restructured with row summaries and a registered limit, misses by 81.1 ps at a logic depth of 59 on the path from the search phase to the search position (`syn/run.sh synth icu_dec_lane small`). The phase decode and bitmap select on that path are the next to register. `make synth` timed the decoder front end only before this change (-1,955.0 ps small, -1,570.0 ps large), and its CRC-32 stages after the change were timed in `icu_assembler` only.
+- Before placement, input ports that drive RAM macro pins directly show -30 ps of hold slack in per-unit timing (`icu_enc_lane`, `icu_write_dma`, `icu_recon_store`), because the SDC's 20 ps minimum input delay is below the macro's hold time. In the linked tops hold is positive (+23.3 ps). No layout of these units has been run.
 - The state-rule proofs are unbounded for the encoder's word decode and entry visit and for the decoder's decision stage. Read-after-write coherence of the tables is proved only to 16 (encoder) and 14 (decoder) clocks, which reach no re-read of a written word, and the rule that a child word leaves `IDLE` only after its parent's split is checked in simulation only.
 - Mutant row 20 is waived on an argument and a partial eqy run (the six partitions that hold the changed logic), and row 8 on an argument, so both waivers allowed are used.
 - The equivalence proofs of the mutants cover the large build's parameters only.
@@ -177,6 +182,7 @@ No top-level case is marked as known to fail. The unit cases that are (strict xf
 - The counters' saturation at 2^32 - 1 is specified and built but no test reaches it.
 - The throughput runs take each lane's share from the part bits of the model's stream, not from the lanes, and no run checks the shares against a limit. Alternating encode and decode-only jobs are checked for order and results but not for throughput (`top_alternating_jobs`).
 - No decoder test is fed a worst-case part, so the decoder's input buffers are not checked at that size, and no rate report covers a segment in which every group set splits in one plane.
-- The small build is far over its area budget: 742,985 logic cells outside the RAM macros against 300,000 (`make synth`). The largest units are `icu_enc_lane` (166,584 cells), `icu_dec_front` with the decoder lane (139,593), `icu_recon_store` (107,020 cells, 16,801 flip-flops), `icu_inv_dwt` (100,901) and `icu_fwd_dwt` (95,211). The first build could not be synthesized at all (about 1.02 million cells); the transform and coder reworks brought it to this figure, which stays listed.
-- `make synth` has not run to the end on the large build: the flow synthesis of `icu_dec_front` with four decoder lanes was still in ABC after 2 h 21 min on the loaded machine, so the large build has no linked-top timing or area total, and `icu_dec_front`, `icu_recon_store`, `icu_coef_store` and `icu_sample_pack` of the large build have no figures. A whole build takes over three hours on a loaded machine, most of it in ABC mapping.
+- Each encoder lane search keeps its three maps as one 6,144-bit flip-flop vector (small build), as the architecture places these maps, against the rule that arrays over 4,096 bits go through the RAM wrappers. Moving them into RAM needs a search that prefetches the next chunk and stays in step with same-cycle writes; it is not built.
+- Both builds miss their area budget after two attempts (`make synth`): before the last changes the small build had 752,621 logic cells outside the RAM macros against 300,000 and the large build 1,252,252 against 700,000. The second attempt moved the reconstruction store's written flags into RAM (small 113,288 to 25,662 cells, large 234,699 to 78,491 in per-unit synthesis) and cut the encoder lane's search write-back (small 154,274 to 126,128), about 120,000 cells of the small build. The largest units stay the decoder front end with its lanes and the encoder lane, whose two searches keep 12,288 map bits in flip-flops with wide read and write-back muxes, and the transforms. Most of the remaining `icu_recon_store` is the 64-way read mux of `icu_ram_1r1w` for 8,192-word arrays on 128-word macros.
+- `make synth` ran to the end on both builds only on the design before the last changes listed above; after them only the small build's changed units were synthesized again, and neither build has a linked total or top-level timing of the design as it stands. A whole build takes about two hours on a loaded machine.
 - The default `make test` set with coverage takes most of the CI time: its top-level cases run 100 to 260 s each on a loaded machine, and the mutant step recompiles one unit bench per row.

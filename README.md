@@ -109,8 +109,9 @@ Unit rates, from the unit tests' own reports (`make test`, rates at full width f
 
 | Unit (small build) | Cells | Flip-flops | Macros | Macro bits | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|
+| `icu_dec_front` (with the decoder lane), before the changes | 142,659 | 18,243 | 40 | 327,680 | -1955.0 | 35.7 | 141.3 | 11.8 |
 | `icu_enc_lane` * | 126,128 | 15,606 | 48 | 393,216 | 316.0 | -30.0 | 911.5 | -30.0 |
-| `icu_dec_front` (with the decoder lane) | 142,659 | 18,243 | 40 | 327,680 | -1955.0 | 35.7 | 141.3 | 11.8 |
+| `icu_dec_front` (with the decoder lane) * | 161,527 | 18,306 | 40 | 327,680 | -76.6 | 35.7 | 735.0 | 11.8 |
 | `icu_inv_dwt` | 97,949 | 18,563 | 82 | 614,720 | 714.7 | 32.3 | 1077.7 | 1.5 |
 | `icu_fwd_dwt` | 97,884 | 14,393 | 51 | 393,216 | 831.4 | 37.6 | 1160.5 | 11.0 |
 | `icu_write_dma` | 31,173 | 5,635 | 4 | 5,888 | 725.9 | -30.0 | 781.5 | -30.0 |
@@ -147,9 +148,9 @@ Unit rates, from the unit tests' own reports (`make test`, rates at full width f
 | top-level glue | 26 | 0 | 0 | 0 | | | | |
 | linked top | 1,253,470 | 168,066 | 1,218 | 12,916,800 | -1570.0 | 23.3 | 323.1 | 10.8 |
 
-Before the changes the small build had 752,621 logic cells outside the RAM macros against its budget of 300,000, and the large build 1,252,252 against 700,000. The changes take 120,055 cells out of the three small units marked *, and in per-unit synthesis the large `icu_recon_store` falls to 78,491 cells and 3,738 flip-flops (`syn/run.sh synth icu_recon_store large`). The large build was not run again, and the small top was not linked again, so neither has a total after the changes.
+Before the changes the small build had 752,621 logic cells outside the RAM macros against its budget of 300,000, and the large build 1,252,252 against 700,000. The changes take 120,055 cells out of the encoder lane, the reconstruction store and the assembler of the small build and add 18,868 to the decoder front end, and in per-unit synthesis the large `icu_recon_store` falls to 78,491 cells and 3,738 flip-flops (`syn/run.sh synth icu_recon_store large`). The large build was not run again, and the small top was not linked again, so neither has a total after the changes.
 
-The setup misses before the changes were the CRC-32 update (`icu_assembler`, -975.3 ps small and -924.1 ps large with the area script) and the decoder lane's search (`icu_dec_front`, paths from the header's level count or the search position to the search's phase and position registers, -1,955.0 ps small and -1,570.0 ps large in the linked top, at a logic depth of 103 to 122). The CRC-32 now forms the data term of a beat in one clock and folds it into the state in the next, at a depth of 13 and 12, and `icu_assembler` passes on both builds (small above; large +243.5 ps with the speed script, `syn/run.sh synth icu_assembler large`). The decoder search was restructured (row summaries, a registered limit and a pick stage for level-1 words), and the decoder lane alone now misses by 81.1 ps at a depth of 59 (`syn/run.sh synth icu_dec_lane small`).
+The setup misses before the changes were the CRC-32 update (`icu_assembler`, -975.3 ps small and -924.1 ps large with the area script) and the decoder lane's search (`icu_dec_front`, paths from the header's level count or the search position to the search's phase and position registers, -1,955.0 ps small and -1,570.0 ps large in the linked top, at a logic depth of 103 to 122). The CRC-32 now forms the data term of a beat in one clock and folds it into the state in the next, at a depth of 13 and 12, and `icu_assembler` passes on both builds (small above; large +243.5 ps with the speed script, `syn/run.sh synth icu_assembler large`). The decoder search was restructured (row summaries, a registered limit and a pick stage for level-1 words), and `icu_dec_front` (small) now misses by 76.6 ps at a depth of 62, from the search phase to the search position.
 The -30 ps hold figures are input ports that drive RAM macro pins directly, where the SDC's 20 ps minimum input delay is below the macro's hold time. In the linked top those pins are driven by flip-flops of other units and hold is positive.
 
 Earlier per-unit runs with the speed script (`syn/run.sh synth <unit> <build>`): `icu_fwd_dwt` small 254,155 cells and 44,071 flip-flops before the shared engines, `icu_tree_writer` -132.0 ps (small) and -280.6 ps (large) before its configuration terms were registered, and `icu_enc_lane` small 254,386 cells and 26,699 flip-flops before the coder rework.
@@ -170,7 +171,7 @@ No top-level case is marked as known to fail. The unit cases that are (strict xf
 - The decoder lane loses clocks beyond its refill: on the small build behind a one-decision member word after a group split, because the member words after the first need a table read, and on both builds at 32 by 16 and L = 3 and 4 because its search waits a clock for its registered limit at the start of each sorting level phase and level-1 words pass a pick stage (3 and 6 clocks on the large build; `test_dec_lane_rate[large]` and `[small]`, strict xfail). Its rates at 16 columns fell from 0.885 to 0.962 to 0.871 to 0.958 with the restructured search; full width was not measured after it. On the large build one part of the noise case at 8 bits per sample and L = 2 to 4 loses clocks, cause not traced (`test_dec_lane_rate_full[large]`, strict xfail).
 - The forward transform holds its input while a coarse beat waits for the output port, so that level 1 stays within the tree writer's child table. At L = 4 and full rate this holds the input for 5,477 of 49,221 cycles at 2048 columns (large) and 5,482 of 46,532 at 1024 (small), and a segment at L = 4 takes 7.7% to 18% more cycles than without the hold (`test_fwd_keeps_up`, strict xfail). The forward 5/3 path runs the 9/7 pass schedule, and the shared engine switches level a row at a time rather than a row pair.
 - The inverse level-1 engine starts only after the shared engine has produced the first LL rows through every coarser level, so the inverse transform gives 1.573 samples per clock at 2048 columns and L = 4 against 1.879 at L = 1 (large build).
-- The decoder lane misses 480 MHz after its second attempt: its search, restructured with row summaries and a registered limit, misses by 81.1 ps at a logic depth of 59 on the path from the search phase to the search position (`syn/run.sh synth icu_dec_lane small`). The phase decode and bitmap select on that path are the next to register. `make synth` timed the decoder front end only before this change (-1,955.0 ps small, -1,570.0 ps large), and its CRC-32 stages after the change were timed in `icu_assembler` only.
+- The decoder lane misses 480 MHz after its second attempt: its search, restructured with row summaries and a registered limit, misses by 76.6 ps at a logic depth of 62 on the path from the search phase to the search position (`make synth`, small build; 81.1 ps for the lane alone). The phase decode and bitmap select on that path are the next to register. The large build's four lanes were timed only before the change (-1,570.0 ps).
 - Before placement, input ports that drive RAM macro pins directly show -30 ps of hold slack in per-unit timing (`icu_enc_lane`, `icu_write_dma`, `icu_recon_store`), because the SDC's 20 ps minimum input delay is below the macro's hold time. In the linked tops hold is positive (+23.3 ps). No layout of these units has been run.
 - The state-rule proofs are unbounded for the encoder's word decode and entry visit and for the decoder's decision stage. Read-after-write coherence of the tables is proved only to 16 (encoder) and 14 (decoder) clocks, which reach no re-read of a written word, and the rule that a child word leaves `IDLE` only after its parent's split is checked in simulation only.
 - Mutant row 20 is waived on an argument and a partial eqy run (the six partitions that hold the changed logic), and row 8 on an argument, so both waivers allowed are used.

@@ -105,7 +105,7 @@ Unit rates, from the unit tests' own reports (`make test`, rates at full width f
 
 `make synth` (`syn/run.sh design <build>`) first synthesizes the top with its fifteen units as black boxes, which gives the parameters of every unit instance. Each unit variant is then synthesized alone by the OpenROAD flow on ASAP7, `ICU_SYN_JOBS` at a time (two by default), and timed by OpenSTA at the slow (WC) and fast (BC) corners at 480 MHz with `syn/constraint.sdc`. The unit netlists are linked under the top and timed as one design, because the whole top does not fit the machine's memory in one synthesis. Before placement the reset is not timed and high-fanout nets are buffered as placement would buffer them. ABC maps with the flow's area script: the speed script took 2 h 20 min on the small `icu_dec_front` alone and had not finished the large one after 2 h 21 min, where the area script takes under half an hour on an idle machine. `ICU_SYN_REUSE=1` keeps a unit netlist whose parameters, own sources (`syn/units.py sources`) and flow set-up are unchanged.
 
-`make synth` ran to the end on both builds on the design before the last changes to the CRC-32, the decoder lane's search, the encoder lane's search maps and the reconstruction store's written flags. Both builds miss their area budget and 480 MHz, so both runs report FAIL. The small build was run again with those changes, reusing the unchanged units; the rows marked * are from that run.
+`make synth` ran to the end on the small build as it stands, and on the large build before the last changes to the CRC-32, the decoder lane's search, the encoder lane's search maps and the reconstruction store's written flags. Both builds miss their area budget and 480 MHz, so both runs report FAIL. The small run reused the unchanged units of the earlier run; the rows marked * were synthesized again with those changes, and the rows marked "before the changes" are from the earlier run.
 
 | Unit (small build) | Cells | Flip-flops | Macros | Macro bits | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|
@@ -126,6 +126,7 @@ Unit rates, from the unit tests' own reports (`make test`, rates at full width f
 | `icu_coef_store` | 3,312 | 185 | 88 | 2,179,072 | 734.9 | 2.6 | 1093.3 | 12.1 |
 | `icu_quality` | 2,093 | 183 | 0 | 0 | 763.0 | 31.6 | 812.3 | 25.3 |
 | top-level glue | 26 | 0 | 0 | 0 | | | | |
+| linked top | 652,058 | 88,946 | 628 | 6,359,424 | -112.2 | 23.3 | 819.3 | 10.8 |
 | linked top, before the changes | 753,245 | 104,594 | 624 | 6,326,656 | -1955.0 | 23.3 | 146.0 | 10.8 |
 
 | Unit (large build) | Cells | Flip-flops | Macros | Macro bits | WC setup | WC hold | BC setup | BC hold |
@@ -148,9 +149,9 @@ Unit rates, from the unit tests' own reports (`make test`, rates at full width f
 | top-level glue | 26 | 0 | 0 | 0 | | | | |
 | linked top | 1,253,470 | 168,066 | 1,218 | 12,916,800 | -1570.0 | 23.3 | 323.1 | 10.8 |
 
-Before the changes the small build had 752,621 logic cells outside the RAM macros against its budget of 300,000, and the large build 1,252,252 against 700,000. The changes take 120,055 cells out of the encoder lane, the reconstruction store and the assembler of the small build and add 18,868 to the decoder front end, and in per-unit synthesis the large `icu_recon_store` falls to 78,491 cells and 3,738 flip-flops (`syn/run.sh synth icu_recon_store large`). The large build was not run again, and the small top was not linked again, so neither has a total after the changes.
+The small build has 651,430 logic cells outside the RAM macros against its budget of 300,000 (752,621 before the changes), and the large build had 1,252,252 against 700,000 before them. The changes take 120,055 cells out of the encoder lane, the reconstruction store and the assembler of the small build and add 18,868 to the decoder front end. In per-unit synthesis the large `icu_recon_store` falls to 78,491 cells and 3,738 flip-flops (`syn/run.sh synth icu_recon_store large`); the large build was not run again, so it has no total after the changes.
 
-The setup misses before the changes were the CRC-32 update (`icu_assembler`, -975.3 ps small and -924.1 ps large with the area script) and the decoder lane's search (`icu_dec_front`, paths from the header's level count or the search position to the search's phase and position registers, -1,955.0 ps small and -1,570.0 ps large in the linked top, at a logic depth of 103 to 122). The CRC-32 now forms the data term of a beat in one clock and folds it into the state in the next, at a depth of 13 and 12, and `icu_assembler` passes on both builds (small above; large +243.5 ps with the speed script, `syn/run.sh synth icu_assembler large`). The decoder search was restructured (row summaries, a registered limit and a pick stage for level-1 words), and `icu_dec_front` (small) now misses by 76.6 ps at a depth of 62, from the search phase to the search position.
+The setup misses before the changes were the CRC-32 update (`icu_assembler`, -975.3 ps small and -924.1 ps large with the area script) and the decoder lane's search (`icu_dec_front`, paths from the header's level count or the search position to the search's phase and position registers, -1,955.0 ps small and -1,570.0 ps large in the linked top, at a logic depth of 103 to 122). The CRC-32 now forms the data term of a beat in one clock and folds it into the state in the next, at a depth of 13 and 12, and `icu_assembler` passes on both builds (small above; large +243.5 ps with the speed script, `syn/run.sh synth icu_assembler large`). The decoder search was restructured (row summaries, a registered limit and a pick stage for level-1 words), and `icu_dec_front` (small) now misses by 76.6 ps at a depth of 62, from the search phase to the search position, and by 112.2 ps in the linked top, from the header's level count to the search position.
 The -30 ps hold figures are input ports that drive RAM macro pins directly, where the SDC's 20 ps minimum input delay is below the macro's hold time. In the linked top those pins are driven by flip-flops of other units and hold is positive.
 
 Earlier per-unit runs with the speed script (`syn/run.sh synth <unit> <build>`): `icu_fwd_dwt` small 254,155 cells and 44,071 flip-flops before the shared engines, `icu_tree_writer` -132.0 ps (small) and -280.6 ps (large) before its configuration terms were registered, and `icu_enc_lane` small 254,386 cells and 26,699 flip-flops before the coder rework.
@@ -171,7 +172,7 @@ No top-level case is marked as known to fail. The unit cases that are (strict xf
 - The decoder lane loses clocks beyond its refill: on the small build behind a one-decision member word after a group split, because the member words after the first need a table read, and on both builds at 32 by 16 and L = 3 and 4 because its search waits a clock for its registered limit at the start of each sorting level phase and level-1 words pass a pick stage (3 and 6 clocks on the large build; `test_dec_lane_rate[large]` and `[small]`, strict xfail). Its rates at 16 columns fell from 0.885 to 0.962 to 0.871 to 0.958 with the restructured search; full width was not measured after it. On the large build one part of the noise case at 8 bits per sample and L = 2 to 4 loses clocks, cause not traced (`test_dec_lane_rate_full[large]`, strict xfail).
 - The forward transform holds its input while a coarse beat waits for the output port, so that level 1 stays within the tree writer's child table. At L = 4 and full rate this holds the input for 5,477 of 49,221 cycles at 2048 columns (large) and 5,482 of 46,532 at 1024 (small), and a segment at L = 4 takes 7.7% to 18% more cycles than without the hold (`test_fwd_keeps_up`, strict xfail). The forward 5/3 path runs the 9/7 pass schedule, and the shared engine switches level a row at a time rather than a row pair.
 - The inverse level-1 engine starts only after the shared engine has produced the first LL rows through every coarser level, so the inverse transform gives 1.573 samples per clock at 2048 columns and L = 4 against 1.879 at L = 1 (large build).
-- The decoder lane misses 480 MHz after its second attempt: its search, restructured with row summaries and a registered limit, misses by 76.6 ps at a logic depth of 62 on the path from the search phase to the search position (`make synth`, small build; 81.1 ps for the lane alone). The phase decode and bitmap select on that path are the next to register. The large build's four lanes were timed only before the change (-1,570.0 ps).
+- The decoder lane misses 480 MHz after its second attempt: its search, restructured with row summaries and a registered limit, misses by 76.6 ps at a logic depth of 62 on the path from the search phase to the search position (`make synth`, small build, 112.2 ps in the linked top from the header's level count; 81.1 ps for the lane alone). The phase decode and bitmap select on that path are the next to register. The large build's four lanes were timed only before the change (-1,570.0 ps).
 - Before placement, input ports that drive RAM macro pins directly show -30 ps of hold slack in per-unit timing (`icu_enc_lane`, `icu_write_dma`, `icu_recon_store`), because the SDC's 20 ps minimum input delay is below the macro's hold time. In the linked tops hold is positive (+23.3 ps). No layout of these units has been run.
 - The state-rule proofs are unbounded for the encoder's word decode and entry visit and for the decoder's decision stage. Read-after-write coherence of the tables is proved only to 16 (encoder) and 14 (decoder) clocks, which reach no re-read of a written word, and the rule that a child word leaves `IDLE` only after its parent's split is checked in simulation only.
 - Mutant row 20 is waived on an argument and a partial eqy run (the six partitions that hold the changed logic), and row 8 on an argument, so both waivers allowed are used.
@@ -184,6 +185,6 @@ No top-level case is marked as known to fail. The unit cases that are (strict xf
 - The throughput runs take each lane's share from the part bits of the model's stream, not from the lanes, and no run checks the shares against a limit. Alternating encode and decode-only jobs are checked for order and results but not for throughput (`top_alternating_jobs`).
 - No decoder test is fed a worst-case part, so the decoder's input buffers are not checked at that size, and no rate report covers a segment in which every group set splits in one plane.
 - Each encoder lane search keeps its three maps as one 6,144-bit flip-flop vector (small build), as the architecture places these maps, against the rule that arrays over 4,096 bits go through the RAM wrappers. Moving them into RAM needs a search that prefetches the next chunk and stays in step with same-cycle writes; it is not built.
-- Both builds miss their area budget after two attempts (`make synth`): before the last changes the small build had 752,621 logic cells outside the RAM macros against 300,000 and the large build 1,252,252 against 700,000. The second attempt moved the reconstruction store's written flags into RAM (small 113,288 to 25,662 cells, large 234,699 to 78,491 in per-unit synthesis) and cut the encoder lane's search write-back (small 154,274 to 126,128), about 120,000 cells of the small build. The largest units stay the decoder front end with its lanes and the encoder lane, whose two searches keep 12,288 map bits in flip-flops with wide read and write-back muxes, and the transforms. Most of the remaining `icu_recon_store` is the 64-way read mux of `icu_ram_1r1w` for 8,192-word arrays on 128-word macros.
-- `make synth` ran to the end on both builds only on the design before the last changes listed above; after them only the small build's changed units were synthesized again, and neither build has a linked total or top-level timing of the design as it stands. A whole build takes about two hours on a loaded machine.
+- Both builds miss their area budget after two attempts (`make synth`): the small build has 651,430 logic cells outside the RAM macros against 300,000 (752,621 before the second attempt), and the large build had 1,252,252 against 700,000 before it. The second attempt moved the reconstruction store's written flags into RAM (small 113,288 to 25,662 cells, large 234,699 to 78,491 in per-unit synthesis) and cut the encoder lane's search write-back (small 154,274 to 126,128), about 120,000 cells of the small build. The largest units stay the decoder front end with its lanes and the encoder lane, whose two searches keep 12,288 map bits in flip-flops with wide read and write-back muxes, and the transforms. Most of the remaining `icu_recon_store` is the 64-way read mux of `icu_ram_1r1w` for 8,192-word arrays on 128-word macros.
+- `make synth` of the large build ran to the end only on the design before the last changes listed above, so the large build has no linked total or top-level timing of the design as it stands. A whole build takes about two hours on a loaded machine.
 - The default `make test` set with coverage takes most of the CI time: its top-level cases run 100 to 260 s each on a loaded machine, and the mutant step recompiles one unit bench per row.

@@ -174,7 +174,7 @@ No top-level case is marked as known to fail. The unit cases that are (strict xf
 - The inverse level-1 engine starts only after the shared engine has produced the first LL rows through every coarser level, so the inverse transform gives 1.573 samples per clock at 2048 columns and L = 4 against 1.879 at L = 1 (large build).
 - The decoder lane misses 480 MHz after its second attempt: its search, restructured with row summaries and a registered limit, misses by 76.6 ps at a logic depth of 62 on the path from the search phase to the search position (`make synth`, small build, 112.2 ps in the linked top from the header's level count; 81.1 ps for the lane alone). The phase decode and bitmap select on that path are the next to register. The large build's four lanes were timed only before the change (-1,570.0 ps).
 - Before placement, input ports that drive RAM macro pins directly show -30 ps of hold slack in per-unit timing (`icu_enc_lane`, `icu_write_dma`, `icu_recon_store`), because the SDC's 20 ps minimum input delay is below the macro's hold time. In the linked tops hold is positive (+23.3 ps). No layout of these units has been run.
-- The state-rule proofs are unbounded for the encoder's word decode and entry visit and for the decoder's decision stage. Read-after-write coherence of the tables is proved only to 16 (encoder) and 14 (decoder) clocks, which reach no re-read of a written word, and the rule that a child word leaves `IDLE` only after its parent's split is checked in simulation only.
+- The state-rule proofs are unbounded for the encoder's word decode and entry visit and for the decoder's decision stage. Read-after-write coherence of the tables is proved only to 16 (encoder) and 14 (decoder) clocks, which reach no re-read of a written word, and the rule that a child word leaves `IDLE` only after its parent's split is checked in simulation only. Since the decoder search was restructured, the decoder's table run to 14 clocks takes over 1,800 s on a loaded machine (it passed in 546 s on a less loaded one), so CI allows 90 minutes per proof.
 - Mutant row 20 is waived on an argument and a partial eqy run (the six partitions that hold the changed logic), and row 8 on an argument, so both waivers allowed are used.
 - The equivalence proofs of the mutants cover the large build's parameters only.
 - After an uncorrectable reconstruction error in a decode job, the top-level tests accept any bursts at the destination, because the specification does not say what the bursts written before the error hold. After an abort or an AXI write error in S4 every written byte is compared with the model and every other byte must be unchanged (`top_stage_abort`, `top_stage_write_errors`).

@@ -187,7 +187,7 @@ variants=$(python3 "$repo/syn/units.py" list --top "$boxed/1_2_yosys.v" --units 
 
 # fingerprint <module>: content hashes of the unit's RTL and of the flow set-up
 fingerprint() {
-  (cd "$repo" && { python3 syn/units.py sources --rtl rtl --module "$1" | sed "s|^rtl/||; s|^|rtl/|"
+  (cd "$repo" && { python3 syn/units.py sources --rtl rtl --module "$1"
     ls syn/config.mk syn/constraint.sdc syn/icu_ram_*_asap7.v; } | xargs sha1sum)
 }
 

@@ -18,27 +18,6 @@ INSTANCE = re.compile(r"^(\s*)(\w+) #\((.*?)\n\s*\) (\S+)\s+\(", re.S | re.M)
 PARAMETER = re.compile(r"\.(\w+)\((\d+)'b([01]+)\)")
 
 
-MODULE = re.compile(r"^module\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(", re.M)
-
-
-def submodules_renamed(text, variant, netlist):
-    # a unit synthesized with its hierarchy kept carries submodules whose names other units and other
-    # variants of the same unit also use, so each gets its variant's name in front
-    for name in MODULE.findall(text):
-        if name == variant:
-            continue
-        plain = name.lstrip("\\")
-        fresh = f"{variant}__{re.sub(r'[^A-Za-z0-9_]', '_', plain)}"
-        if name.startswith("\\"):
-            text, count = re.subn(re.escape(name) + r"(?=\s)", fresh, text)
-        else:
-            text, count = re.subn(rf"^(\s*(?:module\s+)?){re.escape(name)}(?=[\s(])", rf"\g<1>{fresh}", text,
-                                  flags=re.M)
-        if count < 1:
-            raise SystemExit(f"units: submodule {name} of {netlist} not renamed")
-    return text
-
-
 def sources(rtl, module):
     # submodules are found by name, as the flow's -y search finds them
     found, todo = [], [module]
@@ -91,8 +70,12 @@ def main():
     parser.add_argument("--out", help="output folder (link)")
     args = parser.parse_args()
     if args.mode == "sources":
+        if not args.rtl or not args.module:
+            parser.error("sources needs --rtl and --module")
         print("\n".join(sources(Path(args.rtl), args.module)))
         return 0
+    if not args.top or not args.units:
+        parser.error(f"{args.mode} needs --top and --units")
 
     text = Path(args.top).read_text()
     units = set(args.units.split())
@@ -129,7 +112,7 @@ def main():
         if count != 1:
             print(f"units: {netlist} has {count} modules named {module}", file=sys.stderr)
             return 1
-        (out / f"{variant}.v").write_text(submodules_renamed(renamed, variant, netlist))
+        (out / f"{variant}.v").write_text(renamed)
     return 0
 
 

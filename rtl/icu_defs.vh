@@ -150,14 +150,6 @@
 `define ICU_HDR_LEVELS 3:1
 `define ICU_HDR_BITS16 4
 
-// per-pass width code and length fields
-`define ICU_FIELD_WIDTH_MAX 16
-`define ICU_WIDTH_CODE_BITS_MAX 5
-
-// group sets: one per detail band over four local blocks
-`define ICU_GROUP_BLOCKS 4
-`define ICU_GROUP_SETS 3
-
 // coder set states
 `define ICU_SET_IDLE 2'd0
 `define ICU_SET_TYPE_A 2'd1

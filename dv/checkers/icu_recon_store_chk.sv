@@ -68,8 +68,9 @@ module icu_recon_store_chk #(
       logic [2:0] read_pending;
       logic [2:0] read_expected;
 
+      // a reset drops the reads in flight, as the store does
       always_ff @(posedge clk) begin
-        read_pending  <= {read_pending[1:0], rst_n && ln_rd_en[lane]};
+        read_pending  <= rst_n ? {read_pending[1:0], ln_rd_en[lane]} : '0;
         read_expected <= {read_expected[1:0], written[wr_buf][rd_addr]};
       end
 
@@ -84,7 +85,7 @@ module icu_recon_store_chk #(
       logic [2:0] yr_expected;
 
       always_ff @(posedge clk) begin
-        yr_pending  <= {yr_pending[1:0], rst_n && yr_en && (LANES == 1 || int'(yr_bank) == lane)};
+        yr_pending  <= rst_n ? {yr_pending[1:0], yr_en && (LANES == 1 || int'(yr_bank) == lane)} : '0;
         yr_expected <= {yr_expected[1:0], written[yr_buf][yr_addr]};
       end
 

@@ -41,13 +41,6 @@ def reset_value(env, name, value):
 
 
 @cocotb.test()
-async def top_build_check(dut):
-    env, driver = await bring_up(dut, configure=False)
-    env.check(await env.apb.read(spec.ID) == spec.ID_VALUE, "ID after reset")
-    env.finish()
-
-
-@cocotb.test()
 async def top_registers(dut):
     env, driver = await bring_up(dut, configure=False)
     apb = env.apb

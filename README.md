@@ -241,7 +241,7 @@ No top-level case of the default set is marked as known to fail. The cases that 
 - Both lanes keep their search maps in flip-flops, against the rule that arrays over 4,096 bits go through the RAM wrappers: each encoder lane search keeps its three maps as one 6,144-bit vector (small build), and the decoder lane about 14,400 bits. The two-level summary in RAM that the plan now gives them is not built, and the lane cases for its review findings (R31 to R34 of the design review) run on the flip-flop maps.
 - The state-rule proofs are unbounded for the encoder's word decode and entry visit and for the decoder's decision stage. Read-after-write coherence of the tables is proved only to 16 (encoder) and 14 (decoder) clocks, which reach no re-read of a written word, and the rule that a child word leaves `IDLE` only after its parent's split is checked in simulation only.
 - Counter saturation is proved by `make formal` (`icu_regs.sby`, k-induction with every input free). In simulation only the no-wrap and hold properties run; a property that a clearing write loads that clock's events failed in a top-level case where the proof holds, and was left out of the checker, cause not traced.
-- Mutant row 8 is waived on an argument: it differs in `icu_inv_fetch` after a flush until the next start, and an equivalence run over `icu_inv_dwt` would need invariants over the word FIFO and cache RAM contents. Row 47 survives as a test gap: its mutated loop runs 2^31 passes in every evaluation of the encoder's visit stage, so the bench makes no progress and no cycle watchdog fires before the wall-clock limit.
+- Mutant row 8 is waived on an argument: it differs in `icu_inv_fetch` after a flush until the next start, and an equivalence run over `icu_inv_dwt` would need invariants over the word FIFO and cache RAM contents.
 - The tree-map proofs at full size (`lanes4_full`, `lanes1_full`) took about 30 minutes each on a loaded machine, and CI allows each proof 90 minutes.
 - `make pnr` has laid out `icu_regs`, `icu_quality` and `icu_sample_pack` (table above). The other small units of `PNR_UNITS` were not run, the four largest units and the whole top do not fit this machine's memory, and splitting them into their largest sub-blocks was not attempted. The gate-level reset check in Icarus has not been run.
 - Both builds miss their area budget after two attempts (`make synth`): the small build has 651,430 logic cells outside the RAM macros against 300,000 (752,621 before the second attempt), and the large build 1,074,053 against 700,000 (`make synth` of 2026-12-21; 1,252,252 before the second attempt). The second attempt moved the reconstruction store's written flags into RAM (small 113,288 to 25,662 cells, large 234,699 to 78,491 in per-unit synthesis) and cut the encoder lane's search write-back (small 154,274 to 126,128), about 120,000 cells of the small build. The largest units are the decoder front end with its lanes and the encoder lane, whose two searches keep 12,288 map bits in flip-flops with wide read and write-back muxes, and the transforms. Most of the remaining `icu_recon_store` is the 64-way read mux of `icu_ram_1r1w` for 8,192-word arrays on 128-word macros.

@@ -2,10 +2,11 @@
 """Apply each row of table.md to a copy of the repository and run its test.
 
 A failing test kills the mutant, and so do the testbench's cycle watchdog and a checker assertion. A run stopped by the
-wall-clock limit is no kill, so that mutant survives. A row that the survivor list gives as proved equivalent is not
-run, because its proof in dv/mutants/equiv decides it. Every test is first run on the unchanged RTL. The run fails when
-a mutant survives without a reason in the survivor list, and also when a row cannot be judged: its line is gone, it
-does not build, or its test fails on the unchanged RTL. Rows run only from a table that is committed unchanged.
+wall-clock limit is neither a kill nor a survival and leaves its row undecided. A row that the survivor list gives as
+proved equivalent is not run, because its proof in dv/mutants/equiv decides it. Every test is first run on the
+unchanged RTL. The run fails when a mutant survives without a reason in the survivor list, and also when a row is not
+decided: its line is gone, it does not build, its run reaches the wall-clock limit (even for a row in the survivor
+list), or its test fails on the unchanged RTL. Rows run only from a table that is committed unchanged.
 """
 
 import argparse
@@ -160,9 +161,11 @@ def main():
         outcome, output = run_test(repo, mutant["test"], WORK / f"row{mutant['row']}" / "build", args.timeout)
         mutant["seconds"] = round(time.monotonic() - began)
         (WORK / f"row{mutant['row']}" / "log.txt").write_text(output)
-        # a run stopped by the wall-clock limit is no kill, so its mutant survives
+        # a run stopped by the wall-clock limit decides nothing, even for a listed survivor
+        if outcome == "timeout":
+            return mutant, f"not decided (stopped at the wall-clock limit of {args.timeout} s)"
         verdict = {"failed": "killed", "watchdog": "killed (watchdog)", "assertion": "killed (assertion)",
-                   "passed": "SURVIVED", "timeout": "SURVIVED"}.get(outcome, outcome)
+                   "passed": "SURVIVED"}.get(outcome, outcome)
         if verdict == "SURVIVED" and mutant["row"] in known:
             verdict = f"survived, listed: {known[mutant['row']]}"
         return mutant, verdict
@@ -186,7 +189,7 @@ def main():
     listed = sum(v.startswith("survived, listed") for _, v in results)
     uncounted = len(results) - killed - survived - listed
     print(f"mutants: {killed} killed, {survived} survived, {listed} listed survivors, {len(proved)} proved "
-          f"equivalent, {uncounted} not judged")
+          f"equivalent, {uncounted} not decided")
     sys.exit(1 if survived or uncounted or (results and killed == 0) else 0)
 
 

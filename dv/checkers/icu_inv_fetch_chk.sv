@@ -5,6 +5,7 @@ module icu_inv_fetch_chk (
     input logic start,
     input logic cfg_top,
     input logic push,
+    input logic word_valid,
     input logic fifo_ready,
     input logic ret_valid,
     input logic cache_read,
@@ -39,6 +40,18 @@ module icu_inv_fetch_chk (
   assert property (@(posedge clk) disable iff (!rst_n || flush || start) !cfg_top |-> $onehot0(
       {second_valid_reg, cache_valid_reg, ret_valid && ret_last_band}
   ));
+
+  // idle from a flush or a reset to the next start, so no word from before
+  // either reaches the fifo or the engine
+  reg idle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) idle_reg <= 1'b1;
+    else if (start) idle_reg <= 1'b0;
+  end
+
+  idle_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_reg |-> !push && !word_valid);
 
 endmodule
 

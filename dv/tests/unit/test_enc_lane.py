@@ -517,3 +517,39 @@ def test_enc_lane_full_width(build):
 def test_enc_lane_all_cases(build):
     """Every case generator at widths 16, 48, 80 and 128."""
     lane_run(build, 0, testcase="lane_cases", extra={"ICU_ALL_CASES": "1"}, suffix="_all")
+
+
+@cocotb.test(skip=not os.environ.get("ICU_VISIT_BENCH"))
+async def visit_root_bit_lengths(dut):
+    """Bit lengths of the detail coefficients of a root quad, which the prescan takes into gd, against the model."""
+    build = Build(os.environ["ICU_BUILD"])
+    rng = random.Random(5)
+    for name in ("plane", "head_sort", "head_phase", "head_data", "head_exists", "head_bands", "head_tests",
+                 "head_grandchildren", "arrive_read", "arrive_last", "arrive_element", "cr_dmax", "cr_gmax"):
+        getattr(dut, name).value = 0
+
+    # an odd LL coefficient first, then every single bit, then random magnitudes of every length
+    top = (1 << build.mag_bits) - 1
+    quads = [(1, 5, -(1 << (build.mag_bits - 1)), 3), (0, 0, 0, 0), (-top, top, -top, top)]
+    for bit in range(build.mag_bits):
+        for position in range(4):
+            quads.append(tuple((1 << bit) if j == position else 0 for j in range(4)))
+    for _ in range(200):
+        quads.append(tuple(rng.choice((1, -1)) * rng.getrandbits(rng.randint(0, build.mag_bits)) for _ in range(4)))
+
+    for values in quads:
+        dut.cr_quad.value = pack_quad(values, build.coef_bits)
+        await Timer(1, unit="ns")
+        lengths = int(dut.root_bitlen.value)
+        got = [(lengths >> (5 * k)) & 0x1F for k in range(3)]
+        assert got == [tree.bitlen(v) for v in values[1:]], f"quad {values}: bit lengths {got}"
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_enc_visit_bit_length(build):
+    """The visit stage alone, so that each quad costs one evaluation of its logic."""
+    mag_bits = BUILD_PARAMS[build]["SAMPLE_BITS"] + 5
+    run(f"enc_visit_{build}", "icu_enc_visit", [RTL / "icu_enc_visit.v"], "test_enc_lane", HERE,
+        parameters={"MAG_BITS": mag_bits, "COEF_BITS": mag_bits + 1, "QUAD_BITS": 4 * (mag_bits + 1)},
+        testcase="visit_root_bit_lengths", checkers=False, extra_env={"ICU_BUILD": build, "ICU_VISIT_BENCH": "1"},
+        clock=None)

@@ -198,6 +198,55 @@ async def run_segment(dut, params, case, log, uncorr_read=None, release_reset=Fa
     return cycles
 
 
+def fetch_movements(dut, levels):
+    """Words moving in this clock in the fetch of a level below the top: a last-band return, a cached row read or the
+    word that read gives."""
+    kinds = set()
+    for level in range(1, levels):
+        fetch = dut.g_fetch[level].u_fetch
+        if int(fetch.ret_valid.value) and int(fetch.ret_last_band.value):
+            kinds.add("return")
+        if int(fetch.cache_read.value):
+            kinds.add("cache read")
+        if int(fetch.cache_valid_reg.value):
+            kinds.add("cached word")
+    return kinds
+
+
+@cocotb.test()
+async def inv_flush_words_in_flight(dut):
+    """A flush in the clock of each kind of word movement below the top level leaves the levels idle (the fetch
+    checker) and the next segments, with fewer levels and with all of them, exact."""
+    params = BUILD_PARAMS[os.environ["ICU_BUILD"]]
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    await reset(dut)
+    rng = random.Random(12)
+    quad_bits = 4 * (params["SAMPLE_BITS"] + 6)
+    for kind in ("return", "cache read", "cached word"):
+        await FallingEdge(dut.clk)
+        dut.cfg_width.value = 128
+        dut.cfg_levels.value = 4
+        dut.start.value = 1
+        await FallingEdge(dut.clk)
+        dut.start.value = 0
+        dut.out_ready.value = 1
+        for _ in range(4000):
+            dut.yr_quad.value = rng.getrandbits(quad_bits)
+            if kind in fetch_movements(dut, 4):
+                break
+            await FallingEdge(dut.clk)
+        assert kind in fetch_movements(dut, 4), f"no {kind} below the top level within 4000 clocks"
+        dut.flush.value = 1
+        await FallingEdge(dut.clk)
+        dut.flush.value = 0
+        for _ in range(8):
+            await ReadOnly()
+            assert not int(dut.out_valid.value) and not int(dut.done.value), f"output after a flush at a {kind}"
+            await FallingEdge(dut.clk)
+    for levels, filt in ((1, "53"), (2, "97"), (4, "53")):
+        await run_segment(dut, params, (128, levels, 12, "texture", 8, 0, 0.9), dut._log, filt=filt)
+
+
 @cocotb.test()
 async def inv_matches_model(dut):
     """Every case generator, widths and levels, clipping and backpressure."""

@@ -12,6 +12,11 @@ cocotb test. Row 6 (a FIFO's write pointer) is judged by the read DMA's unit tes
 fails within 100 ns; the top-level codec case it named before failed only at its cycle watchdog, after
 12 minutes of wall-clock time on a loaded machine, near the 900 s wall-clock limit of CI.
 
+A run that reaches the wall-clock limit is neither a kill nor a survival. Its row is not decided, and run.py fails
+on it even when the row is listed below. Row 8 (the flush and reset clear of the inverse fetch's return collector)
+is killed by the fetch checker's rule that a level pushes and offers no word from a flush or a reset to its next
+start. The first case of its test flushes the transform in a clock in which a level below the top moves a word.
+
 | row | line | kind | operator | old text | new text | test |
 |---|---|---|---|---|---|---|
 | 3 | icu_read_port.v:122 | control | swap_constant | `` beats_left_reg <= beats_left_reg - {{(ROW_BEAT_BITS - LEN_BITS) {1'b0}}, next_len}; `` | `` beats_left_reg <= beats_left_reg - {{(ROW_BEAT_BITS - LEN_BITS) {1'b1}}, next_len}; `` | dv/tests/unit/test_read_dma.py::test_read_dma[small] |
@@ -60,12 +65,11 @@ fails within 100 ns; the top-level codec case it named before failed only at its
 
 ## Survivors
 
-Rows whose mutant passed its test, or whose run reached the wall-clock limit. Rows 5, 20 and 35 are proved equivalent by eqy, and row 37 by a lemma on its loop, so none of them counts as live and run.py does not run them. Row 8 is the one waiver, with its reason.
+Rows whose mutant passed its test. Rows 5, 20 and 35 are proved equivalent by eqy, and row 37 by a lemma on its loop, so none of them counts as live and run.py does not run them.
 
 | row | reason |
 |---|---|
 | 5 | equivalent, proved by eqy on both builds (`dv/mutants/equiv/row05_scheduler_corrected_count_large.eqy` and `_small.eqy`, `icu_scheduler` from reset, every partition proved by induction or abc pdr without a bound): `s2_corr_reg` is read only at `s2_finish`, which needs `s2_busy_reg`, and the `s2_go` that sets `s2_busy_reg` also clears the count |
-| 8 | waived, equivalent in `icu_inv_dwt` by argument, no full run decides it: the mutated branch clears the return collector of `icu_inv_fetch` only on a start, no longer on a flush or a reset alone. Until the next start of that level, its stale valid flags can push words into the level's word FIFO and write its cache, and `busy` and `word_valid` of the fetch can differ, so the mutant is not equivalent in `icu_inv_fetch` alone. The engines take words only from the levels that a start has made active, and that start clears the collector and flushes the FIFO, so the ports of `icu_inv_dwt` do not change. An eqy run over the whole transform would need invariants over the contents of the FIFO and cache RAMs written before the start, which no run has given |
 | 20 | equivalent, proved by eqy on both builds (`dv/mutants/equiv/row20_regs_enable_rise_large.eqy` and `_small.eqy`, `icu_top` from reset with `icu_regs` and `icu_job_queue` only, every other unit removed and its outputs free, all 3,533 partitions proved by induction): `icu_job_queue` loads `halt_set` and `enable_clear` from the same registered halt event, so `!enable_clear` implies `!halt_set`. The mutant is not equivalent in `icu_regs` alone, where the two are independent inputs |
 | 35 | equivalent, proved by eqy on both builds (`dv/mutants/equiv/row35_dec_update_valid_reset_large.eqy` and `_small.eqy`, `icu_dec_update` from reset, induction or abc pdr without a bound): the narrower zero constant is zero-extended to the register's width, so the reset value is unchanged |
 | 37 | equivalent, proved by sby (`dv/mutants/equiv/row37_swap_loop.sby`, no build parameter enters the function): the mutated loop steps its 32-bit signed index down from 0 to -2^31 and leaves when it wraps to 2^31 - 1. In every pass the write base (15 - b) * 8 and the read base b * 8 add up to 120 modulo 2^32, so a pass whose write lies inside the result moves byte 15 - j of the word to byte j, and every other pass writes outside the result, which has no effect. The passes at b = 0 and b = 15 - j - 2^29 write every byte, so the function returns the byte swap for every word, as the unchanged line does. The mutant costs only simulation time (its first clock edge in `icu_dec_tb` came after 326 s), and eqy cannot unroll the loop, so the lemma is proved on one pass with the index free |

@@ -35,6 +35,10 @@ PROOFS = [
     ("icu_dec_lane.sby", "rules"),
     ("icu_dec_lane.sby", "table"),
     ("icu_dec_lane.sby", "reach"),
+    ("icu_dec_fetch.sby", "coherence"),
+    ("icu_dec_fetch.sby", "coherence_large"),
+    ("icu_dec_fetch.sby", "coherence_small"),
+    ("icu_dec_fetch.sby", "reread"),
 ]
 
 TOOLS = ["sby", "yosys", "yosys-smtbmc", "bitwuzla", "yices-smt2"]

@@ -281,6 +281,77 @@ module icu_dec_fetch_formal #(
     end
   end
 
+  // activation of the tracked word by the split of its parent entry
+  reg activated_reg;
+  always @(posedge clk) begin
+    if (!rst_n || start) activated_reg <= 1'b0;
+    else if (child_en && child_addr == tracked_reg) activated_reg <= 1'b1;
+  end
+  wire activated_now = activated_reg || (child_en && child_addr == tracked_reg);
+
+  function automatic any_set;
+    input [DATA_BITS-1:0] word;
+    begin
+      any_set = (word[23:22] != `ICU_SET_IDLE) || (word[17:16] != `ICU_SET_IDLE) ||
+          (word[11:10] != `ICU_SET_IDLE) || (word[5:4] != `ICU_SET_IDLE);
+    end
+  endfunction
+
+  // a state word belongs to one level, so every access to it names the same phase
+  reg [2:0] tracked_phase_reg;
+  always @(posedge clk) tracked_phase_reg <= tracked_phase_reg;
+  always @(*) begin
+    if (issue_valid && issue_phase >= PHASE_LEVEL1 && issue_addr == tracked_reg)
+      assume (issue_phase == tracked_phase_reg);
+    if (search_wait && search_wait_addr == tracked_reg) assume (search_phase == tracked_phase_reg);
+    if (state_write) assume (decide_phase == tracked_phase_reg);
+    if (child_en && child_addr == tracked_reg) assume (decide_phase + 3'd1 == tracked_phase_reg);
+  end
+
+  // The visit unit reads a word below level 1 only once it is activated or written, and the decide unit
+  // never moves an entry out of IDLE, so a word it writes with a set is one loaded after activation.
+  always @(*) begin
+    if (issue_valid && issue_phase > PHASE_LEVEL1 && issue_addr == tracked_reg)
+      assume (activated_reg || state_written_reg);
+    if (search_wait && search_phase > PHASE_LEVEL1 && search_wait_addr == tracked_reg)
+      assume (activated_reg || state_written_reg);
+    if (state_write && decide_phase > PHASE_LEVEL1 && any_set(write_word)) assume (activated_reg);
+  end
+
+  function automatic entry_active_ok;
+    input [ENTRY_BITS-1:0] entry;
+    reg [2:0] phase;
+    reg [WORD_BITS-1:0] address;
+    begin
+      phase = entry[ENTRY_BITS-2-:3];
+      address = entry[ENTRY_BITS-5-:WORD_BITS];
+      entry_active_ok = !(phase >= PHASE_LEVEL1 && phase != 3'd7 && address == tracked_reg) ||
+          (phase == tracked_phase_reg && (phase == PHASE_LEVEL1 || activated_reg ||
+          (entry[DATA_BITS] && !any_set(entry[DATA_BITS-1:0]))));
+    end
+  endfunction
+
+  integer slot;
+  always @(*) begin
+    if (rst_n) begin
+      if (u_fetch.f2_valid_reg) assert (entry_active_ok(u_fetch.f2_entry));
+      for (slot = 0; slot < QUEUE_DEPTH; slot = slot + 1) begin
+        if (slot < u_fetch.queue_count_reg) assert (entry_active_ok(u_fetch.queue_reg[slot]));
+      end
+    end
+  end
+
+  wire [2:0] load_phase_now = u_fetch.next_entry[ENTRY_BITS-2-:3];
+  always @(*) begin
+    if (rst_n) begin
+      if (tracked_phase_reg > PHASE_LEVEL1 && state_written_reg && any_set(state_shadow_reg))
+        assert (activated_reg);
+      if (load && !load_group && load_phase_now > PHASE_LEVEL1 && load_phase_now != 3'd7 &&
+          load_addr == tracked_reg && any_set(load_word))
+        assert (activated_now);
+    end
+  end
+
   // re-reads of a written word from each table, without a patch, and their loads
   wire [2:0] read_phase = u_fetch.f2_entry[ENTRY_BITS-2-:3];
   wire [WORD_BITS-1:0] read_address = u_fetch.f2_entry[ENTRY_BITS-5-:WORD_BITS];
@@ -293,6 +364,8 @@ module icu_dec_fetch_formal #(
     cover (state_reread && !start);
     cover (group_reread && !start);
     cover (state_reread && load && !u_fetch.queue_any && !state_write);
+    cover (load && !load_group && load_phase_now > PHASE_LEVEL1 && load_addr == tracked_reg && activated_reg &&
+           !state_written_reg);
   end
 
 endmodule

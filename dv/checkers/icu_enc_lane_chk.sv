@@ -5,7 +5,9 @@ module icu_enc_lane_chk #(
     parameter RECORD_BITS = 3,
     parameter TABLE_BITS = 10,
     parameter GROUP_WORD_BITS = 52,
-    parameter STATE_WORD_BITS = 24
+    parameter STATE_WORD_BITS = 24,
+    parameter SLOT_BITS = 1,
+    parameter POSITION_BITS = 10
 ) (
     input wire                         clk,
     input wire                         rst_n,
@@ -46,7 +48,12 @@ module icu_enc_lane_chk #(
     input wire [TABLE_BITS-1:0]        s1_state_address_reg,
     input wire [TABLE_BITS-1:0]        group_write_address,
     input wire                         busy,
-    input wire                         done
+    input wire                         done,
+    input wire [GROUP_WORD_BITS-1:0]   wb_data_reg,
+    input wire [SLOT_BITS-1:0]         head_slot,
+    input wire [POSITION_BITS-1:0]     set_position,
+    input wire [SLOT_BITS-1:0]         s1_slot_reg,
+    input wire [POSITION_BITS-1:0]     s1_position_reg
 );
 
   localparam [2:0] PH_ROOT = 3'd0;
@@ -67,6 +74,59 @@ module icu_enc_lane_chk #(
                    group_read && wb_group_write_reg |-> s1_group_address_reg != group_write_address);
   assert property (@(posedge clk) disable iff (!running)
                    state_read && wb_state_write_reg |-> s1_state_address_reg != group_write_address);
+
+  // last word written to each table word in this segment, as a read of the clock before sees it
+  localparam TABLE_WORDS = 1 << TABLE_BITS;
+
+  logic [TABLE_WORDS-1:0] group_written_reg;
+  logic [TABLE_WORDS-1:0] state_written_reg;
+  logic [TABLE_WORDS-1:0] activated_reg;
+  logic [GROUP_WORD_BITS-1:0] group_shadow_reg[TABLE_WORDS];
+  logic [STATE_WORD_BITS-1:0] state_shadow_reg[TABLE_WORDS];
+  wire [SLOT_BITS+POSITION_BITS-1:0] set_joined = {head_slot, set_position};
+  wire [TABLE_BITS-1:0] set_address = set_joined[TABLE_BITS-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      group_written_reg <= '0;
+      state_written_reg <= '0;
+      activated_reg <= '0;
+    end else begin
+      if (wb_group_write_reg) group_written_reg[group_write_address] <= 1'b1;
+      if (wb_state_write_reg) state_written_reg[group_write_address] <= 1'b1;
+      if (set_valid && head_phase >= PH_LEVEL1) activated_reg[set_address] <= 1'b1;
+    end
+    if (wb_group_write_reg) group_shadow_reg[group_write_address] <= wb_data_reg;
+    if (wb_state_write_reg) state_shadow_reg[group_write_address] <= wb_data_reg[STATE_WORD_BITS-1:0];
+  end
+
+  logic expect_group_written_reg;
+  logic expect_state_written_reg;
+  logic expect_activated_reg;
+  logic [GROUP_WORD_BITS-1:0] expect_group_reg;
+  logic [STATE_WORD_BITS-1:0] expect_state_reg;
+  always_ff @(posedge clk) begin
+    expect_group_written_reg <= group_written_reg[s1_group_address_reg];
+    expect_state_written_reg <= state_written_reg[s1_state_address_reg];
+    expect_activated_reg <= activated_reg[s1_state_address_reg];
+    expect_group_reg <= group_shadow_reg[s1_group_address_reg];
+    expect_state_reg <= state_shadow_reg[s1_state_address_reg];
+  end
+
+  // every table read returns the last word written in the segment, and the lane takes a state word
+  // not yet written as its initial word
+  wire s2_group_read = s2_valid_reg && !s2_marker_reg && s2_phase_reg <= PH_LEVEL1;
+  wire s2_state_read = s2_valid_reg && !s2_marker_reg && s2_phase_reg >= PH_LEVEL1;
+  group_read_coherent: assert property (@(posedge clk) disable iff (!running)
+      s2_group_read |-> expect_group_written_reg && group_read_word == expect_group_reg);
+  state_valid_coherent: assert property (@(posedge clk) disable iff (!running)
+      s2_state_read |-> s2_word_valid_reg == expect_state_written_reg);
+  state_read_coherent: assert property (@(posedge clk) disable iff (!running)
+      s2_state_read && expect_state_written_reg |-> state_read_word == expect_state_reg);
+
+  // a word below level 1 is taken as its initial word, every entry TYPE_A, only after its parent split
+  state_activated: assert property (@(posedge clk) disable iff (!running)
+      s2_state_read && s2_phase_reg > PH_LEVEL1 && !s2_word_valid_reg |-> expect_activated_reg);
 
   // done only from a running lane
   assert property (@(posedge clk) disable iff (!rst_n) done |-> !busy);
@@ -143,5 +203,7 @@ bind icu_enc_lane icu_enc_lane_chk #(
     .RECORD_BITS(RECORD_BITS),
     .TABLE_BITS(TABLE_BITS),
     .GROUP_WORD_BITS(GROUP_WORD_BITS),
-    .STATE_WORD_BITS(STATE_WORD_BITS)
+    .STATE_WORD_BITS(STATE_WORD_BITS),
+    .SLOT_BITS(SLOT_BITS),
+    .POSITION_BITS(POSITION_BITS)
 ) u_enc_lane_chk (.*);

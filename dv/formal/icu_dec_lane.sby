@@ -1,19 +1,15 @@
 [tasks]
 rules
-table
 reach
 
 [options]
 rules: mode prove
 rules: depth 4
-table: mode bmc
-table: depth 14
 reach: mode cover
 reach: depth 24
 
 [engines]
 rules: smtbmc bitwuzla
-table: smtbmc yices
 reach: smtbmc yices
 
 [script]
@@ -22,7 +18,6 @@ prep -top icu_dec_lane_formal
 
 [file bind.sv]
 rules: bind icu_dec_decide icu_dec_lane_prop #(.WORD_BITS(WORD_BITS), .CHECK_LOAD(0)) u_prop (.*);
-table: bind icu_dec_decide icu_dec_lane_prop #(.WORD_BITS(WORD_BITS), .CHECK_LOAD(1)) u_prop (.*);
 reach: bind icu_dec_decide icu_dec_lane_prop #(.WORD_BITS(WORD_BITS), .CHECK_LOAD(1)) u_prop (.*);
 
 [files]

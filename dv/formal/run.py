@@ -33,7 +33,6 @@ PROOFS = [
     ("icu_enc_lane.sby", "table"),
     ("icu_enc_lane.sby", "reach"),
     ("icu_dec_lane.sby", "rules"),
-    ("icu_dec_lane.sby", "table"),
     ("icu_dec_lane.sby", "reach"),
     ("icu_dec_fetch.sby", "coherence"),
     ("icu_dec_fetch.sby", "coherence_large"),

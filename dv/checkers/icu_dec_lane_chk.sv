@@ -179,6 +179,15 @@ module icu_dec_lane_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || flush)
                    child_en |-> dec_phase + 3'd1 == word_phase(child_addr));
 
+  // a word below level 1 is read only once activated or written, and written with a set only once activated
+  wire [23:0] dec_sets = {dec_final[23:22], 4'd0, dec_final[17:16], 4'd0, dec_final[11:10], 4'd0, dec_final[5:4], 4'd0};
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   f1_valid && f1_phase > PHASE_LEVEL1 && f1_phase != 3'd7 |->
+                   activated_reg[f1_addr] || state_written_reg[f1_addr]);
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   dec_write_en && !dec_group && dec_phase > PHASE_LEVEL1 && dec_sets != 24'd0 |->
+                   activated_reg[dec_addr]);
+
   // a split is written back at the end of its visit
   logic split_pending_reg;
   always_ff @(posedge clk) begin

@@ -184,11 +184,14 @@ module icu_dec_fetch_formal #(
   always @(*) begin
     if (!rst_n) assume (!write_en && !issue_valid && !pick_valid && !decide_active);
     if (write_en) assume (decide_active && decide_done);
-    if (visit_open_reg) assume (decide_active && write_group == visit_group_reg && write_addr == visit_addr_reg);
+    if (visit_open_reg)
+      assume (decide_active && write_group == visit_group_reg && write_addr == visit_addr_reg);
     if (child_en || members_en) assume (decide_active);
-    if (decide_active && decide_done && (split_pending_reg || child_en || members_en)) assume (write_en);
+    if (decide_active && decide_done && (split_pending_reg || child_en || members_en))
+      assume (write_en);
     if (decide_active) assume (write_group == (decide_phase < PHASE_LEVEL1));
-    if (child_en) assume (!write_group && child_addr != write_addr && decide_phase >= PHASE_LEVEL1 && decide_phase <= 3'd5);
+    if (child_en)
+      assume (!write_group && child_addr != write_addr && decide_phase >= PHASE_LEVEL1 && decide_phase <= 3'd5);
     if (members_en) assume (write_group && decide_phase == PHASE_GROUP);
     if (search_wait) assume (search_phase >= PHASE_LEVEL1 && search_phase <= 3'd6);
   end
@@ -201,7 +204,8 @@ module icu_dec_fetch_formal #(
       assume (issue_state_written == state_written_reg);
     if (issue_valid && issue_phase <= PHASE_LEVEL1 && issue_group == tracked_reg)
       assume (issue_group_written == group_written_reg);
-    if (search_wait && search_wait_addr == tracked_reg) assume (search_wait_written == state_written_reg);
+    if (search_wait && search_wait_addr == tracked_reg)
+      assume (search_wait_written == state_written_reg);
   end
 
   // entry fields: {step, phase, address, group, block, group written, group word, state written, state word}
@@ -240,9 +244,19 @@ module icu_dec_fetch_formal #(
     input [ENTRY_BITS-1:0] entry;
     begin
       held_ok = entry_ok(
-          entry, tracked_reg, state_written_reg, state_shadow_reg, group_written_reg, group_shadow_reg
+          entry,
+          tracked_reg,
+          state_written_reg,
+          state_shadow_reg,
+          group_written_reg,
+          group_shadow_reg
       ) || (group_open && entry_ok(
-          entry, tracked_reg, state_written_reg, state_shadow_reg, 1'b1, entry[2*DATA_BITS:DATA_BITS+1]
+          entry,
+          tracked_reg,
+          state_written_reg,
+          state_shadow_reg,
+          1'b1,
+          entry[2*DATA_BITS:DATA_BITS+1]
       ));
     end
   endfunction
@@ -313,8 +327,6 @@ module icu_dec_fetch_formal #(
   always @(*) begin
     if (issue_valid && issue_phase > PHASE_LEVEL1 && issue_addr == tracked_reg)
       assume (activated_reg || state_written_reg);
-    if (search_wait && search_phase > PHASE_LEVEL1 && search_wait_addr == tracked_reg)
-      assume (activated_reg || state_written_reg);
     if (state_write && decide_phase > PHASE_LEVEL1 && any_set(write_word)) assume (activated_reg);
   end
 
@@ -347,7 +359,9 @@ module icu_dec_fetch_formal #(
       if (tracked_phase_reg > PHASE_LEVEL1 && state_written_reg && any_set(state_shadow_reg))
         assert (activated_reg);
       if (load && !load_group && load_phase_now > PHASE_LEVEL1 && load_phase_now != 3'd7 &&
-          load_addr == tracked_reg && any_set(load_word))
+          load_addr == tracked_reg && any_set(
+              load_word
+          ))
         assert (activated_now);
     end
   end

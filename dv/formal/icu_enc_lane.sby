@@ -1,27 +1,21 @@
 [tasks]
 rules
-table
 reach
 
 [options]
 rules: mode prove
 rules: depth 2
-table: mode bmc
-table: depth 16
 reach: mode cover
 reach: depth 16
 
 [engines]
 rules: smtbmc bitwuzla
-table: smtbmc yices
 reach: smtbmc yices
 
 [script]
 rules: read_slang -I. --top icu_enc_rules_formal icu_enc_rules_formal.v icu_enc_decode.v icu_enc_visit.v icu_state_rules_prop.v
 rules: prep -top icu_enc_rules_formal
-table: read_slang -I. --top icu_enc_lane_formal icu_enc_lane_formal.v icu_enc_lane.v icu_enc_geometry.v icu_enc_search.v icu_enc_decode.v icu_enc_visit.v icu_enc_emit.v icu_enc_prescan.v icu_enc_records.v icu_enc_control.v icu_ram_1r1w.v icu_fifo.v icu_bit_packer.v icu_lane_buffer.v icu_state_rules_prop.v icu_enc_lane_prop.v bind.sv
 reach: read_slang -I. --top icu_enc_lane_formal icu_enc_lane_formal.v icu_enc_lane.v icu_enc_geometry.v icu_enc_search.v icu_enc_decode.v icu_enc_visit.v icu_enc_emit.v icu_enc_prescan.v icu_enc_records.v icu_enc_control.v icu_ram_1r1w.v icu_fifo.v icu_bit_packer.v icu_lane_buffer.v icu_state_rules_prop.v icu_enc_lane_prop.v bind.sv
-table: prep -top icu_enc_lane_formal
 reach: prep -top icu_enc_lane_formal
 
 [file bind.sv]

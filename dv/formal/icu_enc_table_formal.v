@@ -9,7 +9,8 @@ module icu_enc_table_formal #(
     parameter BUFFER_WORDS = 1 << $clog2(MAX_COLUMNS * 19 / 64 * (4 / LANES) + 64),
     parameter BUFFER_ADDR_BITS = $clog2(BUFFER_WORDS),
     parameter COEF_ADDR_BITS = $clog2(8 * MAX_COLUMNS / LANES),
-    parameter LENGTH_BITS = $clog2(MAX_COLUMNS * 19)
+    parameter LENGTH_BITS = $clog2(MAX_COLUMNS * 19),
+    parameter SHORT_SEGMENT = 0
 ) (
     input wire clk,
 
@@ -74,6 +75,14 @@ module icu_enc_table_formal #(
     assume (cfg_width[3:0] == 4'd0 && cfg_width >= 12'd16 && cfg_width <= MAX_COLUMNS);
     assume (cfg_levels >= 3'd1 && cfg_levels <= 3'd4);
     if (start) assume (!busy);
+  end
+
+  // the cover task codes one short segment without stalls, to reach a re-read in few clocks
+  always @(*) begin
+    if (SHORT_SEGMENT != 0) begin
+      assume (cfg_width == 12'd16 && cfg_levels == 3'd4 && cfg_n_top == 5'd3 && cfg_final == 5'd0);
+      assume (!flush && !stop && part_ready && !cr_corr && !cr_uncorr);
+    end
   end
 
   icu_enc_lane #(
@@ -167,13 +176,20 @@ module icu_enc_table_formal #(
     end
   end
 
+  // re-read of a written group word
+  always @(*) begin
+    if (running) cover (u_lane.s2_valid_reg && group_expect_valid_reg && group_expect_written_reg);
+  end
+
   // strengthening: the tracked word in each RAM and in the written map of the state search
   always @(*) begin
     if (rst_n) begin
       if (group_written_reg) assert (u_lane.u_group_ram.mem_reg[tracked_reg] == group_shadow_reg);
       if (state_written_reg) assert (u_lane.u_state_ram.mem_reg[tracked_reg] == state_shadow_reg);
-      if (u_lane.clear_maps_reg) assert (!state_written_reg);
-      else assert (u_lane.u_state_search.map_reg[2*WORDS+tracked_reg] == state_written_reg);
+      if (u_lane.wb_state_write_reg) assert (u_lane.wb_bits_reg[2]);
+      if (u_lane.clear_maps_reg)
+        assert (!state_written_reg);
+        else assert (u_lane.u_state_search.map_reg[2*WORDS+tracked_reg] == state_written_reg);
     end
   end
 
@@ -227,7 +243,10 @@ module icu_enc_table_formal #(
       assert (levels >= 3'd1 && levels <= 3'd4);
     end
     if (rst_n) assert (u_lane.phase_reg <= 3'd4);
-    if (rst_n && coding) assert (u_lane.phase_reg <= last_phase && (u_lane.phase_reg != PH_GROUP || u_lane.sort_reg));
+    if (rst_n && !(control_state == ST_RUN))
+      assert (u_lane.phase_reg == PH_ROOT && !u_lane.sort_reg);
+    if (rst_n && coding)
+      assert (u_lane.phase_reg <= last_phase && (u_lane.phase_reg != PH_GROUP || u_lane.sort_reg));
   end
 
   function automatic item_ok;
@@ -243,7 +262,9 @@ module icu_enc_table_formal #(
       item_ok = 1'b1;
       if (sort) begin
         if (phase > 3'd4) item_ok = 1'b0;
-        if (phase >= PH_LEVEL1 && !masks[(phase-3'd2)*CHUNK+position[CHUNK_BITS-1:0]]) item_ok = 1'b0;
+        if (phase > ((levels >= 3'd2) ? levels : PH_GROUP)) item_ok = 1'b0;
+        if (phase >= PH_LEVEL1 && !masks[(phase-3'd2)*CHUNK+position[CHUNK_BITS-1:0]])
+          item_ok = 1'b0;
         if (part == u_lane.part_reg) begin
           if (!u_lane.sort_reg) item_ok = 1'b0;
           if (phase > phase_now) item_ok = 1'b0;
@@ -263,6 +284,7 @@ module icu_enc_table_formal #(
       wire [2:0] age = record[2:0] - retire_pointer;
       wire held = ({1'b0, age} < count);
       always @(*) begin
+        if (rst_n && held) assert (u_lane.u_records.rec_slot_reg[record] < SUBS);
         if (rst_n && coding && held)
           assert (item_ok(
               u_lane.u_records.rec_sort_reg[record],
@@ -275,14 +297,69 @@ module icu_enc_table_formal #(
   endgenerate
 
   always @(*) begin
+    if (rst_n) begin
+      assert (u_lane.slot_reg < SUBS);
+      if (u_lane.s1_valid_reg) assert (u_lane.s1_slot_reg < SUBS);
+      if (u_lane.s2_valid_reg) assert (u_lane.s2_slot_reg < SUBS);
+      if (u_lane.wb_state_write_reg || (u_lane.wb_group_write_reg && !wb_scan_reg))
+        assert (u_lane.wb_slot_reg < SUBS);
+    end
     if (rst_n && coding) begin
       if (u_lane.s1_valid_reg)
-        assert (item_ok(u_lane.s1_sort_reg, u_lane.s1_phase_reg, u_lane.s1_position_reg, u_lane.s1_part_reg));
+        assert (item_ok(
+            u_lane.s1_sort_reg, u_lane.s1_phase_reg, u_lane.s1_position_reg, u_lane.s1_part_reg
+        ));
       if (u_lane.s2_valid_reg)
-        assert (item_ok(u_lane.s2_sort_reg, u_lane.s2_phase_reg, u_lane.s2_position_reg, u_lane.s2_part_reg));
+        assert (item_ok(
+            u_lane.s2_sort_reg, u_lane.s2_phase_reg, u_lane.s2_position_reg, u_lane.s2_part_reg
+        ));
       if (u_lane.wb_group_write_reg || u_lane.wb_state_write_reg)
         assert (item_ok(1'b1, u_lane.wb_phase_reg, u_lane.wb_position_reg, u_lane.wb_part_reg));
     end
+  end
+
+  // activation of the tracked word by the split of its parent entry
+  wire [TABLE_BITS-1:0] set_address = (SUBS > 1) ? {u_lane.head_slot, u_lane.set_position} : u_lane.set_position;
+  reg activated_reg;
+  always @(posedge clk) begin
+    if (!rst_n || segment_start) activated_reg <= 1'b0;
+    else if (u_lane.set_valid && u_lane.head_phase >= PH_LEVEL1 && set_address == tracked_reg)
+      activated_reg <= 1'b1;
+  end
+
+  reg state_expect_activated_reg;
+  always @(posedge clk) state_expect_activated_reg <= activated_reg;
+
+  // a word below level 1 is taken as its initial word only after its parent split
+  always @(*) begin
+    if (running && u_lane.s2_valid_reg && state_expect_valid_reg && u_lane.s2_phase_reg > PH_LEVEL1 &&
+        !u_lane.s2_word_valid_reg)
+      assert (state_expect_activated_reg);
+  end
+
+  // strengthening: the level masks follow the word shift, and the search bits of a word below level 1
+  // that was not written come from a split
+  wire [2:0] word_shift = u_lane.word_shift_reg;
+  wire [POSITION_BITS-1:0] word_offset = tracked_reg[POSITION_BITS-1:0] & ~({POSITION_BITS{1'b1}} << word_shift);
+  wire below_level1 = (word_offset != 0);
+  integer mask_index;
+  always @(*) begin
+    if (rst_n && configured) begin
+      assert (word_shift <= 3'd4);
+      for (mask_index = 0; mask_index < CHUNK; mask_index = mask_index + 1) begin
+        assert (masks[mask_index] == ((mask_index & ((1 << word_shift) - 1)) == 0));
+      end
+    end
+    if (rst_n && !u_lane.clear_maps_reg && !state_written_reg) begin
+      assert (!u_lane.u_state_search.map_reg[tracked_reg]);
+      if (below_level1 && u_lane.u_state_search.map_reg[WORDS+tracked_reg]) assert (activated_reg);
+    end
+    if (rst_n && u_lane.clear_maps_reg) assert (!activated_reg);
+    if (rst_n && control_state == 3'd1 && !u_lane.clear_maps_reg)
+      assert (!u_lane.u_state_search.map_reg[WORDS+tracked_reg] && !activated_reg);
+    if (rst_n && coding && u_lane.s1_valid_reg && u_lane.state_read && u_lane.s1_state_address_reg == tracked_reg &&
+        u_lane.s1_phase_reg > PH_LEVEL1 && !state_written_reg)
+      assert (activated_reg);
   end
 
 endmodule

@@ -11,8 +11,8 @@ module icu_ram_1r1w #(
     input  wire [        WIDTH-1:0] wdata
 );
 
-  reg  [WIDTH-1:0] mem_reg  [0:DEPTH-1];
-  reg  [WIDTH-1:0] rdata_reg;
+  reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
+  reg [WIDTH-1:0] rdata_reg;
 
   // left undriven, so the proof flow makes it a free value in every clock
   wire [WIDTH-1:0] noise;

@@ -30,7 +30,6 @@ PROOFS = [
     ("icu_regs.sby", "small"),
     ("icu_regs.sby", "cover"),
     ("icu_enc_lane.sby", "rules"),
-    ("icu_enc_lane.sby", "table"),
     ("icu_enc_lane.sby", "reach"),
     ("icu_dec_lane.sby", "rules"),
     ("icu_dec_lane.sby", "reach"),
@@ -38,6 +37,8 @@ PROOFS = [
     ("icu_dec_fetch.sby", "coherence_large"),
     ("icu_dec_fetch.sby", "coherence_small"),
     ("icu_dec_fetch.sby", "reread"),
+    ("icu_enc_table.sby", "coherence"),
+    ("icu_enc_table.sby", "reread"),
 ]
 
 TOOLS = ["sby", "yosys", "yosys-smtbmc", "bitwuzla", "yices-smt2"]

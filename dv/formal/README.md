@@ -1,6 +1,6 @@
 # Formal proofs
 
-SymbiYosys proves the tree address map and the state-table rules of the coder lanes at small sizes, and the saturation of the register counters at full size.
+SymbiYosys proves the tree address map, and the state-table rules and table coherence of the coder lanes at small sizes, and the saturation of the register counters at full size.
 `make formal` (or `python3 dv/formal/run.py`) runs every proof in parallel and prints one line per proof with its result, its mode and its depth as the `.sby` file sets them, for example `bounded, BMC to depth 24`.
 The run fails when any proof ends in anything but PASS (FAIL, UNKNOWN, TIMEOUT after `--timeout` seconds, or ERROR), when `sby`, `yosys`, `yosys-smtbmc`, `bitwuzla` or `yices-smt2` is missing, and when a proof's mode or depth cannot be read.
 CI runs `make formal` on every change.
@@ -9,7 +9,7 @@ Proof folders go under `$ICU_BUILD_DIR/formal` (or `$ICU_FORMAL_DIR`), never int
 Every task of a `.sby` file in this folder must be listed in `run.py`, or the run fails.
 
 A task in `prove` mode passes only when k-induction closes, so its result holds in every reachable state and not only up to its depth.
-A task in `bmc` mode is bounded, and its section below says which states its depth reaches.
+Every proof runs in `prove` mode, so none is bounded.
 A `cover` task shows that the states named in its section are reachable under the same harness, so the assumptions of the proofs beside it are not vacuous.
 
 Each property is also written as concurrent SVA in a bound checker, so every simulation that contains the module checks it too.
@@ -19,8 +19,10 @@ Each property is also written as concurrent SVA in a bound checker, so every sim
 | `icu_tree_addr_formal.v` | `dv/checkers/icu_tree_addr_chk.sv` | two copies of `icu_tree_addr` |
 | `icu_regs_prop.v` (bound into the unit) | `dv/checkers/icu_regs_chk.sv` | `icu_regs` |
 | `icu_enc_rules_formal.v`, `icu_state_rules_prop.v` | `dv/checkers/icu_enc_lane_chk.sv`, `dv/checkers/icu_formal_rules_chk.sv` | `icu_enc_decode` and `icu_enc_visit` (rules) |
-| `icu_enc_lane_formal.v`, `icu_enc_lane_prop.v`, `icu_state_rules_prop.v` | as above | `icu_enc_lane` (table, reach) |
-| `icu_dec_lane_formal.v`, `icu_dec_lane_prop.v` | `dv/checkers/icu_dec_decide_chk.sv`, `dv/checkers/icu_dec_lane_chk.sv` | `icu_dec_decide` (rules), `icu_dec_lane` (table, reach) |
+| `icu_enc_lane_formal.v`, `icu_enc_lane_prop.v`, `icu_state_rules_prop.v` | as above | `icu_enc_lane` (reach) |
+| `icu_enc_table_formal.v`, `icu_ram_1r1w_free.v` | `dv/checkers/icu_enc_lane_chk.sv` | `icu_enc_lane` (coherence, reread) |
+| `icu_dec_lane_formal.v`, `icu_dec_lane_prop.v` | `dv/checkers/icu_dec_decide_chk.sv`, `dv/checkers/icu_dec_lane_chk.sv` | `icu_dec_decide` (rules), `icu_dec_lane` (reach) |
+| `icu_dec_fetch_formal.v`, `icu_ram_1r1w_free.v` | `dv/checkers/icu_dec_lane_chk.sv` | `icu_dec_fetch` (coherence, reread) |
 
 ## Tree address map
 
@@ -85,15 +87,82 @@ A table word is well formed when its entries and group states keep these rules f
 | Task | Unit and parameters | Engine | Mode and depth | Statement |
 |---|---|---|---|---|
 | `icu_enc_lane.sby rules` | `icu_enc_decode` and `icu_enc_visit` fed any well-formed table and group words, any phase and level count | smtbmc bitwuzla | k-induction, depth 2 | every element visit of a well-formed word gives a well-formed word, states move forward, no significance bit is cleared, and a child word is activated only by a split |
-| `icu_enc_lane.sby table` | whole lane, LANES 4, MAX_COLUMNS 64, SAMPLE_BITS 12 | smtbmc yices | BMC from reset, depth 16 | every word the lane reads is well formed |
-| `icu_enc_lane.sby reach` | as `table` | smtbmc yices | cover, depth 16 | a group word write-back is reached |
+| `icu_enc_lane.sby reach` | whole lane, LANES 4, MAX_COLUMNS 64, SAMPLE_BITS 12 | smtbmc yices | cover, depth 16 | a group word write-back is reached |
 | `icu_dec_lane.sby rules` | `icu_dec_decide` of a lane with LANES 4, MAX_COLUMNS 64, every input free | smtbmc bitwuzla | k-induction, depth 4 | a visit whose loaded word is well formed keeps it well formed at every clock, refinement changes no state, and a split comes only from an L decision of a `TYPE_B` set |
-| `icu_dec_lane.sby table` | whole lane, as `rules` | smtbmc yices | BMC from reset, depth 14 | every word read is well formed |
-| `icu_dec_lane.sby reach` | as `table` | smtbmc yices | cover, depth 24 | a load, a write-back and a split are reached |
+| `icu_dec_lane.sby reach` | whole lane, as `rules` | smtbmc yices | cover, depth 24 | a load, a write-back and a split are reached |
 
 The `rules` proofs are unbounded and hold for any content of the state and group RAMs, so they cover every visit of every segment.
-They give the table invariants as long as every read returns the last word written to its address, which is checked only by the bounded `table` runs and by the bound checkers in simulation.
-Neither bounded run reaches a re-read of a written word, and the rule across words (a child word leaves `IDLE` only after its parent's split) is checked in simulation by the bound checkers and against the reference model.
+They give the table invariants in every segment once every read returns the last word written to its address, or the initial word before the first write, which the table coherence proofs below show.
+The rule across words, that a child word leaves `IDLE` only after its parent's split, is proved with the table coherence of each lane below.
+
+## Table coherence
+
+A lane keeps its state table and its group table in 1R1W RAMs and reads a word a clock before it uses it.
+The proofs take one table address, a free constant for the trace, and keep beside the unit the last word written to it in the segment and a flag that it was written.
+The RAM model `icu_ram_1r1w_free.v` replaces the wrapper's model in these proofs and returns a free value after a clock without a read and on a read of the word written in the same clock, so any read that the unit does not forward is seen to fail.
+Each task has a cover task beside it that reaches a re-read of a written word from the RAM, with no forwarding, so the proofs are not vacuous.
+
+### Decoder
+
+The decoder reads both tables in `icu_dec_fetch`, which patches a read that meets a write-back and keeps every word in its look-ahead queue current with every write.
+The proof is on that unit with every input free apart from the rules below, so it holds for any visit order that the search produces.
+At every load, the state word (level phases) and the group word (root, group and level-1 phases) of the tracked address carry the written flag of the segment and, when written, the last word written, including a write of the same clock.
+At every load of a word below level 1 with an entry out of `IDLE`, the split of its parent entry (`child_en` for that word) has been seen in the segment.
+
+The rules on the unit's inputs are written once in `icu_dec_fetch_formal.v` and checked in every simulation of the lane by `dv/checkers/icu_dec_lane_chk.sv`.
+
+| Rule | From |
+|---|---|
+| the written flags given with a read and with the word the search waits at are those of the segment, for writes up to the clock before | `icu_dec_visit` |
+| a word below level 1 is read or waited at only once it is activated or written | `icu_dec_visit` |
+| every access to a state word names the phase of its level | `icu_dec_visit`, `icu_dec_decide` |
+| at most four words are in flight between the search and the queue | `icu_dec_visit` (credit) |
+| a segment starts with the unit empty, no write-back pending and no visit open | `icu_dec_lane` |
+| a write comes at the end of a visit, and a visit keeps its table and address | `icu_dec_decide` |
+| a visit that split writes its word back, a child word is never the word being written, and a group split comes only in the group phase | `icu_dec_decide` |
+| a word written below level 1 with an entry out of `IDLE` was activated | `icu_dec_decide` (no visit leaves `IDLE`, proved by `icu_dec_lane.sby rules`) |
+
+| Task | Parameters | Engine | Mode and depth |
+|---|---|---|---|
+| `icu_dec_fetch.sby coherence` | 32 words, as the lane at LANES 4 and MAX_COLUMNS 64 | smtbmc bitwuzla | k-induction, depth 4 |
+| `icu_dec_fetch.sby coherence_large` | 1,024 words, large build | smtbmc bitwuzla | k-induction, depth 4 |
+| `icu_dec_fetch.sby coherence_small` | 2,048 words, small build | smtbmc bitwuzla | k-induction, depth 4 |
+| `icu_dec_fetch.sby reread` | 32 words | smtbmc bitwuzla | cover, depth 8 |
+
+The proof is strengthened by the write-back register, the RAM word and every entry of the read stage and the queue agreeing with the tracked word, so induction closes at depth 4, one clock more than a read takes from issue to the queue.
+The cover task reaches a re-read of a written state word and of a written group word from the RAM, its load, and the load of an activated word that was never written.
+
+### Encoder
+
+The encoder reads its tables from the search result (stage S1) and uses the words a clock later (stage S2).
+It forwards nothing into a state-table read, so a read must never meet the write-back of the same word, and it takes the written bit of the state search as the lazy-initialisation valid bit.
+Root results that a group-phase read does not see yet are merged into the record in flight after the read, so the group-phase word is checked by the rules proofs and in simulation rather than here.
+The proof runs on the whole lane with every input free, the segment geometry held for the trace, and `start` only while the lane is idle, which `dv/checkers/icu_enc_lane_chk.sv` checks in simulation (`start |-> !busy`).
+
+At every S2 read of the tracked address, the group word equals the last group word written in the segment when one was written, the valid bit that the lane takes with a state word is the written flag of the segment, and a written state word equals the last state word written.
+At every S2 read of a word below level 1 that the lane takes as its initial word (every entry `TYPE_A`), the split of its parent entry has set that word's search bit in the segment.
+
+The induction is strengthened by facts on the lane's own registers, each an assertion of `icu_enc_table_formal.v`.
+
+| Fact | Registers |
+|---|---|
+| the tracked word sits in each RAM, and its written bit in the state search is the written flag of the segment | RAM models, `u_state_search` |
+| the sorting bit of a word below level 1 that was not written comes from a split | `u_state_search` |
+| the record queue's pointers and counts agree, and every record fully issued has its last element in the delay line | `u_records` |
+| the delay line holds prescan reads only outside coding and coding reads only while coding | `u_records`, control |
+| the level masks follow the word shift and are disjoint, and every level word in flight lies in its phase's mask | control |
+| a sorting word still to be written back lies behind the search in the current part, or belongs to the part before while the search has not passed a phase that waits for it | records, S1, S2, write-back, control |
+
+The written and sorting bits of `icu_enc_search` are the only facts taken from a summary map's internals, and they are named in two assertions.
+
+| Task | Parameters | Engine | Mode and depth |
+|---|---|---|---|
+| `icu_enc_table.sby coherence` | LANES 4, MAX_COLUMNS 64, SAMPLE_BITS 12 | smtbmc yices | k-induction, depth 3 |
+| `icu_enc_table.sby reread` | as `coherence`, one segment of width 16, L = 4 and three planes without stalls | smtbmc yices | cover, depth 30 |
+
+With the facts above every property relates one clock to the next, so induction closes at depth 3 (it also closes at depth 6).
+The cover task reaches a re-read of a written group word at step 23.
+A re-read of a written state word needs a second pass, about 80 clocks from reset, which the cover task does not reach in reasonable time, so for the state table the re-read is reached only in simulation, where the lane unit tests code passes whose refinement reads the words written in the pass before and `state_read_coherent` of the lane checker checks each of them.
 
 ## Writing harnesses
 

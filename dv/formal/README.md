@@ -162,7 +162,7 @@ The written and sorting bits of `icu_enc_search` are the only facts taken from a
 
 With the facts above every property relates one clock to the next, so induction closes at depth 3 (it also closes at depth 6).
 The cover task reaches a re-read of a written group word at step 23.
-A re-read of a written state word needs a second pass, about 80 clocks from reset, which the cover task does not reach in reasonable time, so for the state table the re-read is reached only in simulation, where the lane unit tests code passes whose refinement reads the words written in the pass before and `state_read_coherent` of the lane checker checks each of them.
+A re-read of a written state word needs a second pass, about 80 clocks from reset, which is beyond what a cover run on the whole lane reaches in minutes, so for the state table the re-read is reached only in simulation, where the lane unit tests code passes whose refinement reads the words written in the pass before and `state_read_coherent` of the lane checker checks each of them.
 
 ## Writing harnesses
 
@@ -170,3 +170,5 @@ Yosys reads the harnesses and the lanes with `read_slang`, which keeps `anyconst
 Free values are therefore top-level inputs of the harness, and a value fixed for the trace is a register that reloads itself with no initial value.
 The tree address harness is plain Verilog read with `read -formal`, where both attributes work.
 Property modules are bound into the lanes from the `bind.sv` section of each `.sby` file, so they see internal signals by name.
+The proof flow drives an undriven wire with a new free value in every clock, which the RAM model `icu_ram_1r1w_free.v` uses for its unknown read data.
+The table coherence harnesses instantiate the unit and name its internal registers by hierarchical reference, which `read_slang` accepts, so the unit needs no binding.

@@ -18,6 +18,13 @@ module icu_regs_chk (
     input logic                     enable_reg,
     input logic                     enable_clear,
     input logic                     irq,
+    input logic [              3:0] event_ecc_corr,
+    input logic [              3:0] event_ecc_uncorr,
+    input logic [              2:0] event_read_error,
+    input logic [              2:0] event_write_error,
+    input logic                     event_lossless,
+    input logic                     event_done,
+    input logic                     event_failed,
     input logic [            223:0] counters
 );
 
@@ -86,17 +93,38 @@ module icu_regs_chk (
     s_apb_paddr[11:2] == `ICU_REG_CNT_ECC_CORR >> 2
   };
 
-  // One registered copy of the counters, the clears and the reset, compared in a plain loop. Per-counter
-  // properties in a generate loop failed in Verilator where the induction proof of icu_regs holds.
+  // events of each counter, four bits apiece
+  logic [27:0] event_counts;
+
+  assign event_counts = {
+    3'd0,
+    event_failed,
+    3'd0,
+    event_done,
+    3'd0,
+    event_lossless,
+    1'b0,
+    event_write_error,
+    1'b0,
+    event_read_error,
+    event_ecc_uncorr,
+    event_ecc_corr
+  };
+
+  // One registered copy of the counters, the clears, the events and the reset, compared in a plain loop.
+  // Per-counter properties in a generate loop failed in Verilator where the induction proof of icu_regs holds.
   logic [32*7-1:0] previous_counters;
   logic [6:0] previous_clears;
+  logic [27:0] previous_events;
   logic previous_running;
   logic [6:0] wrapped;
   logic [6:0] left_maximum;
+  logic [6:0] clear_lost_events;
 
   always_ff @(posedge clk) begin
     previous_counters <= counters;
     previous_clears <= clear_writes;
+    previous_events <= event_counts;
     previous_running <= rst_n;
   end
 
@@ -105,6 +133,8 @@ module icu_regs_chk (
       wrapped[index] = !previous_clears[index] && (counters[32*index+:32] < previous_counters[32*index+:32]);
       left_maximum[index] = !previous_clears[index] && (previous_counters[32*index+:32] == 32'hFFFF_FFFF) &&
           (counters[32*index+:32] != 32'hFFFF_FFFF);
+      clear_lost_events[index] = previous_clears[index] &&
+          (counters[32*index+:32] != {28'd0, previous_events[4*index+:4]});
     end
   end
 
@@ -117,6 +147,11 @@ module icu_regs_chk (
     @(posedge clk) disable iff (!rst_n) previous_running |-> left_maximum == 7'd0;
   endproperty
   assert property (counter_holds_maximum);
+
+  property counter_clear_loads_events;
+    @(posedge clk) disable iff (!rst_n) previous_running |-> clear_lost_events == 7'd0;
+  endproperty
+  assert property (counter_clear_loads_events);
 
 endmodule
 

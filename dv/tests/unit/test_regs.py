@@ -519,6 +519,52 @@ async def counter_and_interrupt_collisions(dut):
 
 
 @cocotb.test()
+async def counter_clear_beside_counting(dut):
+    """A clearing write of one counter loads that clock's events into it and leaves the other counters counting."""
+    bench = await start_bench(dut, 4)
+    driven = {"event_ecc_corr": 1, "event_ecc_uncorr": 2, "event_read_error": 3, "event_write_error": 4}
+    counted = dict(zip(COUNTERS[:4], driven.values()))
+    cycles, clear_at = 12, 5
+
+    # events on every one of `cycles` rising edges, with the access phase of a write to `offset` on edge `clear_at`
+    async def window(offset):
+        for edge in range(cycles):
+            await FallingEdge(dut.clk)
+            for name, count in driven.items():
+                getattr(dut, name).value = count
+            if offset is not None and edge == clear_at - 1:
+                dut.s_apb_psel.value = 1
+                dut.s_apb_paddr.value = offset
+                dut.s_apb_pwrite.value = 1
+                dut.s_apb_pwdata.value = 0xFFFFFFFF
+            if offset is not None and edge == clear_at:
+                dut.s_apb_penable.value = 1
+            if offset is not None and edge == clear_at + 1:
+                dut.s_apb_psel.value = 0
+                dut.s_apb_penable.value = 0
+                dut.s_apb_pwrite.value = 0
+        await FallingEdge(dut.clk)
+        for name in driven:
+            getattr(dut, name).value = 0
+
+    async def read_all():
+        return {offset: await bench.read(offset) for offset in COUNTERS}
+
+    await window(None)
+    expected = {offset: counted.get(offset, 0) * cycles for offset in COUNTERS}
+    assert await read_all() == expected
+
+    # every counter cleared in turn, the job counters while they hold 0
+    for offset in COUNTERS:
+        await window(offset)
+        for other in COUNTERS:
+            expected[other] += counted.get(other, 0) * cycles
+        expected[offset] = counted.get(offset, 0) * (cycles - clear_at)
+        seen = await read_all()
+        assert seen == expected, f"clear of 0x{offset:03x}: {seen}, expected {expected}"
+
+
+@cocotb.test()
 async def descriptor_checks_and_record_order(dut):
     """Every check rejects its descriptor with DESC_ERROR; good jobs reach the scheduler; records keep ring order."""
     bench = await start_bench(dut, 3)

@@ -111,8 +111,9 @@ module icu_regs_chk (
     event_ecc_corr
   };
 
-  // One registered copy of the counters, the clears, the events and the reset, compared in a plain loop.
-  // Per-counter properties in a generate loop failed in Verilator where the induction proof of icu_regs holds.
+  // Compare registered copies in a plain loop. Verilator makes one past register for a |=> or $past of a net
+  // declared in a generate loop and takes it from the first iteration, so per-counter properties checked every
+  // counter against the clear of CNT_ECC_CORR.
   logic [32*7-1:0] previous_counters;
   logic [6:0] previous_clears;
   logic [27:0] previous_events;
@@ -123,9 +124,9 @@ module icu_regs_chk (
 
   always_ff @(posedge clk) begin
     previous_counters <= counters;
-    previous_clears <= clear_writes;
-    previous_events <= event_counts;
-    previous_running <= rst_n;
+    previous_clears   <= clear_writes;
+    previous_events   <= event_counts;
+    previous_running  <= rst_n;
   end
 
   always_comb begin

@@ -240,7 +240,6 @@ No top-level case of the default set is marked as known to fail. The cases that 
 - Before placement, input ports that drive RAM macro pins directly show -5.0 ps of hold slack in per-unit timing (`icu_enc_lane`), because the SDC's 45 ps minimum input delay, a flip-flop's clock-to-output into one macro pin at the fast corner (46.6 ps), is below the macro's 50 ps hold time. In the linked top those pins are driven by flip-flops of other units and hold is positive; the linked top's own arrival at those pins has not been measured.
 - Both lanes keep their search maps in flip-flops, against the rule that arrays over 4,096 bits go through the RAM wrappers: each encoder lane search keeps its three maps as one 6,144-bit vector (small build), and the decoder lane about 14,400 bits. The two-level summary in RAM that the plan now gives them is not built, and the lane cases for its review findings (R31 to R34 of the design review) run on the flip-flop maps.
 - The state-rule proofs are unbounded for the encoder's word decode and entry visit and for the decoder's decision stage. Read-after-write coherence of the tables is proved only to 16 (encoder) and 14 (decoder) clocks, which reach no re-read of a written word, and the rule that a child word leaves `IDLE` only after its parent's split is checked in simulation only.
-- Counter saturation is proved by `make formal` (`icu_regs.sby`, k-induction with every input free). In simulation only the no-wrap and hold properties run; a property that a clearing write loads that clock's events failed in a top-level case where the proof holds, and was left out of the checker, cause not traced.
 - Mutant row 8 is waived on an argument: it differs in `icu_inv_fetch` after a flush until the next start, and an equivalence run over `icu_inv_dwt` would need invariants over the word FIFO and cache RAM contents.
 - The tree-map proofs at full size (`lanes4_full`, `lanes1_full`) took about 30 minutes each on a loaded machine, and CI allows each proof 90 minutes.
 - `make pnr` has laid out `icu_regs`, `icu_quality` and `icu_sample_pack` (table above). The other small units of `PNR_UNITS` were not run, the four largest units and the whole top do not fit this machine's memory, and splitting them into their largest sub-blocks was not attempted. The gate-level reset check in Icarus has not been run.

@@ -76,8 +76,9 @@ They are proved on `icu_regs` alone with every input free, `rst_n` included, and
 Every property relates one clock to the next, so induction at depth 2 proves it in every state, including the counts near 2^32 - 1 that no simulation reaches.
 The build parameters change only the `BUILD` register, and both builds are proved as they are built.
 The cover task reaches, for every counter, a step from below the maximum to the maximum and a clock with events at the maximum.
-The bound checker carries the no-wrap and hold properties as concurrent SVA (`counter_never_wraps`, `counter_holds_maximum`).
-The sum and clear properties are proved only. Written as SVA, the clear property failed in the top-level case `top_ecc_coefficient_single` of the small build at a clearing write of `CNT_DONE`, which the proof shows to be correct for every input, and the cause in the simulation has not been traced.
+The bound checker carries the no-wrap, hold and clear properties as concurrent SVA (`counter_never_wraps`, `counter_holds_maximum`, `counter_clear_loads_events`), on registered copies compared in one plain loop.
+Verilator 5.052 gives every instance of a generate loop the past register of the first instance for `|=>` or `$past` on a net declared inside the loop, which is why the checker avoids that form.
+The sum and reset properties are proved only.
 
 ## State-table rules
 

@@ -959,6 +959,26 @@ A lane can leave entries 1 to 3 stored as ``IDLE`` when their group set splits, 
 A group split then writes only the group word, because entries 0 to 3 of a block share one table word.
 The state described in this section is the state read this way.
 
+Decoder lane summaries
+~~~~~~~~~~~~~~~~~~~~~~
+
+A decoder lane finds the next table word with work through a two-level summary, one for each kind of work it searches.
+The kinds are refinement and sorting work of state words, and refinement, root and group-set work of group words.
+The first level has one bit per table word and sits in a 1R1W RAM of 64-bit words, one word per chunk of 64 table words.
+The second level has one bit per chunk and level phase (one per chunk for the group kinds) in flip-flops, and it is set whenever the chunk holds work for that phase.
+The per-word written bits of the state and group tables stay in flip-flops.
+A first-level word not written since the start of the segment reads as all zeros, or as all ones for root and group-set work, so nothing left in the RAM from an earlier segment or from power-up is taken as work.
+
+The lane holds one first-level word of each kind in a register and applies the updates of its decisions there.
+An update to another chunk waits in a queue of pending sets and clears, one entry per chunk, and is merged into the RAM by read-modify-write.
+A word that the search leaves is written back from its register, and a read of a chunk takes a pending write-back or queued entry of that chunk into account.
+At the start of each part the lane loads the chunk where each kind's first phase begins.
+
+The search keeps one decision per clock inside a chunk.
+Moving on to a chunk that the lane does not hold costs 2 clocks without a new word, or 3 in a sorting level phase while words of the phase before are still undecided.
+A phase whose first chunk is not held costs the same when it starts.
+These clocks are hidden when the words already fetched carry enough decisions, so only sparse sweeps with about one decision per chunk lose them.
+
 Passes
 ~~~~~~
 

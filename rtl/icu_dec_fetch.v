@@ -31,6 +31,7 @@ module icu_dec_fetch #(
     input  wire                 search_sorting,
     input  wire [          2:0] search_phase,
     output wire                 credit,
+    input  wire                 summary_room,
     output reg                  limit_valid_reg,
     output reg  [  WORD_BITS:0] limit_reg,
     input  wire                 search_wait,
@@ -226,7 +227,7 @@ module icu_dec_fetch #(
 
   // a child word activated where the search waits is never written yet, so it is
   // queued at once with every entry TYPE_A instead of being read
-  wire fast_room = search_wait && !search_wait_written && (search_phase == decide_phase + 3'd1) && !pick_valid &&
+  wire fast_room = summary_room && search_wait && !search_wait_written && (search_phase == decide_phase + 3'd1) && !pick_valid &&
       !issue_valid && !f2_valid_reg && (queue_count_reg != QUEUE_DEPTH);
   wire member_fast = members_en && fast_room && (members_addr == search_wait_addr);
   assign skip = (child_en && fast_room && (child_addr == search_wait_addr)) || member_fast;
@@ -264,7 +265,7 @@ module icu_dec_fetch #(
 
   wire [COUNT_BITS+1:0] in_flight = {2'b00, queue_count_reg} + {{(COUNT_BITS + 1) {1'b0}}, f2_valid_reg} +
       {{(COUNT_BITS + 1) {1'b0}}, issue_valid} + {{(COUNT_BITS + 1) {1'b0}}, pick_valid};
-  assign credit = (in_flight < QUEUE_DEPTH);
+  assign credit = (in_flight < QUEUE_DEPTH) && summary_room;
   assign empty = !pick_valid && !issue_valid && !f2_valid_reg && !queue_any;
   assign write_busy = wb_valid_reg;
 

@@ -115,6 +115,7 @@ module icu_dec_front #(
   wire [32:0] stream_end = {1'b0, cfg_addr} + {1'b0, cfg_length};
   wire wraps = cfg_wrap && (stream_end > ring_end);
   wire [31:0] first_bytes = wraps ? (ring_end[31:0] - cfg_addr) : cfg_length;
+  wire [31:0] past_end = stream_end[31:0] - ring_end[31:0];
   wire [15:0] chunk = (region_left_reg > CHUNK_BYTES) ? CHUNK_BYTES[15:0] : region_left_reg[15:0];
   wire cmd_fire = strm_cmd_valid && strm_cmd_ready;
 
@@ -144,7 +145,7 @@ module icu_dec_front #(
     end else if (start) begin
       cmd_addr_reg <= cfg_addr;
       region_left_reg <= first_bytes;
-      second_left_reg <= cfg_length - first_bytes;
+      second_left_reg <= wraps ? past_end : 32'd0;
       cmds_issued_reg <= 16'd0;
     end else if (cmd_fire) begin
       cmds_issued_reg <= cmds_issued_reg + 1'b1;

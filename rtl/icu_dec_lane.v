@@ -191,6 +191,7 @@ module icu_dec_lane #(
   wire fetch_sorting;
   wire [2:0] fetch_phase;
   wire fetch_credit;
+  wire summary_room;
   wire child_fast;
   wire wait_valid;
   wire [WORD_BITS-1:0] wait_addr;
@@ -241,6 +242,7 @@ module icu_dec_lane #(
       .clk                (clk),
       .rst_n              (rst_n),
       .clear              (start),
+      .discard            (flush),
       .cfg_levels         (cfg_levels),
       .start              (fetch_start),
       .abort              (pipe_abort),
@@ -253,6 +255,7 @@ module icu_dec_lane #(
       .sorting            (fetch_sorting),
       .phase              (fetch_phase),
       .credit             (fetch_credit),
+      .summary_room       (summary_room),
       .limit_valid        (limit_valid),
       .limit              (limit),
       .skip               (child_fast),
@@ -330,6 +333,7 @@ module icu_dec_lane #(
       .search_sorting     (fetch_sorting),
       .search_phase       (fetch_phase),
       .credit             (fetch_credit),
+      .summary_room       (summary_room),
       .limit_valid_reg    (limit_valid),
       .limit_reg          (limit),
       .search_wait        (wait_valid),

@@ -6,6 +6,7 @@ module icu_dec_visit #(
     input wire rst_n,
 
     input wire       clear,
+    input wire       discard,
     input wire [2:0] cfg_levels,
 
     input  wire                 start,
@@ -20,6 +21,7 @@ module icu_dec_visit #(
     output wire [          2:0] phase,
 
     input  wire                 credit,
+    output wire                 summary_room,
     input  wire                 limit_valid,
     input  wire [  WORD_BITS:0] limit,
     input  wire                 skip,
@@ -65,51 +67,79 @@ module icu_dec_visit #(
 
   localparam ROW_BITS = (WORDS >= 64) ? 64 : WORDS;
   localparam COL_BITS = $clog2(ROW_BITS);
-  localparam ROWS = WORDS / ROW_BITS;
+  localparam CHUNKS = WORDS / ROW_BITS;
+  localparam CHUNK_BITS = (CHUNKS > 1) ? $clog2(CHUNKS) : 1;
   localparam ROW_INDEX_BITS = WORD_BITS + 1 - COL_BITS;
+
+  localparam [2:0] KIND_STATE_REFINE = 3'd0;
+  localparam [2:0] KIND_STATE_SORT = 3'd1;
+  localparam [2:0] KIND_GROUP_REFINE = 3'd2;
+  localparam [2:0] KIND_GROUP_ROOT = 3'd3;
+  localparam [2:0] KIND_GROUP_BAND = 3'd4;
 
   reg running_reg;
   reg step_reg;
   reg [2:0] phase_reg;
+  reg [2:0] kind_reg;
+  reg [1:0] level_group_reg;
+  reg [WORD_BITS:0] range_end_reg;
+  reg [CHUNK_BITS-1:0] chunk_reg;
   reg [WORD_BITS:0] pos_reg;
   reg after_reg;
   reg settle_reg;
   wire issue;
 
-  // summary bits, one per table word
+  // lazy-initialisation bits, one per table word
   reg [WORDS-1:0] state_written_reg;
-  reg [WORDS-1:0] state_refine_reg;
-  reg [WORDS-1:0] state_sort_reg;
   reg [WORDS-1:0] group_written_reg;
-  reg [WORDS-1:0] group_refine_reg;
-  reg [WORDS-1:0] group_root_reg;
-  reg [WORDS-1:0] group_band_reg;
 
   wire level_phase = (phase_reg >= PHASE_LEVEL1) && (phase_reg != PHASE_END);
   wire [3:0] block_shift = (cfg_levels == 3'd4) ? 4'd4 : (cfg_levels == 3'd3) ? 4'd2 : 4'd0;
-  wire [WORD_BITS-1:0] words_per_block = {{(WORD_BITS - 1) {1'b0}}, 1'b1} << block_shift;
 
-  // words of the level phase by their offset inside the block
-  reg [15:0] block_pattern;
-  always @(*) begin
-    case (cfg_levels)
-      3'd4: block_pattern = (phase_reg == 3'd2) ? 16'h0001 : (phase_reg == 3'd3) ? 16'h000E : 16'hFFF0;
-      3'd3: block_pattern = (phase_reg == 3'd2) ? 16'h1111 : 16'hEEEE;
-      default: block_pattern = 16'hFFFF;
-    endcase
-  end
-  wire [WORDS-1:0] level_pattern = {(WORDS + 15) / 16{block_pattern}};
+  function automatic [2:0] kind_of;
+    input [3:0] target;
+    begin
+      if (target[2:0] == PHASE_ROOT) kind_of = target[3] ? KIND_GROUP_ROOT : KIND_GROUP_REFINE;
+      else if (target[2:0] == PHASE_GROUP) kind_of = KIND_GROUP_BAND;
+      else kind_of = target[3] ? KIND_STATE_SORT : KIND_STATE_REFINE;
+    end
+  endfunction
 
-  reg  [WORDS-1:0] bitmap;
-  always @(*) begin
-    case (phase_reg)
-      PHASE_ROOT: bitmap = step_reg ? group_root_reg : group_refine_reg;
-      PHASE_GROUP: bitmap = group_band_reg;
-      default: bitmap = (step_reg ? state_sort_reg : state_refine_reg) & level_pattern;
-    endcase
-  end
+  function automatic [1:0] level_group_of;
+    input [2:0] which;
+    begin
+      level_group_of = (which >= PHASE_LEVEL1) ? which[1:0] - 2'd2 : 2'd0;
+    end
+  endfunction
 
-  wire [WORD_BITS:0] range_end = level_phase ? state_end : group_end;
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [CHUNK_BITS-1:0] chunk_of;
+    input [WORD_BITS:0] word;
+    reg [WORD_BITS+CHUNK_BITS:0] wide;
+    begin
+      wide = {{CHUNK_BITS{1'b0}}, word} >> COL_BITS;
+      chunk_of = wide[CHUNK_BITS-1:0];
+    end
+  endfunction
+
+  function automatic [ROW_INDEX_BITS-1:0] row_of_chunk;
+    input [CHUNK_BITS-1:0] chunk;
+    reg [ROW_INDEX_BITS+CHUNK_BITS-1:0] wide;
+    begin
+      wide = {{ROW_INDEX_BITS{1'b0}}, chunk};
+      row_of_chunk = wide[ROW_INDEX_BITS-1:0];
+    end
+  endfunction
+
+  function automatic [WORD_BITS:0] chunk_start;
+    input [CHUNK_BITS-1:0] chunk;
+    reg [WORD_BITS+CHUNK_BITS+1:0] wide;
+    begin
+      wide = {{(WORD_BITS + 2) {1'b0}}, chunk} << COL_BITS;
+      chunk_start = wide[WORD_BITS:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   `include "icu_first_set.vh"
 
@@ -142,88 +172,113 @@ module icu_dec_visit #(
     end
   endfunction
 
-  function automatic [63:0] widen_rows;
-    input [ROWS-1:0] value;
+  function automatic [63:0] widen_chunks;
+    input [CHUNKS-1:0] value;
     integer i;
     begin
-      widen_rows = 64'd0;
-      for (i = 0; i < ROWS; i = i + 1) widen_rows[i] = value[i];
+      widen_chunks = 64'd0;
+      for (i = 0; i < CHUNKS; i = i + 1) widen_chunks[i] = value[i];
     end
   endfunction
 
-  // window of the search: after the word last issued, or from the phase start, up to the range end
-  wire [ROW_INDEX_BITS-1:0] pos_row = pos_reg[WORD_BITS:COL_BITS];
+  // summary of the kind searched, with the held word of the chunk searched
+  wire window_ready;
+  wire [ROW_BITS-1:0] window_word;
+  wire [ROW_BITS-1:0] window_pattern;
+  wire [CHUNKS-1:0] window_level2;
+  wire search_load;
+
+  icu_dec_summary #(
+      .WORDS    (WORDS),
+      .WORD_BITS(WORD_BITS)
+  ) u_summary (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .clear               (clear),
+      .discard             (discard),
+      .configure           (start),
+      .cfg_levels          (cfg_levels),
+      .state_update_en     (state_update_en),
+      .state_update_addr   (state_update_addr),
+      .state_update_refine (state_update_refine),
+      .state_update_sort   (state_update_sort),
+      .group_update_en     (group_update_en),
+      .group_update_addr   (group_update_addr),
+      .group_update_refine (group_update_refine),
+      .group_update_root   (group_update_root),
+      .group_update_band   (group_update_band),
+      .child_en            (child_en),
+      .child_addr          (child_addr),
+      .members_en          (members_en),
+      .members_addr        (members_addr),
+      .members_mask        (members_mask),
+      .search_kind         (kind_reg),
+      .search_group        (level_group_reg),
+      .search_load         (search_load),
+      .search_chunk        (chunk_reg),
+      .prefetch            (running_reg && (phase_reg != PHASE_END)),
+      .prefetch_state_chunk(chunk_of({1'b0, state_base})),
+      .prefetch_group_chunk(chunk_of({1'b0, group_base})),
+      .window_ready        (window_ready),
+      .window_word         (window_word),
+      .window_pattern      (window_pattern),
+      .window_level2       (window_level2),
+      .room                (summary_room)
+  );
+
+  // window of the search inside the chunk: after the word last issued, up to the range end
+  wire [ROW_INDEX_BITS-1:0] chunk_row = row_of_chunk(chunk_reg);
   wire [COL_BITS-1:0] pos_col = pos_reg[COL_BITS-1:0];
-  wire [ROW_INDEX_BITS-1:0] end_row = range_end[WORD_BITS:COL_BITS];
-  wire [COL_BITS-1:0] end_col = range_end[COL_BITS-1:0];
+  wire [ROW_INDEX_BITS-1:0] end_row = range_end_reg[WORD_BITS:COL_BITS];
+  wire [COL_BITS-1:0] end_col = range_end_reg[COL_BITS-1:0];
   wire [ROW_BITS-1:0] from_col = {ROW_BITS{1'b1}} << pos_col;
   wire [ROW_BITS-1:0] from_pos = after_reg ? {from_col[ROW_BITS-2:0], 1'b0} : from_col;
   wire [ROW_BITS-1:0] before_end = ~({ROW_BITS{1'b1}} << end_col);
-
-  // two-level first-set search
-  reg [ROWS-1:0] row_any;
-  reg [ROW_BITS-1:0] rows_masked[0:(1<<ROW_INDEX_BITS)-1];
-  reg [ROW_BITS-1:0] row_window;
-  integer row;
-  integer row_encoded;
-  integer row_limited;
-  always @(*) begin
-    row_any = {ROWS{1'b0}};
-    row_window = {ROW_BITS{1'b0}};
-    for (row = 0; row < (1 << ROW_INDEX_BITS); row = row + 1) rows_masked[row] = {ROW_BITS{1'b0}};
-    for (row = 0; row < ROWS; row = row + 1) begin
-      row_window = {ROW_BITS{1'b1}};
-      if (row[ROW_INDEX_BITS-1:0] < pos_row) row_window = {ROW_BITS{1'b0}};
-      else if (row[ROW_INDEX_BITS-1:0] == pos_row) row_window = row_window & from_pos;
-      if (row[ROW_INDEX_BITS-1:0] > end_row) row_window = {ROW_BITS{1'b0}};
-      else if (row[ROW_INDEX_BITS-1:0] == end_row) row_window = row_window & before_end;
-      rows_masked[row] = bitmap[row*ROW_BITS+:ROW_BITS] & row_window;
-      row_any[row] = |rows_masked[row];
-    end
-  end
-
-  // every row encodes its own first word, so the row choice only selects a result
-  reg [COL_BITS-1:0] row_first[0:(1<<ROW_INDEX_BITS)-1];
+  // checked by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [5:0] row_first_wide;
+  wire [WORD_BITS:0] range_end = range_end_reg;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire chunk_in_range = (chunk_row < end_row) || ((chunk_row == end_row) && (end_col != {COL_BITS{1'b0}}));
+  wire [ROW_BITS-1:0] end_mask = (chunk_row < end_row) ? {ROW_BITS{1'b1}} :
+      (chunk_row == end_row) ? before_end : {ROW_BITS{1'b0}};
+  wire [ROW_BITS-1:0] window = window_word & window_pattern & from_pos & end_mask;
+
+  // chunks with work after the one searched
+  reg [CHUNKS-1:0] later_chunks;
+  integer chunk_index;
   always @(*) begin
-    row_first_wide = 6'd0;
-    for (row_encoded = 0; row_encoded < (1 << ROW_INDEX_BITS); row_encoded = row_encoded + 1) begin
-      row_first[row_encoded] = {COL_BITS{1'b0}};
-    end
-    for (row_encoded = 0; row_encoded < ROWS; row_encoded = row_encoded + 1) begin
-      row_first_wide = first_of_64(widen(rows_masked[row_encoded]));
-      row_first[row_encoded] = row_first_wide[COL_BITS-1:0];
+    for (chunk_index = 0; chunk_index < CHUNKS; chunk_index = chunk_index + 1) begin
+      later_chunks[chunk_index] = window_level2[chunk_index] && (chunk_index > chunk_reg) &&
+          ((chunk_index < {{(32 - ROW_INDEX_BITS) {1'b0}}, end_row}) ||
+           ((chunk_index == {{(32 - ROW_INDEX_BITS) {1'b0}}, end_row}) && (end_col != {COL_BITS{1'b0}})));
     end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [5:0] first_row_wide = first_of_64(widen_rows(row_any));
+  wire [5:0] next_chunk_wide = first_of_64(widen_chunks(later_chunks));
+  wire [5:0] found_col_wide = first_of_64(widen(window));
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ROW_INDEX_BITS-1:0] first_row = first_row_wide[ROW_INDEX_BITS-1:0];
-  wire [ROW_BITS-1:0] row_bits = rows_masked[first_row];
-  wire [COL_BITS-1:0] first_col = row_first[first_row];
+  wire [CHUNK_BITS-1:0] next_chunk = next_chunk_wide[CHUNK_BITS-1:0];
+  wire next_chunk_valid = |later_chunks;
+  wire [COL_BITS-1:0] found_col = found_col_wide[COL_BITS-1:0];
+  wire chunk_work = window_level2[chunk_reg];
 
-  wire found = |row_any;
-  // another word with work after the one found
-  wire more = two_of_64(widen_rows(row_any)) || two_of_64(widen(row_bits));
+  wire found = window_ready && |window;
+  wire chunk_empty = !chunk_in_range || (window_ready ? !(|window) : !chunk_work);
+  assign search_load = running_reg && (phase_reg != PHASE_END) && chunk_in_range && chunk_work && !window_ready;
+  wire more_in_chunk = two_of_64(widen(window));
+  wire more = more_in_chunk || next_chunk_valid;
   /* verilator lint_off WIDTHTRUNC */
-  wire [WORD_BITS-1:0] found_addr = {first_row, first_col};
+  wire [WORD_BITS-1:0] found_addr = chunk_start(
+      chunk_reg
+  ) | {{(WORD_BITS + 1 - COL_BITS) {1'b0}}, found_col};
   /* verilator lint_on WIDTHTRUNC */
 
   // a word with work before the limit, found without waiting for the address
   wire [ROW_INDEX_BITS-1:0] limit_row = limit[WORD_BITS:COL_BITS];
   wire [COL_BITS-1:0] limit_col = limit[COL_BITS-1:0];
   wire [ROW_BITS-1:0] before_limit = ~({ROW_BITS{1'b1}} << limit_col);
-  reg [ROWS-1:0] rows_before_limit;
-  always @(*) begin
-    for (row_limited = 0; row_limited < ROWS; row_limited = row_limited + 1) begin
-      rows_before_limit[row_limited] = (row_limited[ROW_INDEX_BITS-1:0] < limit_row);
-    end
-  end
-  wire below_limit = ((row_any & rows_before_limit) != {ROWS{1'b0}}) ||
-      ((rows_masked[limit_row] & before_limit) != {ROW_BITS{1'b0}});
+  wire below_limit = found && ((limit_row > chunk_row) || ((limit_row == chunk_row) && |(window & before_limit)));
 
   // next word of the level phase at or after a word
   localparam [WORD_BITS:0] STEP4 = 4;
@@ -286,10 +341,13 @@ module icu_dec_visit #(
   wire [WORD_BITS:0] next_from_pos = after_reg ? pattern_after(pos_reg) : pattern_next(pos_reg);
   wire [WORD_BITS:0] next_from_limit = pattern_next(limit);
   wire limit_ahead = (next_from_limit > next_from_pos);
-  wire work_from_pos = (next_from_pos < range_end) && bitmap[next_from_pos[WORD_BITS-1:0]];
-  wire work_from_limit = (next_from_limit < range_end) && bitmap[next_from_limit[WORD_BITS-1:0]];
-  wire next_has_work = limit_ahead ? work_from_limit : work_from_pos;
   wire [WORD_BITS:0] next_pos = limit_ahead ? next_from_limit : next_from_pos;
+  wire [ROW_INDEX_BITS-1:0] next_row = next_pos[WORD_BITS:COL_BITS];
+  wire [ROW_INDEX_BITS-1:0] next_chunk_row = row_of_chunk(next_chunk);
+  wire next_in_range = (next_pos < range_end_reg);
+  wire next_has_work = window_ready && (next_row == chunk_row) && window_word[next_pos[COL_BITS-1:0]] && next_in_range;
+  wire next_known = (next_row == chunk_row) ? (window_ready || !chunk_work) :
+      ((next_row > chunk_row) && (!next_chunk_valid || (next_row < next_chunk_row)));
 
   // phases with work, per sub-stream
   // Refinement work follows significance, which is never cleared. A level phase of the sorting step
@@ -358,7 +416,8 @@ module icu_dec_visit #(
       phase_try = candidate;
       settled   = 1'b0;
       for (hop = 0; hop < 5; hop = hop + 1) begin
-        if (!settled && empty_phase(phase_try, (hop == 0) && parent_pending)) phase_try = successor(phase_try);
+        if (!settled && empty_phase(phase_try, (hop == 0) && parent_pending))
+          phase_try = successor(phase_try);
         else settled = 1'b1;
       end
       first_with_work = phase_try;
@@ -385,12 +444,16 @@ module icu_dec_visit #(
   wire needs_pick = (phase_reg == PHASE_LEVEL1);
   wire order_free = !pick_valid_reg || needs_pick;
   assign issue = searching && credit && order_free && found && (!held || below_limit || next_has_work);
-  wire advance = searching && !held && (!found || (issue && !more));
+  wire advance = searching && !held && ((chunk_empty && !next_chunk_valid) || (issue && !more));
+  wire move = searching && !issue && chunk_empty && next_chunk_valid &&
+      (!held || !next_in_range || (next_row >= next_chunk_row));
+  wire move_early = issue && !more_in_chunk && next_chunk_valid && !held;
 
   // The word the search waits at is registered, so that a split activating it in the next clock can
   // queue it at once with every entry TYPE_A instead of a table read. The limit of that clock was
   // computed before the split, so it cannot have passed the word, and the search takes nothing then.
-  wire waiting = searching && held && !issue && !below_limit && !next_has_work && (next_pos < range_end);
+  wire waiting = searching && held && !issue && !below_limit && !next_has_work && next_in_range && next_known &&
+      !move;
   assign wait_written = state_written_reg[wait_addr_reg];
 
   always @(posedge clk) begin
@@ -417,7 +480,6 @@ module icu_dec_visit #(
       running_reg <= 1'b1;
       step_reg <= start_target[3];
       phase_reg <= start_target[2:0];
-      pos_reg <= start_level ? {1'b0, state_base} : {1'b0, group_base};
       after_reg <= 1'b0;
       settle_reg <= 1'b1;
       pick_valid_reg <= 1'b0;
@@ -425,17 +487,43 @@ module icu_dec_visit #(
       pick_valid_reg <= issue && needs_pick;
       settle_reg <= advance;
       if (skip) begin
-        pos_reg   <= {1'b0, wait_addr_reg};
         after_reg <= 1'b1;
       end else if (advance) begin
         step_reg  <= next_step;
         phase_reg <= next_phase;
-        pos_reg   <= next_level ? {1'b0, state_base} : {1'b0, group_base};
+        after_reg <= 1'b0;
+      end else if (move_early || move) begin
         after_reg <= 1'b0;
       end else if (issue) begin
-        pos_reg   <= {1'b0, found_addr};
         after_reg <= 1'b1;
       end
+    end
+  end
+
+  // search position and the chunk it lies in
+  wire [WORD_BITS:0] start_pos = start_level ? {1'b0, state_base} : {1'b0, group_base};
+  wire [WORD_BITS:0] advance_pos = next_level ? {1'b0, state_base} : {1'b0, group_base};
+  always @(posedge clk) begin
+    if (start) begin
+      pos_reg <= start_pos;
+      chunk_reg <= chunk_of(start_pos);
+      kind_reg <= kind_of(start_target);
+      level_group_reg <= level_group_of(start_target[2:0]);
+      range_end_reg <= start_level ? state_end : group_end;
+    end else if (skip) begin
+      pos_reg   <= {1'b0, wait_addr_reg};
+      chunk_reg <= chunk_of({1'b0, wait_addr_reg});
+    end else if (advance) begin
+      pos_reg <= advance_pos;
+      chunk_reg <= chunk_of(advance_pos);
+      kind_reg <= kind_of(advance_target);
+      level_group_reg <= level_group_of(next_phase);
+      range_end_reg <= next_level ? state_end : group_end;
+    end else if (move_early || move) begin
+      pos_reg   <= chunk_start(next_chunk);
+      chunk_reg <= next_chunk;
+    end else if (issue) begin
+      pos_reg <= {1'b0, found_addr};
     end
   end
 
@@ -503,43 +591,21 @@ module icu_dec_visit #(
         sort_seen_reg[sub_index]   <= 4'd0;
       end
     end else begin
-      if (state_update_en && state_update_refine) refine_work_reg[sub][phase_slot(state_update_phase)] <= 1'b1;
+      if (state_update_en && state_update_refine)
+        refine_work_reg[sub][phase_slot(state_update_phase)] <= 1'b1;
       if (group_update_en && group_update_refine) refine_work_reg[sub][0] <= 1'b1;
       if (child_en) sort_seen_reg[sub][phase_slot(child_phase)] <= 1'b1;
       if (members_en) sort_seen_reg[sub][phase_slot(PHASE_LEVEL1)] <= 1'b1;
     end
   end
 
-  // summary updates; an activation wins over the write-back of another word
-  wire [WORD_BITS-1:0] member_step = words_per_block;
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       state_written_reg <= {WORDS{1'b0}};
-      state_refine_reg <= {WORDS{1'b0}};
-      state_sort_reg <= {WORDS{1'b0}};
       group_written_reg <= {WORDS{1'b0}};
-      group_refine_reg <= {WORDS{1'b0}};
-      group_root_reg <= {WORDS{1'b1}};
-      group_band_reg <= {WORDS{1'b1}};
     end else begin
-      if (state_update_en) begin
-        state_written_reg[state_update_addr] <= 1'b1;
-        state_refine_reg[state_update_addr] <= state_update_refine;
-        state_sort_reg[state_update_addr] <= state_update_sort;
-      end
-      if (group_update_en) begin
-        group_written_reg[group_update_addr] <= 1'b1;
-        group_refine_reg[group_update_addr] <= group_update_refine;
-        group_root_reg[group_update_addr] <= group_update_root;
-        group_band_reg[group_update_addr] <= group_update_band;
-      end
-      if (child_en) state_sort_reg[child_addr] <= 1'b1;
-      if (members_en) begin
-        if (members_mask[0]) state_sort_reg[members_addr] <= 1'b1;
-        if (members_mask[1]) state_sort_reg[members_addr+member_step] <= 1'b1;
-        if (members_mask[2]) state_sort_reg[members_addr+2*member_step] <= 1'b1;
-        if (members_mask[3]) state_sort_reg[members_addr+3*member_step] <= 1'b1;
-      end
+      if (state_update_en) state_written_reg[state_update_addr] <= 1'b1;
+      if (group_update_en) group_written_reg[group_update_addr] <= 1'b1;
     end
   end
 

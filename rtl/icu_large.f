@@ -8,6 +8,8 @@ icu_dec_front.v
 icu_dec_lane.v
 icu_dec_fetch.v
 icu_dec_visit.v
+icu_dec_summary.v
+icu_dec_summary_kind.v
 icu_dec_decide.v
 icu_dec_update.v
 icu_desc_check.v

@@ -17,8 +17,10 @@ table: smtbmc yices
 reach: smtbmc yices
 
 [script]
-read_slang -I. --top icu_dec_lane_formal icu_dec_lane_formal.v icu_dec_lane.v icu_dec_fetch.v icu_dec_visit.v icu_dec_decide.v icu_dec_update.v icu_dec_buffer.v icu_bit_reader.v icu_ram_1r1w.v icu_fifo.v icu_dec_lane_prop.v bind.sv
+read_slang -I. --top icu_dec_lane_formal icu_dec_lane_formal.v icu_dec_lane.v icu_dec_fetch.v icu_dec_visit.v icu_dec_summary.v icu_dec_summary_kind.v icu_dec_decide.v icu_dec_update.v icu_dec_buffer.v icu_bit_reader.v icu_ram_1r1w.v icu_fifo.v icu_dec_lane_prop.v bind.sv
 prep -top icu_dec_lane_formal
+memory_map
+opt_clean
 
 [file bind.sv]
 rules: bind icu_dec_decide icu_dec_lane_prop #(.WORD_BITS(WORD_BITS), .CHECK_LOAD(0)) u_prop (.*);
@@ -31,6 +33,8 @@ reach: bind icu_dec_decide icu_dec_lane_prop #(.WORD_BITS(WORD_BITS), .CHECK_LOA
 ../../rtl/icu_dec_lane.v
 ../../rtl/icu_dec_fetch.v
 ../../rtl/icu_dec_visit.v
+../../rtl/icu_dec_summary.v
+../../rtl/icu_dec_summary_kind.v
 ../../rtl/icu_dec_decide.v
 ../../rtl/icu_dec_update.v
 ../../rtl/icu_dec_buffer.v

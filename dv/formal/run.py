@@ -35,6 +35,8 @@ PROOFS = [
     ("icu_dec_lane.sby", "rules"),
     ("icu_dec_lane.sby", "table"),
     ("icu_dec_lane.sby", "reach"),
+    ("icu_dec_summary.sby", "zero"),
+    ("icu_dec_summary.sby", "ones"),
 ]
 
 TOOLS = ["sby", "yosys", "yosys-smtbmc", "bitwuzla", "yices-smt2"]

@@ -247,10 +247,10 @@ class LaneEnv:
             lane = v % lanes
             if lane not in cache:
                 handle = self.lane(lane)
-                cache[lane] = (int(handle.u_visit.state_written_reg.value), int(handle.u_visit.state_sort_reg.value),
+                cache[lane] = (int(handle.u_visit.state_written_reg.value),
                                int(handle.u_visit.group_written_reg.value), handle.u_fetch.u_state.mem_reg,
                                handle.u_fetch.u_group.mem_reg)
-            st_written, st_sort, gr_written, st_mem, gr_mem = cache[lane]
+            st_written, gr_written, st_mem, gr_mem = cache[lane]
             n_v = geo.counts[v]
             groups = -(-n_v // 4)
             group = np.zeros((groups, 3), dtype=np.int64)
@@ -281,7 +281,8 @@ class LaneEnv:
                         if w == 0:
                             if state == SET_IDLE and group[i // 4, s - 1] == SET_DONE:
                                 state = SET_TYPE_A
-                        elif not written and (st_sort >> addr) & 1:
+                        elif not written and sets[i, w] == SET_DONE:
+                            # an unwritten child word is TYPE_A once its parent entry has split
                             state = SET_TYPE_A
                         sets[i, q] = state
                         sig[i, q] = [(word >> (6 * s + j)) & 1 for j in range(4)]
@@ -615,7 +616,7 @@ TESTS = ["levels_and_widths", "cut_passes", "directed_sets", "refinement_heavy",
 
 def sources():
     names = ["icu_fifo.v", "icu_ram_1r1w.v", "icu_secded_enc.v", "icu_secded_dec.v", "icu_recon_store.v",
-             "icu_dec_buffer.v", "icu_bit_reader.v", "icu_dec_visit.v", "icu_dec_fetch.v", "icu_dec_decide.v",
+             "icu_dec_buffer.v", "icu_bit_reader.v", "icu_dec_visit.v", "icu_dec_summary.v", "icu_dec_summary_kind.v", "icu_dec_fetch.v", "icu_dec_decide.v",
              "icu_dec_update.v", "icu_dec_lane.v"]
     return [RTL / n for n in names] + [Path(__file__).resolve().parent / "icu_dec_lane_tb.v"]
 
@@ -623,7 +624,8 @@ def sources():
 def checkers():
     folder = ROOT / "dv" / "checkers"
     names = ["icu_fifo_chk.sv", "icu_dec_lane_chk.sv", "icu_dec_visit_chk.sv", "icu_dec_fetch_chk.sv",
-             "icu_dec_decide_chk.sv", "icu_dec_update_chk.sv", "icu_dec_buffer_chk.sv", "icu_recon_store_chk.sv"]
+             "icu_dec_decide_chk.sv", "icu_dec_update_chk.sv", "icu_dec_buffer_chk.sv", "icu_recon_store_chk.sv",
+             "icu_dec_summary_kind_chk.sv"]
     return [folder / n for n in names]
 
 
@@ -634,9 +636,9 @@ def run_build(build, name, testcase, extra_env=None):
         testcase=testcase, seed=13, checkers=False, extra_env={"ICU_BUILD": build, **(extra_env or {})})
 
 
-RATE_GAPS = ("a group split activates member words whose state must be read from the table, so a clock is lost "
-             "behind a member word with one decision (small build, texture at 32 by 16, L = 2), and the search "
-             "waits a clock at the start of a sorting level phase for its registered limit")
+RATE_GAPS = ("a group split activates member words whose state must be read from the table, and the search waits a "
+             "clock at the start of a sorting level phase for its registered limit, so texture parts lose 3 clocks at "
+             "32 by 16 and L = 2, 1 at L = 3, and 2 at 32 by 128 and L = 4 (small build)")
 
 SEARCH_GAPS = ("the search waits a clock at the start of a sorting level phase for its registered limit, and level-1 "
                "words pass a pick stage, so parts lose 3 clocks at L = 3 and 6 at L = 4 (texture at 32 by 16)")

@@ -1,0 +1,373 @@
+module icu_dec_summary_kind #(
+    parameter CHUNKS = 32,
+    parameter CHUNK_BITS = 5,
+    parameter ROW_BITS = 64,
+    parameter GROUPS = 3,
+    parameter [0:0] INIT = 1'b0,
+    parameter CLEARS = 1,
+    parameter DEPTH = 8,
+    parameter SPARE = 6
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire discard,
+
+    input wire [GROUPS*ROW_BITS-1:0] pattern,
+
+    input wire                  update_en,
+    input wire [CHUNK_BITS-1:0] update_chunk,
+    input wire [  ROW_BITS-1:0] update_set,
+    input wire [  ROW_BITS-1:0] update_clear,
+    input wire                  extra_en,
+    input wire [CHUNK_BITS-1:0] extra_chunk,
+    input wire [  ROW_BITS-1:0] extra_set,
+
+    input  wire                  load_req,
+    input  wire [CHUNK_BITS-1:0] load_chunk,
+    output wire                  held_ready,
+    output wire                  fresh,
+    output reg  [CHUNK_BITS-1:0] held_chunk_reg,
+    output reg  [  ROW_BITS-1:0] held_word_reg,
+
+    output wire [GROUPS*CHUNKS-1:0] level2,
+    output wire                     room
+);
+
+  localparam INDEX_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam RAM_DEPTH = (CHUNKS > 1) ? CHUNKS : 2;
+  localparam RAM_BITS = $clog2(RAM_DEPTH);
+
+  localparam [1:0] HELD_EMPTY = 2'd0;
+  localparam [1:0] HELD_REQUEST = 2'd1;
+  localparam [1:0] HELD_CAPTURE = 2'd2;
+  localparam [1:0] HELD_READY = 2'd3;
+
+  localparam [1:0] MERGE_IDLE = 2'd0;
+  localparam [1:0] MERGE_CAPTURE = 2'd1;
+  localparam [1:0] MERGE_WRITE = 2'd2;
+
+  wire [ROW_BITS-1:0] init_word = {ROW_BITS{INIT}};
+  wire [ROW_BITS-1:0] set_in = update_set;
+  wire [ROW_BITS-1:0] clear_in = CLEARS ? update_clear : {ROW_BITS{1'b0}};
+
+  reg [1:0] held_state_reg;
+  reg held_read_reg;
+  reg evict_valid_reg;
+  reg [CHUNK_BITS-1:0] evict_chunk_reg;
+  reg [ROW_BITS-1:0] evict_word_reg;
+  reg [CHUNKS-1:0] chunk_valid_reg;
+  reg [CHUNKS-1:0] level2_reg[0:GROUPS-1];
+
+  reg [DEPTH-1:0] entry_valid_reg;
+  reg [CHUNK_BITS-1:0] entry_chunk_reg[0:DEPTH-1];
+  reg [ROW_BITS-1:0] entry_set_reg[0:DEPTH-1];
+  reg [ROW_BITS-1:0] entry_clear_reg[0:DEPTH-1];
+
+  reg [1:0] merge_state_reg;
+  reg [INDEX_BITS-1:0] merge_index_reg;
+  reg merge_read_reg;
+  reg [ROW_BITS-1:0] merge_base_reg;
+
+  wire [ROW_BITS-1:0] ram_rdata;
+  wire ram_re;
+  wire [RAM_BITS-1:0] ram_raddr;
+  wire ram_we;
+  wire [RAM_BITS-1:0] ram_waddr;
+  wire [ROW_BITS-1:0] ram_wdata;
+
+  icu_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(ROW_BITS)
+  ) u_ram (
+      .clk  (clk),
+      .re   (ram_re),
+      .raddr(ram_raddr),
+      .rdata(ram_rdata),
+      .we   (ram_we),
+      .waddr(ram_waddr),
+      .wdata(ram_wdata)
+  );
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [RAM_BITS-1:0] ram_index;
+    input [CHUNK_BITS-1:0] chunk;
+    reg [CHUNK_BITS+RAM_BITS-1:0] wide;
+    begin
+      wide = {{RAM_BITS{1'b0}}, chunk};
+      ram_index = wide[RAM_BITS-1:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A chunk being loaded is not merged, because the load takes its entry, and a chunk whose eviction
+  // is pending is not merged until that write has landed.
+  wire loading = (held_state_reg == HELD_REQUEST) || (held_state_reg == HELD_CAPTURE);
+
+  reg match_any;
+  reg [INDEX_BITS-1:0] match_index;
+  reg extra_match_any;
+  reg [INDEX_BITS-1:0] extra_match_index;
+  reg [INDEX_BITS-1:0] second_free_index;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg free_any;
+  reg second_free_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [INDEX_BITS-1:0] free_index;
+  reg held_entry_any;
+  reg [INDEX_BITS-1:0] held_entry_index;
+  reg pick_any;
+  reg [INDEX_BITS-1:0] pick_index;
+  reg load_entry_any;
+  integer i;
+  always @(*) begin
+    match_any = 1'b0;
+    match_index = {INDEX_BITS{1'b0}};
+    extra_match_any = 1'b0;
+    extra_match_index = {INDEX_BITS{1'b0}};
+    second_free_any = 1'b0;
+    second_free_index = {INDEX_BITS{1'b0}};
+    free_any = 1'b0;
+    free_index = {INDEX_BITS{1'b0}};
+    held_entry_any = 1'b0;
+    held_entry_index = {INDEX_BITS{1'b0}};
+    pick_any = 1'b0;
+    pick_index = {INDEX_BITS{1'b0}};
+    load_entry_any = 1'b0;
+    for (i = DEPTH - 1; i >= 0; i = i - 1) begin
+      if (entry_valid_reg[i] && (entry_chunk_reg[i] == update_chunk)) begin
+        match_any   = 1'b1;
+        match_index = i[INDEX_BITS-1:0];
+      end
+      if (entry_valid_reg[i] && (entry_chunk_reg[i] == extra_chunk)) begin
+        extra_match_any   = 1'b1;
+        extra_match_index = i[INDEX_BITS-1:0];
+      end
+      if (!entry_valid_reg[i]) begin
+        second_free_any   = free_any;
+        second_free_index = free_index;
+        free_any          = 1'b1;
+        free_index        = i[INDEX_BITS-1:0];
+      end
+      if (entry_valid_reg[i] && (entry_chunk_reg[i] == load_chunk)) load_entry_any = 1'b1;
+      if (entry_valid_reg[i] && (entry_chunk_reg[i] == held_chunk_reg)) begin
+        held_entry_any   = 1'b1;
+        held_entry_index = i[INDEX_BITS-1:0];
+      end
+      if (entry_valid_reg[i] && !(evict_valid_reg && (entry_chunk_reg[i] == evict_chunk_reg)) &&
+          !(loading && (entry_chunk_reg[i] == held_chunk_reg))) begin
+        pick_any   = 1'b1;
+        pick_index = i[INDEX_BITS-1:0];
+      end
+    end
+  end
+
+  // held word
+  wire held_match = (held_chunk_reg == update_chunk);
+  wire absorb = update_en && held_match && ((held_state_reg == HELD_READY) || (held_state_reg == HELD_CAPTURE));
+  wire extra_held_match = (held_chunk_reg == extra_chunk);
+  wire extra_absorb = extra_en && extra_held_match &&
+      ((held_state_reg == HELD_READY) || (held_state_reg == HELD_CAPTURE));
+  wire [ROW_BITS-1:0] held_updated = (update_en && held_match) ? ((held_word_reg & ~clear_in) | set_in) :
+      held_word_reg;
+  wire [ROW_BITS-1:0] held_applied = held_updated | ((extra_en && extra_held_match) ? extra_set : {ROW_BITS{1'b0}});
+
+  // writes: a merge write before an eviction, which can wait
+  wire merge_writes = (merge_state_reg == MERGE_WRITE);
+  wire [CHUNK_BITS-1:0] merge_chunk = entry_chunk_reg[merge_index_reg];
+  wire evict_writes = evict_valid_reg && !merge_writes;
+  wire [CHUNK_BITS-1:0] write_chunk = merge_writes ? merge_chunk : evict_chunk_reg;
+  wire writing = merge_writes || evict_writes;
+
+  // loads of the search
+  wire held_covers = (held_state_reg != HELD_EMPTY) && (held_chunk_reg == load_chunk);
+  wire start_load = load_req && !held_covers && (held_state_reg != HELD_CAPTURE) &&
+      !((held_state_reg == HELD_READY) && evict_valid_reg);
+  wire evict = start_load && (held_state_reg == HELD_READY);
+  wire [CHUNK_BITS-1:0] read_chunk = start_load ? load_chunk : held_chunk_reg;
+  wire load_reads = (start_load || (held_state_reg == HELD_REQUEST)) &&
+      !(writing && (write_chunk == read_chunk));
+
+  // a queued word is read only when the search does not read
+  wire merge_starts = (merge_state_reg == MERGE_IDLE) && pick_any && !discard;
+  wire [CHUNK_BITS-1:0] pick_chunk = entry_chunk_reg[pick_index];
+  wire pick_needs_read = chunk_valid_reg[pick_chunk];
+  wire merge_reads = merge_starts && pick_needs_read && !load_reads;
+  wire merge_begins = merge_starts && (!pick_needs_read || !load_reads);
+
+  assign ram_re = load_reads || merge_reads;
+  assign ram_raddr = ram_index(load_reads ? read_chunk : pick_chunk);
+
+  // merged masks of the entry being written, with the update of this clock
+  wire merge_update = update_en && !absorb && (update_chunk == merge_chunk);
+  wire merge_extra = extra_en && !extra_absorb && (extra_chunk == merge_chunk);
+  wire [ROW_BITS-1:0] merge_set = (merge_update ?
+      ((entry_set_reg[merge_index_reg] & ~clear_in) | set_in) : entry_set_reg[merge_index_reg]) |
+      (merge_extra ? extra_set : {ROW_BITS{1'b0}});
+  wire [ROW_BITS-1:0] merge_clear = merge_update ?
+      ((entry_clear_reg[merge_index_reg] & ~set_in) | clear_in) : entry_clear_reg[merge_index_reg];
+
+  assign ram_we = writing && !discard;
+  assign ram_waddr = ram_index(write_chunk);
+  assign ram_wdata = merge_writes ? ((merge_base_reg & ~merge_clear) | merge_set) : evict_word_reg;
+
+  // captured word: the eviction if it is still pending, else the RAM or the initial word, with the
+  // chunk's queued sets and the update of this clock
+  wire [ROW_BITS-1:0] capture_base = (evict_valid_reg && (evict_chunk_reg == held_chunk_reg)) ? evict_word_reg :
+      held_read_reg ? ram_rdata : init_word;
+  wire [ROW_BITS-1:0] capture_queued = held_entry_any ?
+      ((capture_base & ~entry_clear_reg[held_entry_index]) | entry_set_reg[held_entry_index]) : capture_base;
+  wire [ROW_BITS-1:0] capture_word = ((update_en && held_match) ? ((capture_queued & ~clear_in) | set_in) :
+      capture_queued) | ((extra_en && extra_held_match) ? extra_set : {ROW_BITS{1'b0}});
+  wire capture = (held_state_reg == HELD_CAPTURE);
+
+  always @(posedge clk) begin
+    if (!rst_n || discard) begin
+      held_state_reg <= HELD_EMPTY;
+    end else if (capture) begin
+      held_state_reg <= HELD_READY;
+    end else if (start_load) begin
+      held_state_reg <= load_reads ? HELD_CAPTURE : HELD_REQUEST;
+    end else if ((held_state_reg == HELD_REQUEST) && load_reads) begin
+      held_state_reg <= HELD_CAPTURE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start_load) held_chunk_reg <= load_chunk;
+    if (load_reads) held_read_reg <= chunk_valid_reg[read_chunk];
+    if (capture) held_word_reg <= capture_word;
+    else held_word_reg <= held_applied;
+  end
+
+  // eviction of the held word
+  wire evict_match = evict_valid_reg && (evict_chunk_reg == update_chunk);
+  wire extra_evict_match = evict_valid_reg && (evict_chunk_reg == extra_chunk);
+  wire [ROW_BITS-1:0] evict_updated = (update_en && evict_match) ? ((evict_word_reg & ~clear_in) | set_in) :
+      evict_word_reg;
+  always @(posedge clk) begin
+    if (!rst_n || discard) begin
+      evict_valid_reg <= 1'b0;
+    end else if (evict) begin
+      evict_valid_reg <= 1'b1;
+    end else if (evict_writes) begin
+      evict_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (evict) begin
+      evict_chunk_reg <= held_chunk_reg;
+      evict_word_reg  <= held_applied;
+    end else begin
+      evict_word_reg <= evict_updated | ((extra_en && extra_evict_match) ? extra_set : {ROW_BITS{1'b0}});
+    end
+  end
+
+  // pending sets and clears, one entry per chunk
+  wire push = update_en && !absorb;
+  wire push_new = push && !match_any;
+  wire extra_push = extra_en && !extra_absorb;
+  wire extra_push_new = extra_push && !extra_match_any;
+  wire [INDEX_BITS-1:0] extra_free_index = push_new ? second_free_index : free_index;
+  wire merge_done = merge_writes;
+  wire drop_held = capture && held_entry_any;
+  always @(posedge clk) begin
+    if (!rst_n || discard) begin
+      entry_valid_reg <= {DEPTH{1'b0}};
+    end else begin
+      if (merge_done) entry_valid_reg[merge_index_reg] <= 1'b0;
+      if (drop_held) entry_valid_reg[held_entry_index] <= 1'b0;
+      if (push_new) entry_valid_reg[free_index] <= 1'b1;
+      if (extra_push_new) entry_valid_reg[extra_free_index] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push && match_any) begin
+      entry_set_reg[match_index]   <= (entry_set_reg[match_index] & ~clear_in) | set_in;
+      entry_clear_reg[match_index] <= (entry_clear_reg[match_index] & ~set_in) | clear_in;
+    end else if (push_new) begin
+      entry_chunk_reg[free_index] <= update_chunk;
+      entry_set_reg[free_index]   <= set_in;
+      entry_clear_reg[free_index] <= clear_in;
+    end
+    if (extra_push && extra_match_any) begin
+      entry_set_reg[extra_match_index]   <= entry_set_reg[extra_match_index] | extra_set;
+      entry_clear_reg[extra_match_index] <= entry_clear_reg[extra_match_index] & ~extra_set;
+    end else if (extra_push_new) begin
+      entry_chunk_reg[extra_free_index] <= extra_chunk;
+      entry_set_reg[extra_free_index]   <= extra_set;
+      entry_clear_reg[extra_free_index] <= {ROW_BITS{1'b0}};
+    end
+  end
+
+  // read-modify-write of one entry at a time
+  wire merge_cancel = drop_held && (merge_state_reg != MERGE_IDLE) && (held_entry_index == merge_index_reg);
+  always @(posedge clk) begin
+    if (!rst_n || discard || merge_cancel) begin
+      merge_state_reg <= MERGE_IDLE;
+    end else begin
+      case (merge_state_reg)
+        MERGE_IDLE: if (merge_begins) merge_state_reg <= MERGE_CAPTURE;
+        MERGE_CAPTURE: merge_state_reg <= MERGE_WRITE;
+        default: merge_state_reg <= MERGE_IDLE;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (merge_begins) begin
+      merge_index_reg <= pick_index;
+      merge_read_reg  <= pick_needs_read;
+    end
+    if (merge_state_reg == MERGE_CAPTURE) merge_base_reg <= merge_read_reg ? ram_rdata : init_word;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || discard) begin
+      chunk_valid_reg <= {CHUNKS{1'b0}};
+    end else if (ram_we) begin
+      chunk_valid_reg[write_chunk] <= 1'b1;
+    end
+  end
+
+  // second level: set with every set, found again from the held word when it leaves
+  integer g;
+  always @(posedge clk) begin
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      if (!rst_n || discard) begin
+        level2_reg[g] <= {CHUNKS{INIT}};
+      end else begin
+        if (evict) level2_reg[g][held_chunk_reg] <= |(held_applied & pattern[g*ROW_BITS+:ROW_BITS]);
+        if (update_en && |(set_in & pattern[g*ROW_BITS+:ROW_BITS]))
+          level2_reg[g][update_chunk] <= 1'b1;
+        if (extra_en && |(extra_set & pattern[g*ROW_BITS+:ROW_BITS]))
+          level2_reg[g][extra_chunk] <= 1'b1;
+      end
+    end
+  end
+
+  genvar group_index;
+  generate
+    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin : g_level2
+      assign level2[group_index*CHUNKS+:CHUNKS] = level2_reg[group_index];
+    end
+  endgenerate
+
+  reg [INDEX_BITS:0] entry_count;
+  integer c;
+  always @(*) begin
+    entry_count = {(INDEX_BITS + 1) {1'b0}};
+    for (c = 0; c < DEPTH; c = c + 1)
+    entry_count = entry_count + {{INDEX_BITS{1'b0}}, entry_valid_reg[c]};
+  end
+
+  assign held_ready = (held_state_reg == HELD_READY);
+
+  // A chunk not written in the segment, with nothing queued or evicted for it, reads as the initial
+  // word, so the search can use it while its load is still on the way.
+  assign fresh = !chunk_valid_reg[load_chunk] && !load_entry_any && !(evict_valid_reg && (evict_chunk_reg == load_chunk));
+  assign room = (entry_count + SPARE <= DEPTH);
+
+endmodule

@@ -21,6 +21,7 @@ Each property is also written as concurrent SVA in a bound checker, so every sim
 | `icu_enc_rules_formal.v`, `icu_state_rules_prop.v` | `dv/checkers/icu_enc_lane_chk.sv`, `dv/checkers/icu_formal_rules_chk.sv` | `icu_enc_decode` and `icu_enc_visit` (rules) |
 | `icu_enc_lane_formal.v`, `icu_enc_lane_prop.v`, `icu_state_rules_prop.v` | as above | `icu_enc_lane` (table, reach) |
 | `icu_dec_lane_formal.v`, `icu_dec_lane_prop.v` | `dv/checkers/icu_dec_decide_chk.sv`, `dv/checkers/icu_dec_lane_chk.sv` | `icu_dec_decide` (rules), `icu_dec_lane` (table, reach) |
+| `icu_dec_summary_formal.v`, `icu_dec_summary_prop.v` | `dv/checkers/icu_dec_summary_kind_chk.sv` | `icu_dec_summary_kind` (zero, ones) |
 
 ## Tree address map
 
@@ -90,10 +91,16 @@ A table word is well formed when its entries and group states keep these rules f
 | `icu_dec_lane.sby rules` | `icu_dec_decide` of a lane with LANES 4, MAX_COLUMNS 64, every input free | smtbmc bitwuzla | k-induction, depth 4 | a visit whose loaded word is well formed keeps it well formed at every clock, refinement changes no state, and a split comes only from an L decision of a `TYPE_B` set |
 | `icu_dec_lane.sby table` | whole lane, as `rules` | smtbmc yices | BMC from reset, depth 14 | every word read is well formed |
 | `icu_dec_lane.sby reach` | as `table` | smtbmc yices | cover, depth 24 | a load, a write-back and a split are reached |
+| `icu_dec_summary.sby zero` | `icu_dec_summary_kind` with 4 chunks of 4 bits, a queue of 4 entries, initial word all zeros, every input free | smtbmc yices | k-induction, depth 6 | the held word of a chunk equals the word last written to that chunk in the segment, or the initial word before any write, and the second-level bit of a chunk with work is set |
+| `icu_dec_summary.sby ones` | as `zero`, initial word all ones | smtbmc yices | k-induction, depth 6 | as `zero` |
 
 The `rules` proofs are unbounded and hold for any content of the state and group RAMs, so they cover every visit of every segment.
-They give the table invariants as long as every read returns the last word written to its address, which is checked only by the bounded `table` runs and by the bound checkers in simulation.
-Neither bounded run reaches a re-read of a written word, and the rule across words (a child word leaves `IDLE` only after its parent's split) is checked in simulation by the bound checkers and against the reference model.
+They give the table invariants as long as every read returns the last word written to its address.
+For the decoder's summary RAM this is proved without a bound by the `icu_dec_summary.sby` tasks.
+The harness watches one free chunk and keeps the word last written to it, and the proof holds through the held word, its eviction, the queue of pending sets and clears with its read-modify-write, and reads that meet a write.
+It takes the RAM to return, one clock after a read that no write meets, the word last written to it, which is the contract of the `icu_ram_1r1w` model, and the lane never to fill the queue, which `room` and the bound checker hold in simulation.
+For the state and group tables of both lanes the read-after-write rule is still checked only by the bounded `table` runs and by the bound checkers in simulation, and neither bounded run reaches a re-read of a written word.
+The rule across words (a child word leaves `IDLE` only after its parent's split) is checked in simulation by the bound checkers and against the reference model, and is not proved.
 
 ## Writing harnesses
 

@@ -111,11 +111,30 @@ module icu_dec_front #(
   reg [15:0] cmds_issued_reg;
   reg [15:0] cmds_ended_reg;
 
-  wire [32:0] ring_end = {1'b0, cfg_ring_base} + {1'b0, cfg_ring_size};
-  wire [32:0] stream_end = {1'b0, cfg_addr} + {1'b0, cfg_length};
-  wire wraps = cfg_wrap && (stream_end > ring_end);
-  wire [31:0] first_bytes = wraps ? (ring_end[31:0] - cfg_addr) : cfg_length;
-  wire [31:0] past_end = stream_end[31:0] - ring_end[31:0];
+  // The stream and ring ends are registered at the start and the stream is split at the ring end one
+  // clock later, so no configuration sum lies on the path into the region counters.
+  reg split_reg;
+  reg wrap_reg;
+  reg [31:0] stream_length_reg;
+  reg [32:0] ring_end_reg;
+  reg [32:0] stream_end_reg;
+  wire wraps = wrap_reg && (stream_end_reg > ring_end_reg);
+  wire [31:0] first_bytes = wraps ? (ring_end_reg[31:0] - cmd_addr_reg) : stream_length_reg;
+  wire [31:0] past_end = stream_end_reg[31:0] - ring_end_reg[31:0];
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) split_reg <= 1'b0;
+    else split_reg <= start;
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      wrap_reg <= cfg_wrap;
+      stream_length_reg <= cfg_length;
+      ring_end_reg <= {1'b0, cfg_ring_base} + {1'b0, cfg_ring_size};
+      stream_end_reg <= {1'b0, cfg_addr} + {1'b0, cfg_length};
+    end
+  end
   wire [15:0] chunk = (region_left_reg > CHUNK_BYTES) ? CHUNK_BYTES[15:0] : region_left_reg[15:0];
   wire cmd_fire = strm_cmd_valid && strm_cmd_ready;
 
@@ -144,9 +163,12 @@ module icu_dec_front #(
       cmds_issued_reg <= 16'd0;
     end else if (start) begin
       cmd_addr_reg <= cfg_addr;
+      region_left_reg <= 32'd0;
+      second_left_reg <= 32'd0;
+      cmds_issued_reg <= 16'd0;
+    end else if (split_reg) begin
       region_left_reg <= first_bytes;
       second_left_reg <= wraps ? past_end : 32'd0;
-      cmds_issued_reg <= 16'd0;
     end else if (cmd_fire) begin
       cmds_issued_reg <= cmds_issued_reg + 1'b1;
       if ((region_left_reg == {16'd0, chunk}) && (second_left_reg != 32'd0)) begin

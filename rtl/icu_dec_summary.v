@@ -158,6 +158,9 @@ module icu_dec_summary #(
   assign update_clear[KIND_GROUP_BAND*ROW_BITS+:ROW_BITS] = group_update_band ? {ROW_BITS{1'b0}} : group_bit;
 
   // one summary per kind
+  // The spare entries cover the words already taken when the room falls, four in the fetch stages and one
+  // under decision. Each queues at most two chunks of the sorting kind (a level word its own chunk and
+  // that of its children, a group word the chunk of its members and the next one) and one of any other.
   wire [KINDS-1:0] held_ready;
   wire [KINDS-1:0] fresh;
   wire [KINDS*CHUNK_BITS-1:0] held_chunk;
@@ -201,8 +204,8 @@ module icu_dec_summary #(
           .GROUPS    (GROUPS),
           .INIT      ((k == KIND_GROUP_ROOT) || (k == KIND_GROUP_BAND)),
           .CLEARS    ((k == KIND_STATE_SORT) || (k == KIND_GROUP_ROOT) || (k == KIND_GROUP_BAND)),
-          .DEPTH     (IS_SORT ? 16 : 8),
-          .SPARE     (IS_SORT ? 12 : 6)
+          .DEPTH     (IS_SORT ? 12 : 7),
+          .SPARE     (IS_SORT ? 10 : 5)
       ) u_kind (
           .clk           (clk),
           .rst_n         (rst_n),

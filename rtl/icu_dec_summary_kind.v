@@ -198,6 +198,10 @@ module icu_dec_summary_kind #(
   assign ram_re = load_reads || merge_reads;
   assign ram_raddr = ram_index(load_reads ? read_chunk : pick_chunk);
 
+  // A kind that never clears keeps no clear masks, so its entries hold only the sets.
+  wire [ROW_BITS-1:0] merge_entry_clear = CLEARS ? entry_clear_reg[merge_index_reg] : {ROW_BITS{1'b0}};
+  wire [ROW_BITS-1:0] held_entry_clear = CLEARS ? entry_clear_reg[held_entry_index] : {ROW_BITS{1'b0}};
+
   // merged masks of the entry being written, with the update of this clock
   wire merge_update = update_en && !absorb && (update_chunk == merge_chunk);
   wire merge_extra = extra_en && !extra_absorb && (extra_chunk == merge_chunk);
@@ -205,7 +209,7 @@ module icu_dec_summary_kind #(
       ((entry_set_reg[merge_index_reg] & ~clear_in) | set_in) : entry_set_reg[merge_index_reg]) |
       (merge_extra ? extra_set : {ROW_BITS{1'b0}});
   wire [ROW_BITS-1:0] merge_clear = merge_update ?
-      ((entry_clear_reg[merge_index_reg] & ~set_in) | clear_in) : entry_clear_reg[merge_index_reg];
+      ((merge_entry_clear & ~set_in) | clear_in) : merge_entry_clear;
 
   assign ram_we = writing && !discard;
   assign ram_waddr = ram_index(write_chunk);
@@ -216,7 +220,7 @@ module icu_dec_summary_kind #(
   wire [ROW_BITS-1:0] capture_base = (evict_valid_reg && (evict_chunk_reg == held_chunk_reg)) ? evict_word_reg :
       held_read_reg ? ram_rdata : init_word;
   wire [ROW_BITS-1:0] capture_queued = held_entry_any ?
-      ((capture_base & ~entry_clear_reg[held_entry_index]) | entry_set_reg[held_entry_index]) : capture_base;
+      ((capture_base & ~held_entry_clear) | entry_set_reg[held_entry_index]) : capture_base;
   wire [ROW_BITS-1:0] capture_word = ((update_en && held_match) ? ((capture_queued & ~clear_in) | set_in) :
       capture_queued) | ((extra_en && extra_held_match) ? extra_set : {ROW_BITS{1'b0}});
   wire capture = (held_state_reg == HELD_CAPTURE);
@@ -285,16 +289,16 @@ module icu_dec_summary_kind #(
 
   always @(posedge clk) begin
     if (push && match_any) begin
-      entry_set_reg[match_index]   <= (entry_set_reg[match_index] & ~clear_in) | set_in;
-      entry_clear_reg[match_index] <= (entry_clear_reg[match_index] & ~set_in) | clear_in;
+      entry_set_reg[match_index] <= (entry_set_reg[match_index] & ~clear_in) | set_in;
+      entry_clear_reg[match_index] <= CLEARS ? ((entry_clear_reg[match_index] & ~set_in) | clear_in) : {ROW_BITS{1'b0}};
     end else if (push_new) begin
       entry_chunk_reg[free_index] <= update_chunk;
       entry_set_reg[free_index]   <= set_in;
       entry_clear_reg[free_index] <= clear_in;
     end
     if (extra_push && extra_match_any) begin
-      entry_set_reg[extra_match_index]   <= entry_set_reg[extra_match_index] | extra_set;
-      entry_clear_reg[extra_match_index] <= entry_clear_reg[extra_match_index] & ~extra_set;
+      entry_set_reg[extra_match_index] <= entry_set_reg[extra_match_index] | extra_set;
+      entry_clear_reg[extra_match_index] <= CLEARS ? (entry_clear_reg[extra_match_index] & ~extra_set) : {ROW_BITS{1'b0}};
     end else if (extra_push_new) begin
       entry_chunk_reg[extra_free_index] <= extra_chunk;
       entry_set_reg[extra_free_index]   <= extra_set;

@@ -346,8 +346,10 @@ module icu_dec_visit #(
   wire [ROW_INDEX_BITS-1:0] next_chunk_row = row_of_chunk(next_chunk);
   wire next_in_range = (next_pos < range_end_reg);
   wire next_has_work = window_ready && (next_row == chunk_row) && window_word[next_pos[COL_BITS-1:0]] && next_in_range;
+  // A word in a later chunk is known free only once the chunk searched is known empty, because its
+  // first-level word can still be on the way and hold a word before it.
   wire next_known = (next_row == chunk_row) ? (window_ready || !chunk_work) :
-      ((next_row > chunk_row) && (!next_chunk_valid || (next_row < next_chunk_row)));
+      ((next_row > chunk_row) && chunk_empty && (!next_chunk_valid || (next_row < next_chunk_row)));
 
   // phases with work, per sub-stream
   // Refinement work follows significance, which is never cleared. A level phase of the sorting step

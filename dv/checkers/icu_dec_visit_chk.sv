@@ -2,7 +2,8 @@ module icu_dec_visit_chk #(
     parameter WORDS = 1024,
     parameter WORD_BITS = 10,
     parameter ROW_BITS = 64,
-    parameter COL_BITS = 6
+    parameter COL_BITS = 6,
+    parameter CHUNK_BITS = 4
 ) (
     input wire                  clk,
     input wire                  rst_n,
@@ -34,6 +35,11 @@ module icu_dec_visit_chk #(
     input wire                  below_limit,
     input wire [WORD_BITS:0]    limit,
     input wire                  skip,
+    input wire                  waiting,
+    input wire                  chunk_empty,
+    input wire                  chunk_work,
+    input wire [WORD_BITS:0]    next_pos,
+    input wire [CHUNK_BITS-1:0] chunk_reg,
     input wire                  wait_valid_reg,
     input wire                  pick_valid_reg,
     input wire                  issue_valid_reg,
@@ -86,6 +92,13 @@ module icu_dec_visit_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) issue && pick_valid_reg |-> phase_reg == 3'd2);
   assert property (@(posedge clk) disable iff (!rst_n) skip |-> wait_valid_reg && !issue && !advance);
 
+  // the search waits at a word only while nothing before it can be issued in the next clock
+  function automatic logic same_chunk(input logic [WORD_BITS:0] word);
+    return (word >> COL_BITS) == (WORD_BITS + 1)'(chunk_reg);
+  endfunction
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   waiting |-> (same_chunk(next_pos) ? (window_ready || !chunk_work) : chunk_empty));
+
   // a chunk is left only when nothing after the position is left in it
   assert property (@(posedge clk) disable iff (!rst_n) move |-> !found && !issue && !advance);
   assert property (@(posedge clk) disable iff (!rst_n) move_early |-> issue && !held);
@@ -97,5 +110,6 @@ bind icu_dec_visit icu_dec_visit_chk #(
     .WORDS    (WORDS),
     .WORD_BITS(WORD_BITS),
     .ROW_BITS (ROW_BITS),
-    .COL_BITS (COL_BITS)
+    .COL_BITS (COL_BITS),
+    .CHUNK_BITS(CHUNK_BITS)
 ) u_dec_visit_chk (.*);

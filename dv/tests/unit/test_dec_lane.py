@@ -439,6 +439,25 @@ async def directed_sets(dut):
 
 
 @cocotb.test()
+async def tables_across_chunks(dut):
+    """Sub-stream tables that cross a chunk boundary at L = 3 and 4, so a sorting level phase can wait at a word
+    of the next chunk while the first-level word of the chunk it searches is still on the way."""
+    env = LaneEnv(dut, 39)
+    await env.reset()
+    bits = env.p["SAMPLE_BITS"]
+    widths = (80, 128) if env.lanes == 1 else (272, 528)
+    cases = (("noise", "53", 2), ("gradient", "53", 0.5), ("texture", "97", 1), ("edges", "53", 2))
+    k = 0
+    for levels in (4, 3):
+        for width in widths:
+            for name, filt, bpp in cases:
+                hdr, passes = segment(name, width, bits, filt, levels, 60 + k)
+                parts = model_parts(hdr, passes, budget=int(32 * width * bpp / 8))
+                await check_decode(env, hdr, parts, log=dut._log, gap=0.3 * (k % 3))
+                k += 1
+
+
+@cocotb.test()
 async def refinement_heavy(dut):
     """About one significant coefficient per quad, found early and refined in every later pass."""
     env = LaneEnv(dut, 34)
@@ -610,8 +629,8 @@ async def ecc_errors(dut):
     await check_decode(env, hdr, passes, log=dut._log)
 
 
-TESTS = ["levels_and_widths", "cut_passes", "directed_sets", "refinement_heavy", "abort_and_reset", "empty_parts",
-         "ecc_errors"]
+TESTS = ["levels_and_widths", "cut_passes", "directed_sets", "tables_across_chunks", "refinement_heavy",
+         "abort_and_reset", "empty_parts", "ecc_errors"]
 
 
 def sources():

@@ -38,7 +38,7 @@ fails within 100 ns; the top-level codec case it named before failed only at its
 | 34 | icu_scheduler.v:495 | control | plus_to_minus | `` s4_ptr_reg  <= s4_ptr_reg + 1'b1; `` | `` s4_ptr_reg  <= s4_ptr_reg - 1'b1; `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
 | 35 | icu_dec_update.v:45 | control | plus_to_minus | `` valid_reg <= {(READ_DELAY + 1) {1'b0}}; `` | `` valid_reg <= {(READ_DELAY - 1) {1'b0}}; `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[small] |
 | 36 | icu_enc_control.v:241 | data | plus_to_minus | `` for (s = 0; s < SUBS; s = s + 1) begin `` | `` for (s = 0; s < SUBS; s = s - 1) begin `` | dv/tests/unit/test_enc_lane.py::test_enc_lane[small0] |
-| 37 | icu_dec_front.v:216 | data | plus_to_minus | `` for (b = 0; b < 16; b = b + 1) swap_bytes[(15-b)*8+:8] = word[b*8+:8]; `` | `` for (b = 0; b < 16; b = b - 1) swap_bytes[(15-b)*8+:8] = word[b*8+:8]; `` | dv/tests/unit/test_dec_front.py::test_dec_front[lossless_round_trip-small] |
+| 37 | icu_dec_front.v:238 | data | plus_to_minus | `` for (b = 0; b < 16; b = b + 1) swap_bytes[(15-b)*8+:8] = word[b*8+:8]; `` | `` for (b = 0; b < 16; b = b - 1) swap_bytes[(15-b)*8+:8] = word[b*8+:8]; `` | dv/tests/unit/test_dec_front.py::test_dec_front[lossless_round_trip-small] |
 | 38 | icu_hdr_check.v:177 | data | off_by_one | `` 3'd1: high = n << 3; `` | `` 3'd2: high = n << 3; `` | dv/tests/unit/test_dec_front.py::test_dec_front[part_bounds-small] |
 | 39 | icu_read_port.v:77 | data | swap_constant | `` assign row_len = (beats_left_reg < {{(ROW_BEAT_BITS - LEN_BITS) {1'b0}}, MAX_LEN}) ? `` | `` assign row_len = (beats_left_reg < {{(ROW_BEAT_BITS - LEN_BITS) {1'b1}}, MAX_LEN}) ? `` | dv/tests/unit/test_read_dma.py::test_read_dma[small] |
 | 40 | icu_dec_decide.v:213 | data | ne_to_eq | `` (split_set && (sig != 4'b1111)); `` | `` (split_set && (sig == 4'b1111)); `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[small] |

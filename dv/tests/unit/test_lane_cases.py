@@ -22,9 +22,10 @@ from icu_sim import BUILD, BUILD_PARAMS, CHECKERS, RTL, run  # noqa: E402
 ENCODER_REFILL = enc_lane.refill_clocks
 DECODER_REFILL = dec_lane.REFILL_LIMIT
 
-# Clocks allowed per change of chunk. The lanes' summary maps are flip-flops, so a change of chunk costs none.
+# Clocks allowed per change of chunk: none for the encoder, whose search maps are flip-flops, and for the decoder
+# the largest wait the specification gives for a first-level word it does not hold (section Decoder lane summaries).
 ENCODER_CHUNK_CLOCKS = 0
-DECODER_CHUNK_CLOCKS = 0
+DECODER_CHUNK_CLOCKS = 3
 
 NARROW = (16, 32, 48, 64)
 

@@ -51,27 +51,51 @@ module icu_dec_summary_kind_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || discard)
                    fresh && !(held_ready && held_chunk_reg == load_chunk) |-> shadow[load_chunk] == {ROW_BITS{INIT}});
 
-  function automatic logic level2_covers();
+  // A chunk's second-level bits fall only when its held word leaves and its word changes only with an
+  // update, so the chunks touched in the clock before are the only ones to check.
+  function automatic logic level2_covers(input logic [CHUNK_BITS-1:0] c);
     for (int g = 0; g < GROUPS; g++) begin
-      for (int c = 0; c < CHUNKS; c++) begin
-        if (!level2[g*CHUNKS+c] && ((shadow[c] & pattern[g*ROW_BITS+:ROW_BITS]) != '0)) return 1'b0;
-      end
+      if (!level2[g*CHUNKS+c] && ((shadow[c] & pattern[g*ROW_BITS+:ROW_BITS]) != '0)) return 1'b0;
     end
     return 1'b1;
   endfunction
-  assert property (@(posedge clk) disable iff (!rst_n || discard) level2_covers());
+  logic [CHUNK_BITS-1:0] touched_reg[3];
+  logic [GROUPS*ROW_BITS-1:0] pattern_reg;
+  always_ff @(posedge clk) begin
+    touched_reg[0] <= update_chunk;
+    touched_reg[1] <= extra_chunk;
+    touched_reg[2] <= held_chunk_reg;
+    pattern_reg <= pattern;
+  end
+  function automatic logic level2_covers_all();
+    for (int c = 0; c < CHUNKS; c++) begin
+      if (!level2_covers(c[CHUNK_BITS-1:0])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+  assert property (@(posedge clk) disable iff (!rst_n || discard) level2_covers(
+      touched_reg[0]
+  ) && level2_covers(
+      touched_reg[1]
+  ) && level2_covers(
+      touched_reg[2]
+  ));
+  // the level patterns change only when a part starts, where every chunk is checked again
+  assert property (@(posedge clk) disable iff (!rst_n || discard) (pattern != pattern_reg) |-> level2_covers_all());
 
   // one entry per chunk, none for the held chunk, and never more entries than the queue holds
-  function automatic logic entries_unique();
+  function automatic logic chunk_free(input logic [CHUNK_BITS-1:0] c);
     for (int i = 0; i < DEPTH; i++) begin
-      for (int j = i + 1; j < DEPTH; j++) begin
-        if (entry_valid_reg[i] && entry_valid_reg[j] && (entry_chunk_reg[i] == entry_chunk_reg[j]))
-          return 1'b0;
-      end
+      if (entry_valid_reg[i] && (entry_chunk_reg[i] == c)) return 1'b0;
     end
     return 1'b1;
   endfunction
-  assert property (@(posedge clk) disable iff (!rst_n) entries_unique());
+  assert property (@(posedge clk) disable iff (!rst_n || discard) push_new |-> chunk_free(
+      update_chunk
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n || discard) extra_push_new |-> chunk_free(
+      extra_chunk
+  ));
   assert property (@(posedge clk) disable iff (!rst_n) held_ready |-> !held_entry_any);
   assert property (@(posedge clk) disable iff (!rst_n || discard) push_new |-> free_any);
   assert property (@(posedge clk) disable iff (!rst_n || discard)

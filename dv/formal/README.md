@@ -99,6 +99,7 @@ They give the table invariants as long as every read returns the last word writt
 For the decoder's summary RAM this is proved without a bound by the `icu_dec_summary.sby` tasks.
 The harness watches one free chunk and keeps the word last written to it, and the proof holds through the held word, its eviction, the queue of pending sets and clears with its read-modify-write, and reads that meet a write.
 It takes the RAM to return, one clock after a read that no write meets, the word last written to it, which is the contract of the `icu_ram_1r1w` model, and the lane never to fill the queue, which `room` and the bound checker hold in simulation.
+The harness keeps the clear masks (`CLEARS` 1). The refinement kinds of the lane, which never clear, are the same logic with every clear mask held at zero.
 For the state and group tables of both lanes the read-after-write rule is still checked only by the bounded `table` runs and by the bound checkers in simulation, and neither bounded run reaches a re-read of a written word.
 The rule across words (a child word leaves `IDLE` only after its parent's split) is checked in simulation by the bound checkers and against the reference model, and is not proved.
 

@@ -39,6 +39,8 @@ PROOFS = [
     ("icu_dec_fetch.sby", "reread"),
     ("icu_enc_table.sby", "coherence"),
     ("icu_enc_table.sby", "reread"),
+    ("icu_dec_summary.sby", "zero"),
+    ("icu_dec_summary.sby", "ones"),
 ]
 
 TOOLS = ["sby", "yosys", "yosys-smtbmc", "bitwuzla", "yices-smt2"]

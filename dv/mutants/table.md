@@ -52,7 +52,7 @@ start. The first case of its test flushes the transform in a clock in which a le
 | 43 | icu_quality.v:163 | control | or_to_and | `` if (!rst_n \|\| start) begin `` | `` if (!rst_n && start) begin `` | dv/tests/unit/test_quality.py::test_quality[small] |
 | 44 | icu_inv_step.v:171 | control | off_by_one | `` odd_reg   <= (AHEAD != 0) ? updated : odd_3; `` | `` odd_reg   <= (AHEAD != 1) ? updated : odd_3; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
 | 46 | icu_regs.v:79 | data | off_by_one | `` ((SAMPLE_BITS & 32'h1F) << 8) \| ((MAX_COLUMNS & 32'hFFF) << 16); `` | `` ((SAMPLE_BITS & 32'h1F) << 9) \| ((MAX_COLUMNS & 32'hFFF) << 16); `` | dv/tests/unit/test_regs.py::test_regs[small] |
-| 47 | icu_enc_visit.v:61 | data | plus_to_minus | `` for (n = 0; n < MAG_BITS; n = n + 1) begin `` | `` for (n = 0; n < MAG_BITS; n = n - 1) begin `` | dv/tests/unit/test_enc_lane.py::test_enc_lane[small0] |
+| 47 | icu_enc_visit.v:61 | data | plus_to_minus | `` for (n = 0; n < MAG_BITS; n = n + 1) begin `` | `` for (n = 0; n < MAG_BITS; n = n - 1) begin `` | dv/tests/unit/test_enc_lane.py::test_enc_visit_bit_length[small] |
 
 ## Draws
 

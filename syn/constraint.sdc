@@ -8,9 +8,12 @@ set data_inputs [all_inputs -no_clocks]
 # Each side of a port gets 30% of the cycle, leaving 40% for a path straight
 # through.
 set input_delay_max [expr {0.3 * $clk_period}]
-# DFFHQNx1 at the BC corner reaches a lone macro address pin 46.6 ps after the clock,
-# the earliest that a register of a neighbouring unit can change an input.
-set input_delay_min 45
+# Input ports that drive RAM macro pins directly would otherwise fail the
+# macro's 50 ps hold time in a unit alone. In the large build's linked top the
+# earliest arrival at such a pin, from a register of the neighbouring unit, is
+# 74.9 ps at the BC corner (sample packer into the write DMA buffer) and 156.3
+# ps at the WC corner, before placement and with ideal clocks.
+set input_delay_min 74
 set output_delay_max [expr {0.3 * $clk_period}]
 set output_delay_min 0
 

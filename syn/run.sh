@@ -1,15 +1,16 @@
 #!/usr/bin/env bash
 # usage: syn/run.sh synth|pnr|timing|report|breakdown <unit|top> <small|large>
-#        syn/run.sh design <small|large>
+#        syn/run.sh design|arrival <small|large>
 # timing repeats the post-synthesis timing report on the last synthesis result, and report the post-route
 # figures of the last layout; design synthesizes every unit of the top alone and times the unit netlists
 # linked under the top; breakdown counts a unit's cells per submodule with the parameters of its first
-# instance in the top
+# instance in the top; arrival prints the earliest arrival at every RAM macro input pin of the last linked
+# top, which sets the SDC's minimum input delay
 set -euo pipefail
 
 usage() {
   echo "usage: $0 synth|pnr|timing|report|breakdown <unit|top> <small|large>" >&2
-  echo "       $0 design <small|large>" >&2
+  echo "       $0 design|arrival <small|large>" >&2
   exit 2
 }
 
@@ -24,7 +25,7 @@ units=(icu_dec_front icu_enc_lane icu_inv_dwt icu_fwd_dwt icu_tree_writer icu_as
 mode=${1:-}
 case $mode in
   synth | pnr | timing | report | breakdown) [ $# -eq 3 ] || usage ;;
-  design) [ $# -eq 2 ] || usage ;;
+  design | arrival) [ $# -eq 2 ] || usage ;;
   *) usage ;;
 esac
 build=${!#}
@@ -183,6 +184,32 @@ if [ "$mode" = breakdown ]; then
     ICU_STAT=$reports/breakdown_stat.txt yosys -q -l "$reports/breakdown.log" -c syn/breakdown.tcl >/dev/null) \
     || { tail -20 "$reports/breakdown.log" >&2; echo "breakdown of $module stopped early" >&2; exit 1; }
   python3 "$repo/syn/report.py" --breakdown "$reports/breakdown_stat.txt" --unit "$module"
+  exit
+fi
+
+if [ "$mode" = arrival ]; then
+  variant=${build}_linked
+  database=$work/results/asap7/icu_top/$variant/1_synth.odb
+  [ -f "$database" ] || { echo "no $database, run syn/run.sh design $build first" >&2; exit 1; }
+  export ICU_TOP_PARAMS=$build_params
+  reports=$work/reports/asap7/icu_top/$variant
+  mkdir -p "$reports"
+  {
+    echo "define_corners WC BC"
+    for corner in WC BC; do
+      lib_files=$(flow icu_top "$variant" -s --no-print-directory "print-${corner}_LIB_FILES" | sed -E "s/^[A-Z_]+: //")
+      echo "foreach lib {$lib_files} { read_liberty -corner $corner \$lib }"
+    done
+  } >"$reports/arrival_libs.tcl"
+  ICU_ARRIVAL_LIBS=$reports/arrival_libs.tcl ICU_ARRIVAL_DB=$database ICU_ARRIVAL_SDC=$repo/syn/constraint.sdc \
+    openroad -no_init -no_splash -exit "$repo/syn/macro_arrival.tcl" >"$reports/arrival.rpt" 2>&1 \
+    || { tail -20 "$reports/arrival.rpt" >&2; echo "arrival timing failed" >&2; exit 1; }
+  grep -q "^paths BC" "$reports/arrival.rpt" || { echo "arrival timing printed no paths" >&2; exit 1; }
+  for corner in BC WC; do
+    awk -v corner="$corner" '$1 == "hold" && $2 == corner && $3 == 1 { if (!n++ || $4 < low) low = $4 }
+      END { if (!n) exit 1; printf "%s earliest arrival from another unit %.1f ps over %d pins\n", corner, low, n }' \
+      "$reports/arrival.rpt" || { echo "no $corner path from another unit" >&2; exit 1; }
+  done
   exit
 fi
 

@@ -4,9 +4,48 @@ import pytest
 
 HERE = Path(__file__).resolve().parent
 
-# Cases that repeat what the default set already runs at the top level on both builds. They keep their own markers
-# in their files and run in make test-slow; README.md maps each feature to the default case that covers it.
-SLOW_CASES = set()
+# Cases left to make test-slow because the default set already runs what they check. Each top-level case here repeats
+# a feature, filter, level count or corner case that a default case runs on both builds, and each unit case a unit
+# that keeps at least one default run on both builds. README.md maps each feature to the default cases that cover it.
+SLOW_CASES = {
+    # every segment at every filter and level count, in the two sweeps kept per build
+    *(f"top/test_top.py::test_top[small-top_codec_{name}]"
+      for name in ("all_zero_coefficients", "all_zero_samples", "checkerboard", "gradient", "edges", "texture",
+                   "periodic64", "noise")),
+    "top/test_top_sweep.py::test_top_sweep[large-top_sweep_53_l34]",
+    "top/test_top_sweep.py::test_top_sweep[large-top_sweep_97_l12]",
+    "top/test_top_sweep.py::test_top_sweep[small-top_sweep_53_l12]",
+    "top/test_top_sweep.py::test_top_sweep[small-top_sweep_97_l34]",
+
+    # read errors in every stage
+    "top/test_top_traffic.py::test_top_traffic[small-top_read_errors]",
+
+    # uncorrectable reconstruction words, and the next job after one
+    *(f"top/test_top_corner.py::test_top_corner[{build}-{case}]"
+      for build in ("small", "large")
+      for case in ("top_ecc_reconstruction_next", "top_ecc_decode_double")),
+
+    # reset in each stage with an access in the first cycle after it
+    "top/test_top_corner.py::test_top_corner[small-top_reset_first_access]",
+    "top/test_top_corner.py::test_top_corner[large-top_reset_first_access]",
+
+    # units
+    "unit/test_assembler.py::test_assembler[large_buffer128]",
+    *(f"unit/test_dec_front.py::test_dec_front[{case}-{build}]"
+      for build in ("small", "large")
+      for case in ("prefixes", "stream_errors", "part_bounds", "budget_passes")),
+    "unit/test_dec_front.py::test_dec_front[budget_ladder-small]",
+    "unit/test_dec_front.py::test_dec_front[full_width-small]",
+    "unit/test_fwd_dwt.py::test_fwd_keeps_up[large]",
+    "unit/test_fwd_dwt.py::test_fwd_keeps_up[small]",
+    "unit/test_tree_writer.py::test_transform_into_tree_writer[large]",
+    "unit/test_tree_writer.py::test_transform_into_tree_writer[small]",
+
+    # full-width model runs
+    "model/test_model_coder.py::test_lossless_full_width",
+    "model/test_model_stream.py::test_budget_at_stream_length[2048]",
+    "model/test_model_tree.py::test_bijection_full_width",
+}
 
 
 def pytest_configure(config):

@@ -5,7 +5,7 @@ from pathlib import Path
 import cocotb
 import pytest
 
-from icu_tb import expect, hier, launch, spec
+from icu_tb import checks, expect, hier, launch, spec
 from icu_tb.driver import CQ_BASE, DQ_BASE
 from icu_tb.flows import bring_up, expect_int_status, segment
 from icu_tb.params import Case, params
@@ -22,6 +22,7 @@ CASES = {
     "top_ring_fit_worst_case": Case(builds=("small", "large")),
     "top_record_order": Case(builds=("small", "large")),
     "top_completion_ring_full": Case(),
+    "top_record_write_error": Case(builds=("small", "large")),
     "top_s1_buffers": Case(),
     "top_codec_1024": Case(slow=True, watchdog=60_000_000),
 }
@@ -132,6 +133,12 @@ async def top_registers(dut):
 @cocotb.test()
 async def top_interrupts(dut):
     env, driver = await bring_up(dut, configure=False)
+    await interrupts(env, driver)
+    env.finish()
+
+
+async def interrupts(env, driver):
+    """Starts with the unit disabled, INT_STATUS clear and every counter at 0."""
     apb = env.apb
 
     # a descriptor fetch error halts the queue and raises HALT
@@ -186,7 +193,6 @@ async def top_interrupts(dut):
     env.check(env.irq_level() == 1, "irq low with DONE pending and enabled")
     await apb.write(spec.INT_STATUS, spec.INT_ALL)
     env.check(await apb.read(spec.CNT_DONE) == 1, "CNT_DONE after one good record")
-    env.finish()
 
 
 # reset
@@ -402,8 +408,14 @@ async def top_record_order(dut):
 @cocotb.test()
 async def top_completion_ring_full(dut):
     env, driver = await bring_up(dut, cq_size=4)
+    await completion_ring_full(env, driver)
+    env.finish()
+
+
+async def completion_ring_full(env, driver, width=32):
+    """Needs a completion ring of four slots."""
     driver.hold_records = True
-    jobs = [driver.encode_job(segment(env, "texture", 32), levels=2, budget=200 + 10 * k) for k in range(6)]
+    jobs = [driver.encode_job(segment(env, "texture", width), levels=2, budget=200 + 10 * k) for k in range(6)]
     for job in jobs:
         await driver.submit(job)
 
@@ -414,27 +426,109 @@ async def top_completion_ring_full(dut):
     await env.cycles(20_000)
     env.check(await head() == 3, "CQ_HEAD moved past a full ring")
     slots = {CQ_BASE + 32 * k for k in range(4)}
-    writes = [b.addr for b in env.mem.write_log if b.addr in slots]
+    writes = [b.addr for b in env.mem.write_log[jobs[0].writes_before:] if b.addr in slots]
     env.check(len(writes) == 3, f"{len(writes)} record writes into a ring with room for 3")
     driver.hold_records = False
     await driver.wait_all(1_000_000)
     await driver.check_final_pointers()
-    env.finish()
 
 
 async def _equals(read, value):
     return await read() == value
 
 
+@cocotb.test()
+async def top_record_write_error(dut):
+    env, driver = await bring_up(dut)
+    await record_write_error(env, driver)
+    env.finish()
+
+
+async def record_write_error(env, driver, width=16):
+    """Starts with INT_STATUS clear and every counter at 0."""
+    apb = env.apb
+
+    async def halted():
+        return await apb.read(spec.STATUS) & spec.STATUS_HALTED
+
+    async def halt_on_record(names, what):
+        slot = CQ_BASE + driver.cq_tail * spec.REC_BYTES
+        jobs = [driver.encode_job(segment(env, name, width), budget=120 + 8 * k, decode_back=k == 1)
+                for k, name in enumerate(names)]
+        env.mem.add_write_error(slot, slot + spec.REC_BYTES, nth=1)
+        wptr = await apb.read(spec.OUT_WPTR)
+        for job in jobs:
+            await driver.submit(job)
+        await env.wait_for(halted, 400_000, poll=16, what=f"HALTED after {what}")
+        await env.cycles(3000)
+        status = await apb.read(spec.STATUS)
+        env.check(status >> 8 & 0xF == spec.HALT_RECORD_ERROR, f"{what}: HALT_CODE {status >> 8 & 0xF}, expected 2")
+        env.check(not await apb.read(spec.CTRL) & spec.CTRL_ENABLE, f"{what}: ENABLE still set after the halt")
+        env.check(await apb.read(spec.CQ_HEAD) == driver.cq_tail, f"{what}: CQ_HEAD counts the failed record")
+        env.check(await apb.read(spec.OUT_WPTR) == wptr, f"{what}: OUT_WPTR moved without a written record")
+        later = [b.addr for b in env.mem.write_log[jobs[0].writes_before:]
+                 if CQ_BASE <= b.addr < CQ_BASE + driver.cq_size * spec.REC_BYTES and b.addr != slot]
+        env.check(not later, f"{what}: {len(later)} later records written after the failed one")
+        env.check(await checks.counter(env, spec.CNT_WR_ERR) == 1, f"{what}: CNT_WR_ERR")
+        await expect_int_status(env, spec.INT_HALT, spec.INT_HALT, what)
+        env.check(env.irq_level() == 1, f"{what}: irq low with HALT pending and enabled")
+        await apb.write(spec.INT_STATUS, spec.INT_ALL)
+        env.mem.clear_rules()
+        return jobs, slot
+
+    # enabling again writes the same record to the same slot, and the rest follow
+    jobs, slot = await halt_on_record(("texture", "edges", "noise"), "a failed record write")
+    await apb.write(spec.CTRL, spec.CTRL_ENABLE)
+    await driver.wait_all(1_000_000)
+    writes = [b for b in env.mem.write_log[jobs[0].writes_before:] if b.addr == slot]
+    env.check(len(writes) == 2, f"{len(writes)} writes to the slot of the failed record, expected 2")
+    await driver.check_final_pointers()
+
+    # an abort instead turns the held record and every later consumed one into ABORTED records
+    jobs, slot = await halt_on_record(("gradient", "periodic64", "checkerboard"), "a second failed record write")
+    for job in jobs:
+        job.allow_abort = True
+    await apb.write(spec.CTRL, spec.CTRL_ABORT)
+
+    async def aborted():
+        return await apb.read(spec.STATUS) & 0xF02 == spec.HALT_ABORTED << 8 | spec.STATUS_HALTED
+    await env.wait_for(aborted, 400_000, poll=16, what="HALT_CODE 3 after the abort")
+    first = (driver.dq_tail - len(driver.pending)) % driver.dq_size
+    consumed = (await apb.read(spec.DQ_HEAD) - first) % driver.dq_size
+    unconsumed = list(driver.pending)[consumed:]
+    driver.pending = type(driver.pending)(list(driver.pending)[:consumed])
+    await driver.wait_all(10_000)
+    statuses = [job.record.status for job in jobs if job.record]
+    env.check(statuses and all(s == spec.ST_ABORTED for s in statuses),
+              f"records after the abort of a held record: {[hex(s) for s in statuses]}, expected ABORTED")
+    env.check(await apb.read(spec.OUT_WPTR) == driver.fill, "OUT_WPTR moved for an aborted stream")
+
+    # resume: unconsumed descriptors run, and the next stream starts at the committed pointer
+    for job in unconsumed:
+        job.allow_abort = False
+        driver.pending.append(job)
+    await apb.write(spec.INT_STATUS, spec.INT_ALL)
+    await apb.write(spec.CTRL, spec.CTRL_ENABLE)
+    await driver.run([driver.encode_job(segment(env, "edges", width), budget=150)], 1_000_000)
+    await driver.check_final_pointers()
+
+
 # S1 buffers
 @cocotb.test()
 async def top_s1_buffers(dut):
-    from icu_model import dwt, tree
     env, driver = await bring_up(dut)
+    await s1_buffers(env, driver)
+    env.finish()
+
+
+async def s1_buffers(env, driver, points=((4, "texture", 128), (3, "edges", 48))):
+    """Needs buffers that have held no segment of `points` before, because either buffer of the pair may match."""
+    from icu_model import dwt, tree
+    dut = env.dut
     bits = env.params["SAMPLE_BITS"]
     lanes = env.params["LANES"]
     coef_bits = spec.mag_bits(env.params["SAMPLE_BITS"]) + 1
-    for levels, name, width in ((4, "texture", 128), (3, "edges", 48)):
+    for levels, name, width in points:
         samples = segment(env, name, width)
         job = driver.encode_job(samples, levels=levels, decode_back=False)
         await driver.run([job], 400_000)
@@ -470,7 +564,6 @@ async def top_s1_buffers(dut):
         if best:
             env.error(f"L={levels} W={width}: S1 buffers differ from the model ({len(buffers[0])} and "
                       f"{len(buffers[1])} words in buffers 0 and 1), first: " + "; ".join(best[:4]))
-    env.finish()
 
 
 # codec sweep

@@ -147,8 +147,13 @@ def rewrite_fields(stream, info, lengths=None, width=None, flip_bit=None, fix_cr
 @cocotb.test()
 async def top_decode_length_fields(dut):
     env, driver = await bring_up(dut, dq_size=32, cq_size=32)
-    stream, info = model_stream(env, "texture", budget=0, final=2)
-    code, w, part_max = spec.stream_geometry(128, 4)
+    await decode_length_fields(env, driver)
+    env.finish()
+
+
+async def decode_length_fields(env, driver, width=128):
+    stream, info = model_stream(env, "texture", width=width, budget=0, final=2)
+    code, w, part_max = spec.stream_geometry(width, 4)
     width = info.pass_widths[0]
     env.check(width >= 2, f"first pass of the test stream has width code {width}")
     jobs = []
@@ -183,17 +188,22 @@ async def top_decode_length_fields(dut):
     jobs.append(driver.expect(driver.decode_job(bytes(corrupt_crc), complete=False), spec.ST_STREAM_ERROR))
     jobs.append(driver.expect(driver.decode_job(stream + bytes(16), complete=True), spec.ST_STREAM_ERROR))
     await driver.run(jobs, 3_000_000)
-    env.finish()
 
 
 @cocotb.test()
 async def top_decode_flat_and_empty(dut):
     env, driver = await bring_up(dut)
+    await decode_flat_and_empty(env, driver)
+    env.finish()
+
+
+async def decode_flat_and_empty(env, driver, widths=(128, 64, 128)):
+    """`widths` are those of the flat, the gradient and the edges segment."""
     bits = env.params["SAMPLE_BITS"]
     jobs = []
 
     # flat segment: every sample at mid-scale, so every coefficient is zero
-    samples = flat(128, 12, 2048)
+    samples = flat(widths[0], 12, 2048)
     encode = driver.encode_job(samples, bits=12, levels=4)
     jobs.append(encode)
     stream, info = expect.codec().encode_segment(samples, 12, "53", 4)
@@ -201,20 +211,19 @@ async def top_decode_flat_and_empty(dut):
     jobs.append(driver.expect(driver.decode_job(stream, complete=True)))
 
     # final plane at or above n_top: empty body, every coefficient decodes to zero
-    samples = segment(env, "gradient", 64)
+    samples = segment(env, "gradient", widths[1])
     for final in (8, spec.mag_bits(bits) - 1):
         job = driver.encode_job(samples, final=final)
         jobs.append(job)
         stream, _ = expect.codec().encode_segment(samples, bits, "53", 4, 0, final)
         if final >= stream[10]:
             jobs.append(driver.expect(driver.decode_job(stream, complete=True)))
-    stream, _ = model_stream(env, "edges", final=spec.mag_bits(bits) - 1)
+    stream, _ = model_stream(env, "edges", width=widths[2], final=spec.mag_bits(bits) - 1)
     jobs.append(driver.expect(driver.decode_job(stream, complete=True)))
     await driver.run(jobs, 2_000_000)
     decoded = [job for job in jobs if job.kind == "decode"]
     env.check(all(job.record and job.record.status == spec.ST_OK for job in decoded),
               "a flat or empty stream did not decode with OK")
-    env.finish()
 
 
 # abort
@@ -231,6 +240,12 @@ async def wait_halted(env, limit=200_000):
 @cocotb.test()
 async def top_abort_fetch(dut):
     env, driver = await bring_up(dut, read_latency=400)
+    await abort_fetch(env, driver)
+    env.finish()
+
+
+async def abort_fetch(env, driver):
+    """Needs a read latency of 400 cycles and a freshly configured queue, and ends with no read latency."""
     await env.apb.write(spec.INT_ENABLE, spec.INT_HALT)
     job = driver.encode_job(segment(env, "texture", 32), budget=300)
     await driver.submit(job)
@@ -251,13 +266,17 @@ async def top_abort_fetch(dut):
     await env.apb.write(spec.CTRL, spec.CTRL_ENABLE)
     await driver.wait_all(400_000)
     await driver.check_final_pointers()
-    env.finish()
 
 
 @cocotb.test()
 async def top_abort_mid_segment(dut):
     env, driver = await bring_up(dut)
-    jobs = [driver.encode_job(segment(env, name, 256), budget=2500) for name in ("texture", "edges", "noise")]
+    await abort_mid_segment(env, driver)
+    env.finish()
+
+
+async def abort_mid_segment(env, driver, width=256, budget=2500):
+    jobs = [driver.encode_job(segment(env, name, width), budget=budget) for name in ("texture", "edges", "noise")]
     for job in jobs:
         job.allow_abort = True
         await driver.submit(job)
@@ -288,7 +307,6 @@ async def top_abort_mid_segment(dut):
     await env.apb.write(spec.CTRL, spec.CTRL_ENABLE)
     await driver.run([extra], 2_000_000)
     await driver.check_final_pointers()
-    env.finish()
 
 
 # budget ladder

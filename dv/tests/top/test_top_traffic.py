@@ -54,25 +54,35 @@ async def top_back_to_back_wrap(dut):
 async def top_small_output_ring(dut):
     # an output ring smaller than two streams, software freeing space only when it reads a record
     env, driver = await bring_up(dut, out_size=1536)
-    jobs = lossy_jobs(env, driver, 6, budget=1000)
+    await small_output_ring(env, driver)
+    env.finish()
+
+
+async def small_output_ring(env, driver, width=128, budget=1000):
+    jobs = lossy_jobs(env, driver, 6, width=width, budget=budget)
     await driver.run(jobs, 3_000_000)
     await driver.check_final_pointers()
-    env.finish()
 
 
 @cocotb.test()
 async def top_bresp_delays(dut):
     env, driver = await bring_up(dut)
+    await bresp_delays(env, driver)
+    env.finish()
+
+
+async def bresp_delays(env, driver, width=128, budgets=(600, 900, 500)):
+    """Leaves random response delays on."""
 
     # long delay on every write response
     env.mem.bresp_delay = 1500
-    jobs = lossy_jobs(env, driver, 2, budget=600)
+    jobs = lossy_jobs(env, driver, 2, width=width, budget=budgets[0])
     await driver.run(jobs, 2_000_000)
 
     # long delay only on the last burst of the stream, decode-back off and on
     env.mem.bresp_delay = 0
     for decode_back in (False, True):
-        job = driver.expect(lossy_jobs(env, driver, 1, budget=900, decode_back=decode_back)[0])
+        job = driver.expect(lossy_jobs(env, driver, 1, width=width, budget=budgets[1], decode_back=decode_back)[0])
         last = stream_last_beat(driver, job)
         env.mem.add_write_error(last, last + 16, resp=0, bresp_delay=4000)
         await driver.run([job], 1_000_000)
@@ -86,10 +96,9 @@ async def top_bresp_delays(dut):
 
     # random response delays on every burst
     env.mem.bresp_jitter = 400
-    jobs = lossy_jobs(env, driver, 3, budget=500)
+    jobs = lossy_jobs(env, driver, 3, width=width, budget=budgets[2])
     await driver.run(jobs, 3_000_000)
     await driver.check_final_pointers()
-    env.finish()
 
 
 @cocotb.test()
@@ -109,10 +118,16 @@ async def top_random_latency_backpressure(dut):
 @cocotb.test()
 async def top_stream_write_error(dut):
     env, driver = await bring_up(dut)
+    await stream_write_error(env, driver)
+    env.finish()
+
+
+async def stream_write_error(env, driver, width=128, budget=900):
+    """Leaves INT_ENABLE at SEG_FAIL only."""
     await env.apb.write(spec.INT_ENABLE, spec.INT_SEG_FAIL)
     for decode_back in (False, True):
         # SLVERR on the last burst of the stream fails the segment; the next one reuses the space
-        failing, following = lossy_jobs(env, driver, 2, budget=900, decode_back=decode_back)
+        failing, following = lossy_jobs(env, driver, 2, width=width, budget=budget, decode_back=decode_back)
         driver.expect(following)
         driver.expect(failing)
         last = stream_last_beat(driver, failing)
@@ -146,7 +161,6 @@ async def top_stream_write_error(dut):
               f"decode record written at {record_cycle} before its last sample write response")
     env.check(await env.apb.read(spec.CNT_WR_ERR) >= 3, "CNT_WR_ERR did not count the write errors")
     await driver.check_final_pointers()
-    env.finish()
 
 
 @cocotb.test()

@@ -17,6 +17,16 @@ SLOW_CASES = {
     "top/test_top_sweep.py::test_top_sweep[small-top_sweep_53_l12]",
     "top/test_top_sweep.py::test_top_sweep[small-top_sweep_97_l34]",
 
+    # the small build's own runs of the features that top_features_queue, top_features_traffic and
+    # top_features_decode run on both builds
+    *(f"top/test_top.py::test_top[small-{case}]"
+      for case in ("top_interrupts", "top_completion_ring_full", "top_s1_buffers")),
+    *(f"top/test_top_traffic.py::test_top_traffic[small-{case}]"
+      for case in ("top_small_output_ring", "top_bresp_delays", "top_stream_write_error")),
+    *(f"top/test_top_decode.py::test_top_decode[small-{case}]"
+      for case in ("top_decode_length_fields", "top_decode_flat_and_empty", "top_abort_fetch",
+                   "top_abort_mid_segment")),
+
     # read errors in every stage
     "top/test_top_traffic.py::test_top_traffic[small-top_read_errors]",
 

@@ -43,9 +43,13 @@ SLOW_CASES = {
     "unit/test_assembler.py::test_assembler[large_buffer128]",
     *(f"unit/test_dec_front.py::test_dec_front[{case}-{build}]"
       for build in ("small", "large")
-      for case in ("prefixes", "stream_errors", "part_bounds", "budget_passes")),
+      for case in ("prefixes", "stream_errors", "part_bounds", "budget_passes", "ring_wrap_and_read_error",
+                   "buffer_reuse")),
     "unit/test_dec_front.py::test_dec_front[budget_ladder-small]",
     "unit/test_dec_front.py::test_dec_front[full_width-small]",
+    *(f"unit/test_lane_cases.py::test_decoder_lane_cases[decoder_{case}-{build}]"
+      for build in ("small", "large")
+      for case in ("phase_ends", "rates_sparse", "stale_tables")),
     "unit/test_fwd_dwt.py::test_fwd_keeps_up[large]",
     "unit/test_fwd_dwt.py::test_fwd_keeps_up[small]",
     "unit/test_tree_writer.py::test_transform_into_tree_writer[large]",

@@ -35,6 +35,10 @@ SLOW_CASES = {
       for build in ("small", "large")
       for case in ("top_ecc_reconstruction_next", "top_ecc_decode_double")),
 
+    # tight budgets in buffers that held richer segments, as the sweeps alternate lossless and low-budget jobs
+    "top/test_top_corner.py::test_top_corner[small-top_rich_then_tight]",
+    "top/test_top_corner.py::test_top_corner[large-top_rich_then_tight]",
+
     # reset in each stage with an access in the first cycle after it
     "top/test_top_corner.py::test_top_corner[small-top_reset_first_access]",
     "top/test_top_corner.py::test_top_corner[large-top_reset_first_access]",
@@ -43,10 +47,13 @@ SLOW_CASES = {
     "unit/test_assembler.py::test_assembler[large_buffer128]",
     *(f"unit/test_dec_front.py::test_dec_front[{case}-{build}]"
       for build in ("small", "large")
-      for case in ("prefixes", "stream_errors", "part_bounds", "budget_passes", "ring_wrap_and_read_error",
-                   "buffer_reuse")),
+      for case in ("prefixes", "stream_errors", "part_bounds", "budget_passes", "ring_wrap_and_read_error")),
     "unit/test_dec_front.py::test_dec_front[budget_ladder-small]",
     "unit/test_dec_front.py::test_dec_front[full_width-small]",
+    "unit/test_dec_lane.py::test_dec_lane_rate[large]",
+    "unit/test_dec_lane.py::test_dec_lane_rate[small]",
+    "unit/test_enc_lane.py::test_enc_lane[large0]",
+    "unit/test_enc_lane.py::test_enc_lane[small0]",
     *(f"unit/test_lane_cases.py::test_decoder_lane_cases[decoder_{case}-{build}]"
       for build in ("small", "large")
       for case in ("phase_ends", "rates_sparse", "stale_tables")),
@@ -55,9 +62,14 @@ SLOW_CASES = {
     "unit/test_tree_writer.py::test_transform_into_tree_writer[large]",
     "unit/test_tree_writer.py::test_transform_into_tree_writer[small]",
 
-    # full-width model runs
+    # the longest model runs, whose properties the shorter ones check at other sizes
     "model/test_model_coder.py::test_lossless_full_width",
+    "model/test_model_spiht.py::test_report_layout_matches_stream",
+    "model/test_model_stream.py::test_budget_and_prefix[128-4]",
     "model/test_model_stream.py::test_budget_at_stream_length[2048]",
+    "model/test_model_stream.py::test_cut_pass_lengths",
+    "model/test_model_stream.py::test_prefix_decodes_parts_in_order",
+    "model/test_model_stream.py::test_truncated_sweep",
     "model/test_model_tree.py::test_bijection_full_width",
 }
 
@@ -85,6 +97,11 @@ def pytest_collection_modifyitems(config, items):
         if name in SLOW_CASES:
             item.add_marker(pytest.mark.slow)
             found.add(name)
+
+    # simulations first, with the unit benches that hold the longest runs ahead of the top level, and the many short
+    # model tests last, so that the workers run out of work together
+    order = {"unit": 0, "top": 1}
+    items.sort(key=lambda item: order.get(Path(item.path).relative_to(HERE).parts[0], 2))
 
     # a listed case that no longer exists would leave its replacement in the default set unnoticed
     whole = _whole_files(config)

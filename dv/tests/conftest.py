@@ -4,9 +4,74 @@ import pytest
 
 HERE = Path(__file__).resolve().parent
 
-# Cases that repeat what the default set already runs at the top level on both builds. They keep their own markers
-# in their files and run in make test-slow; README.md maps each feature to the default case that covers it.
-SLOW_CASES = set()
+# Cases left to make test-slow because the default set already runs what they check. Each top-level case here repeats
+# a feature, filter, level count or corner case that a default case runs on both builds, and each unit case a unit
+# that keeps at least one default run on both builds. README.md maps each feature to the default cases that cover it.
+SLOW_CASES = {
+    # every segment at every filter and level count, in the two sweeps kept per build
+    *(f"top/test_top.py::test_top[small-top_codec_{name}]"
+      for name in ("all_zero_coefficients", "all_zero_samples", "checkerboard", "gradient", "edges", "texture",
+                   "periodic64", "noise")),
+    "top/test_top_sweep.py::test_top_sweep[large-top_sweep_53_l34]",
+    "top/test_top_sweep.py::test_top_sweep[large-top_sweep_97_l12]",
+    "top/test_top_sweep.py::test_top_sweep[small-top_sweep_53_l12]",
+    "top/test_top_sweep.py::test_top_sweep[small-top_sweep_97_l34]",
+
+    # the small build's own runs of the features that top_features_queue, top_features_traffic and
+    # top_features_decode run on both builds
+    *(f"top/test_top.py::test_top[small-{case}]"
+      for case in ("top_interrupts", "top_completion_ring_full", "top_s1_buffers")),
+    *(f"top/test_top_traffic.py::test_top_traffic[small-{case}]"
+      for case in ("top_small_output_ring", "top_bresp_delays", "top_stream_write_error")),
+    *(f"top/test_top_decode.py::test_top_decode[small-{case}]"
+      for case in ("top_decode_length_fields", "top_decode_flat_and_empty", "top_abort_fetch",
+                   "top_abort_mid_segment")),
+
+    # read errors in every stage
+    "top/test_top_traffic.py::test_top_traffic[small-top_read_errors]",
+
+    # uncorrectable reconstruction words, and the next job after one
+    *(f"top/test_top_corner.py::test_top_corner[{build}-{case}]"
+      for build in ("small", "large")
+      for case in ("top_ecc_reconstruction_next", "top_ecc_decode_double")),
+
+    # tight budgets in buffers that held richer segments, as the sweeps alternate lossless and low-budget jobs
+    "top/test_top_corner.py::test_top_corner[small-top_rich_then_tight]",
+    "top/test_top_corner.py::test_top_corner[large-top_rich_then_tight]",
+
+    # reset in each stage with an access in the first cycle after it
+    "top/test_top_corner.py::test_top_corner[small-top_reset_first_access]",
+    "top/test_top_corner.py::test_top_corner[large-top_reset_first_access]",
+
+    # units
+    "unit/test_assembler.py::test_assembler[large_buffer128]",
+    *(f"unit/test_dec_front.py::test_dec_front[{case}-{build}]"
+      for build in ("small", "large")
+      for case in ("prefixes", "stream_errors", "part_bounds", "budget_passes", "ring_wrap_and_read_error")),
+    "unit/test_dec_front.py::test_dec_front[budget_ladder-small]",
+    "unit/test_dec_front.py::test_dec_front[full_width-small]",
+    "unit/test_dec_lane.py::test_dec_lane_rate[large]",
+    "unit/test_dec_lane.py::test_dec_lane_rate[small]",
+    "unit/test_enc_lane.py::test_enc_lane[large0]",
+    "unit/test_enc_lane.py::test_enc_lane[small0]",
+    *(f"unit/test_lane_cases.py::test_decoder_lane_cases[decoder_{case}-{build}]"
+      for build in ("small", "large")
+      for case in ("phase_ends", "rates_sparse", "stale_tables")),
+    "unit/test_fwd_dwt.py::test_fwd_keeps_up[large]",
+    "unit/test_fwd_dwt.py::test_fwd_keeps_up[small]",
+    "unit/test_tree_writer.py::test_transform_into_tree_writer[large]",
+    "unit/test_tree_writer.py::test_transform_into_tree_writer[small]",
+
+    # the longest model runs, whose properties the shorter ones check at other sizes
+    "model/test_model_coder.py::test_lossless_full_width",
+    "model/test_model_spiht.py::test_report_layout_matches_stream",
+    "model/test_model_stream.py::test_budget_and_prefix[128-4]",
+    "model/test_model_stream.py::test_budget_at_stream_length[2048]",
+    "model/test_model_stream.py::test_cut_pass_lengths",
+    "model/test_model_stream.py::test_prefix_decodes_parts_in_order",
+    "model/test_model_stream.py::test_truncated_sweep",
+    "model/test_model_tree.py::test_bijection_full_width",
+}
 
 
 def pytest_configure(config):
@@ -32,6 +97,11 @@ def pytest_collection_modifyitems(config, items):
         if name in SLOW_CASES:
             item.add_marker(pytest.mark.slow)
             found.add(name)
+
+    # simulations first, with the unit benches that hold the longest runs ahead of the top level, and the many short
+    # model tests last, so that the workers run out of work together
+    order = {"unit": 0, "top": 1}
+    items.sort(key=lambda item: order.get(Path(item.path).relative_to(HERE).parts[0], 2))
 
     # a listed case that no longer exists would leave its replacement in the default set unnoticed
     whole = _whole_files(config)

@@ -54,9 +54,6 @@ SLOW_CASES = {
     "unit/test_dec_lane.py::test_dec_lane_rate[small]",
     "unit/test_enc_lane.py::test_enc_lane[large0]",
     "unit/test_enc_lane.py::test_enc_lane[small0]",
-    *(f"unit/test_lane_cases.py::test_decoder_lane_cases[decoder_{case}-{build}]"
-      for build in ("small", "large")
-      for case in ("phase_ends", "rates_sparse", "stale_tables")),
     "unit/test_fwd_dwt.py::test_fwd_keeps_up[large]",
     "unit/test_fwd_dwt.py::test_fwd_keeps_up[small]",
     "unit/test_tree_writer.py::test_transform_into_tree_writer[large]",

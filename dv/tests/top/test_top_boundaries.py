@@ -1,5 +1,6 @@
 """Top-level tests: abort in idle, disabled and halted queues, ring sizes, failed descriptors, short complete
-streams and the figures of decode-back after an uncorrectable data word."""
+streams, decode-back figures after an uncorrectable data word, register values after reset and a software
+disable in mid-traffic."""
 
 from collections import Counter
 from pathlib import Path
@@ -8,7 +9,7 @@ import cocotb
 import pytest
 
 from icu_tb import checks, expect, hier, launch, spec, stages
-from icu_tb.driver import CQ_BASE, DQ_BASE
+from icu_tb.driver import CQ_BASE, DQ_BASE, OUT_BASE
 from icu_tb.flows import bring_up, expect_int_status, segment
 from icu_tb.params import Case, params
 
@@ -30,6 +31,8 @@ CASES = {
     "top_failed_descriptor_records": Case(builds=BOTH),
     "top_decode_complete_short": Case(builds=BOTH),
     "top_check_ecc_data_bits": Case(builds=BOTH),
+    "top_reset_register_values": Case(builds=BOTH),
+    "top_disable_mid_traffic": Case(builds=BOTH),
 }
 
 HALTED_ABORT = spec.STATUS_HALTED | spec.HALT_ABORTED << 8
@@ -405,6 +408,74 @@ async def top_check_ecc_data_bits(dut):
     await expect_int_status(env, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL | spec.INT_LOSSLESS,
                             spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, "after two data bits failed in decode-back")
     env.check(await checks.counter(env, spec.CNT_LOSSLESS) == 0, "CNT_LOSSLESS counts a CHECK_ECC_ERROR job")
+    await driver.check_final_pointers()
+    env.finish()
+
+
+# every register after a reset in mid-traffic
+@cocotb.test()
+async def top_reset_register_values(dut):
+    env, driver = await bring_up(dut)
+    apb = env.apb
+    jobs = [driver.expect(driver.encode_job(segment(env, name, 64), budget=400)) for name in ("texture", "edges")]
+    bad = driver.encode_job(segment(env, "noise", 32))
+    bad.word_override[1] = 24
+    jobs.append(driver.expect(bad, spec.ST_DESC_ERROR))
+    await driver.run(jobs, 400_000)
+    busy = driver.encode_job(segment(env, "texture", 256), budget=3000)
+    await driver.submit(busy)
+    out = (OUT_BASE, OUT_BASE + driver.out_size)
+    await env.wait_for(lambda: env.mem.writes_in(*out, since=busy.writes_before), 400_000, poll=4,
+                       what="a stream write")
+    before = {name: await apb.read(offset) for name, offset, _, _, _ in spec.REGISTERS}
+    changed = [name for name, _, _, _, reset in spec.REGISTERS if reset is not None and before[name] != reset]
+    env.log.info("registers away from their reset value before the reset: %s", changed)
+    await env.reset(3)
+    await env.cycles(2)
+    for name, offset, _, _, reset in spec.REGISTERS:
+        want = spec.build_value(env.build) if reset is None else reset
+        seen = await apb.read(offset)
+        env.check(seen == want, f"{name} 0x{seen:08x} after a reset in mid-traffic, reset value 0x{want:08x}")
+    env.check(env.irq_level() == 0, "irq high after reset")
+    env.finish()
+
+
+# software clears CTRL.ENABLE while consumed jobs run
+@cocotb.test()
+async def top_disable_mid_traffic(dut):
+    env, driver = await bring_up(dut)
+    apb = env.apb
+    jobs = [driver.expect(driver.encode_job(segment(env, name, 128, seed=k), budget=900))
+            for k, name in enumerate(("texture", "edges", "noise", "gradient"))]
+    for job in jobs:
+        await driver.submit(job)
+    out = (OUT_BASE, OUT_BASE + driver.out_size)
+    await env.wait_for(lambda: env.mem.writes_in(*out, since=jobs[0].writes_before), 400_000, poll=4,
+                       what="the first stream write")
+    await apb.write(spec.CTRL, 0)
+    reads = len(env.mem.read_log)
+
+    # consumed descriptors finish with their own records, and nothing more is fetched
+    await driver.wait_idle(400_000)
+    consumed = await apb.read(spec.DQ_HEAD)
+    env.check(1 <= consumed <= len(jobs), f"DQ_HEAD {consumed}")
+    unconsumed = list(driver.pending)[consumed:]
+    driver.pending = type(driver.pending)(list(driver.pending)[:consumed])
+    await driver.wait_all(400_000)
+    await env.cycles(2000)
+    fetches = [b for b in env.mem.read_log[reads:] if b.arid == 0]
+    env.check(len(fetches) <= 1, f"{len(fetches)} descriptor fetches after ENABLE was cleared")
+    env.check(await apb.read(spec.DQ_HEAD) == consumed, "DQ_HEAD moved with ENABLE clear")
+    status = await apb.read(spec.STATUS)
+    env.check(status & 0xF06 == 0, f"STATUS 0x{status:03x} with ENABLE cleared by software")
+    env.check(await apb.read(spec.CQ_HEAD) == consumed, "a consumed descriptor has no record")
+
+    # the rest run once the queue is enabled again
+    for job in unconsumed:
+        driver.pending.append(job)
+    await apb.write(spec.CTRL, spec.CTRL_ENABLE)
+    await driver.wait_all(1_000_000)
+    checks.all_jobs(env, jobs)
     await driver.check_final_pointers()
     env.finish()
 

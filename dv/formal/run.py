@@ -9,8 +9,10 @@ import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -109,16 +111,41 @@ def run_one(sby_file, task, root, timeout):
     work = root / f"{Path(sby_file).stem}_{task}"
     env = dict(os.environ, TMPDIR="/tmp")
     start = time.monotonic()
-    try:
-        result = subprocess.run(["sby", "-f", "-d", str(work), sby_file, task], cwd=HERE, env=env,
-                                capture_output=True, text=True, timeout=timeout)
-        status_file = work / "status"
-        status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
-        if result.returncode != 0 and status == "PASS":
-            status = "ERROR"
-    except subprocess.TimeoutExpired:
-        status = "TIMEOUT"
-    return sby_file, task, status, time.monotonic() - start, work
+    log = work.with_suffix(".log")
+    with open(log, "w") as out:
+        process = subprocess.Popen(["sby", "-f", "-d", str(work), sby_file, task], cwd=HERE, env=env,
+                                   stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+    expired = threading.Event()
+
+    # sby stops its engines, which run in process groups of their own, only on SIGTERM
+    def kill():
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    def stop():
+        expired.set()
+        os.kill(process.pid, signal.SIGTERM)
+        killer = threading.Timer(20, kill)
+        killer.daemon = True
+        killer.start()
+
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    _, code, usage = os.wait4(process.pid, 0)
+    timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(code)
+    timed_out = expired.is_set()
+    seconds = time.monotonic() - start
+    cpu = usage.ru_utime + usage.ru_stime
+    if timed_out:
+        return sby_file, task, "TIMEOUT", seconds, cpu, work
+    status_file = work / "status"
+    status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
+    if process.returncode != 0 and status == "PASS":
+        status = "ERROR"
+    return sby_file, task, status, seconds, cpu, work
 
 
 def main():
@@ -154,10 +181,14 @@ def main():
         results = list(pool.map(lambda p: run_one(p[0], p[1], root, args.timeout), proofs))
 
     failed = 0
-    for sby_file, task, status, seconds, work in results:
-        print(f"{sby_file:20} {task:14} {status:8} {describe(sby_file, task):34} {seconds:7.1f} s  {work}")
+    total = 0.0
+    for sby_file, task, status, seconds, cpu, work in results:
+        print(f"{sby_file:20} {task:16} {status:8} {describe(sby_file, task):34} {seconds:7.1f} s {cpu:7.1f} s cpu  "
+              f"{work}")
         failed += status != "PASS"
-    print(f"formal: {'FAIL' if failed else 'PASS'} ({len(results) - failed} of {len(results)} passed)")
+        total += cpu
+    print(f"formal: {'FAIL' if failed else 'PASS'} ({len(results) - failed} of {len(results)} passed, "
+          f"{total:.0f} s cpu)")
     return 1 if failed else 0
 
 

@@ -1,8 +1,10 @@
 # Formal proofs
 
 SymbiYosys proves the tree address map, and the state-table rules and table coherence of the coder lanes at small sizes, and the saturation of the register counters at full size.
-`make formal` (or `python3 dv/formal/run.py`) runs every proof in parallel and prints one line per proof with its result, its mode and its depth as the `.sby` file sets them, for example `bounded, BMC to depth 24`.
+`make formal` (or `python3 dv/formal/run.py`) runs every proof in parallel and prints one line per proof with its result, its mode and its depth as the `.sby` file sets them (for example `bounded, BMC to depth 24`), its wall-clock time and the processor time of the proof and its solvers.
 The run fails when any proof ends in anything but PASS (FAIL, UNKNOWN, TIMEOUT after `--timeout` seconds, or ERROR), when `sby`, `yosys`, `yosys-smtbmc`, `bitwuzla` or `yices-smt2` is missing, and when a proof's mode or depth cannot be read.
+A proof that reaches the time-out is stopped with its solvers and counts as TIMEOUT.
+The log of each proof is written beside its folder.
 CI runs `make formal` on every change.
 Proof folders go under `$ICU_BUILD_DIR/formal` (or `$ICU_FORMAL_DIR`), never into the repository.
 `-k text` runs only the proofs whose file or task contains the text.

@@ -4,12 +4,16 @@ module icu_tree_addr_formal #(
     parameter LANES = 4,
     parameter MAX_COLUMNS = 80,
     parameter WIDTH_LIMIT = 80,
+    parameter LEVELS_LOW = 1,
+    parameter LEVELS_HIGH = 4,
     parameter COEF_ADDR_BITS = $clog2(8 * MAX_COLUMNS / LANES)
 ) (
     input wire clk
 );
 
-  localparam WIDE = 24;
+  // 16 bits hold every value of the reference up to 2,048 columns (a block number stays below 2^14 and a bank word
+  // below 2^15), and wider arithmetic only slows the solver
+  localparam WIDE = 16;
 
   // reference map from a coefficient position to its tree place
   function [7:0] node_of;
@@ -58,8 +62,10 @@ module icu_tree_addr_formal #(
   always @(*) begin
     assume (cfg_width[3:0] == 4'd0);
     assume (cfg_width >= 12'd16 && cfg_width <= WIDTH_LIMIT && cfg_width <= MAX_COLUMNS);
-    assume (cfg_levels >= 3'd1 && cfg_levels <= 3'd4);
+    assume (cfg_levels >= LEVELS_LOW && cfg_levels <= LEVELS_HIGH);
   end
+
+  always @(*) assert (WIDTH_LIMIT <= 2048);
 
   wire [WIDE-1:0] blocks_per_row = cfg_width >> cfg_levels;
   wire [WIDE-1:0] nblocks = (32 >> cfg_levels) * blocks_per_row;
@@ -199,7 +205,7 @@ module icu_tree_addr_formal #(
   wire [WIDE-1:0] block_a = block_of(cfg_width, cfg_levels, level_a_out, row_a_out, col_a_out);
   wire [1:0] v_a = digit_sum(block_a);
   wire [WIDE-1:0] local_a = block_a >> 2;
-  wire [WIDE-1:0] quad_a = {16'd0, node_a[7:2]};
+  wire [WIDE-1:0] quad_a = {{(WIDE - 6) {1'b0}}, node_a[7:2]};
   wire [WIDE-1:0] group_a = v_a / LANES;
   wire [WIDE-1:0] addr_a = (group_a * stride + local_a) * quads + quad_a;
 

@@ -49,11 +49,13 @@ An injective map between sets of equal size is a bijection.
 | `lanes4` | 4 | 80 | 16, 32, 48, 64, 80 | 1 to 4 | smtbmc bitwuzla | k-induction, depth 4 |
 | `lanes2` | 2 | 80 | 16, 32, 48, 64, 80 | 1 to 4 | smtbmc bitwuzla | k-induction, depth 4 |
 | `lanes1` | 1 | 80 | 16, 32, 48, 64, 80 | 1 to 4 | smtbmc bitwuzla | k-induction, depth 4 |
-| `lanes4_full` | 4 | 2048 | every multiple of 16 to 2048 | 1 to 4 | smtbmc bitwuzla | k-induction, depth 4 |
-| `lanes1_full` | 1 | 1024 | every multiple of 16 to 1024 | 1 to 4 | smtbmc bitwuzla | k-induction, depth 4 |
+| `lanes4_full_l1` to `lanes4_full_l4` | 4 | 2048 | every multiple of 16 to 2048 | 1, 2, 3 and 4, one per task | smtbmc bitwuzla | k-induction, depth 4 |
+| `lanes1_full_l1` to `lanes1_full_l4` | 1 | 1024 | every multiple of 16 to 1024 | 1, 2, 3 and 4, one per task | smtbmc bitwuzla | k-induction, depth 4 |
 | `lanes4_cover`, `lanes1_cover` | 4, 1 | 80 | as above | 1 to 4 | smtbmc bitwuzla | cover, depth 4 |
 
 The map is two registered stages, so an induction depth of 4 makes the proofs unbounded.
+The full-size builds are proved in one task per level count (`LEVELS_LOW` and `LEVELS_HIGH` of the harness), which together take every geometry that one task would, because the solver is far faster once the shifts by the level count are constants.
+The reference computes in 16 bits, which hold every value it forms up to 2,048 columns, and the harness fails if `WIDTH_LIMIT` is set above 2048.
 The cover tasks show that two positions sharing one quad word, the last word of a bank and level 1 at L = 3 are reachable, so the assumptions are not vacuous.
 
 ## Counters

@@ -7,7 +7,7 @@ mode prove
 depth 6
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 zero: read_slang -I. --top icu_dec_summary_formal -G INIT=0 icu_dec_summary_formal.v icu_dec_summary_kind.v icu_ram_1r1w.v icu_dec_summary_prop.v bind.sv

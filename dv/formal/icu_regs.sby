@@ -10,7 +10,7 @@ cover: mode cover
 cover: depth 2
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 large: read_slang -I. --top icu_regs -G LANES=4 -G SAMPLES_PER_CLOCK=2 -G MAX_COLUMNS=2048 -G SAMPLE_BITS=16 icu_regs.v icu_regs_prop.v bind.sv

@@ -66,17 +66,17 @@ They are proved on `icu_regs` alone with every input free, `rst_n` included, and
 
 | Property | Statement |
 |---|---|
-| no wrap | without a clearing write, a counter never becomes smaller |
-| sum | without a clearing write, a counter becomes its value plus the events of the clock, limited to 2^32 - 1 |
-| hold | a counter at 2^32 - 1 stays there until it is cleared |
+| no wrap | in a clock without reset or clearing write, a counter never becomes smaller |
+| sum | in a clock without reset or clearing write, a counter becomes its value plus the events of the clock, limited to 2^32 - 1 |
+| hold | a counter at 2^32 - 1 stays there until it is cleared or reset |
 | clear | a clearing write loads the events of its own clock |
 | reset | a clock with `rst_n` low leaves the counter at 0 |
 
 | Task | Parameters | Engine | Mode and depth |
 |---|---|---|---|
-| `large` | large build | smtbmc bitwuzla | k-induction, depth 2 |
-| `small` | small build | smtbmc bitwuzla | k-induction, depth 2 |
-| `cover` | module defaults | smtbmc bitwuzla | cover, depth 2 |
+| `large` | large build | smtbmc yices | k-induction, depth 2 |
+| `small` | small build | smtbmc yices | k-induction, depth 2 |
+| `cover` | module defaults | smtbmc yices | cover, depth 2 |
 
 Every property relates one clock to the next, so induction at depth 2 proves it in every state, including the counts near 2^32 - 1 that no simulation reaches.
 The build parameters change only the `BUILD` register, and both builds are proved as they are built.
@@ -96,8 +96,8 @@ A table word is well formed when its entries and group states keep these rules f
 | `icu_enc_lane.sby reach` | whole lane, LANES 4, MAX_COLUMNS 64, SAMPLE_BITS 12 | smtbmc yices | cover, depth 16 | a group word write-back is reached |
 | `icu_dec_lane.sby rules` | `icu_dec_decide` of a lane with LANES 4, MAX_COLUMNS 64, every input free | smtbmc bitwuzla | k-induction, depth 4 | a visit whose loaded word is well formed keeps it well formed at every clock, refinement changes no state, and a split comes only from an L decision of a `TYPE_B` set |
 | `icu_dec_lane.sby reach` | whole lane, as `rules` | smtbmc yices | cover, depth 24 | a load, a write-back and a split are reached |
-| `icu_dec_summary.sby zero` | `icu_dec_summary_kind` with 4 chunks of 4 bits, a queue of 4 entries, initial word all zeros, every input free | smtbmc yices | k-induction, depth 6 | the held word of a chunk equals the word last written to that chunk in the segment, or the initial word before any write, and the second-level bit of a chunk with work is set |
-| `icu_dec_summary.sby ones` | as `zero`, initial word all ones | smtbmc yices | k-induction, depth 6 | as `zero` |
+| `icu_dec_summary.sby zero` | `icu_dec_summary_kind` with 4 chunks of 4 bits, a queue of 4 entries, initial word all zeros, every input free | smtbmc bitwuzla | k-induction, depth 6 | the held word of a chunk equals the word last written to that chunk in the segment, or the initial word before any write, and the second-level bit of a chunk with work is set |
+| `icu_dec_summary.sby ones` | as `zero`, initial word all ones | smtbmc bitwuzla | k-induction, depth 6 | as `zero` |
 
 The `rules` proofs are unbounded and hold for any content of the state and group RAMs, so they cover every visit of every segment.
 They give the table invariants in every segment once every read returns the last word written to its address, or the initial word before the first write, which the table coherence proofs below show.

@@ -12,20 +12,7 @@ module icu_secded_dec #(
 
   localparam HAMMING_BITS = `ICU_SECDED_BITS - 1;
 
-  function integer data_position;
-    input integer index;
-    integer position;
-    integer count;
-    begin
-      position = 2;
-      count = -1;
-      while (count < index) begin
-        position = position + 1;
-        if ((position & (position - 1)) != 0) count = count + 1;
-      end
-      data_position = position;
-    end
-  endfunction
+  `include "icu_secded_position.vh"
 
   // syndrome
   wire [`ICU_SECDED_BITS-1:0] expected;

@@ -186,10 +186,9 @@ module icu_scheduler #(
   localparam [5:0] SEG_ROWS = `ICU_SEG_ROWS;
   localparam [15:0] CORR_MAX = 16'hFFFF;
 
-  // Slot table: descriptor. The last four descriptor words are kept as they
-  // came, so a decode job holds its stream address in addr_reg, its stream
-  // bytes in stride_reg, its destination in budget_reg and its destination
-  // stride in dst_stride_reg, where an encode job holds its final plane.
+  // Slot table: descriptor. Words 2 to 5 are kept as they came, which are the source address, source
+  // stride, budget and final plane of an encode job, and the stream address, stream bytes, destination
+  // and destination stride of a decode job.
   reg                           decode_reg                                [0:SLOTS-1];
   reg                           filter_reg                                [0:SLOTS-1];
   reg     [                2:0] levels_reg                                [0:SLOTS-1];
@@ -199,10 +198,10 @@ module icu_scheduler #(
   reg     [               15:0] tag_reg                                   [0:SLOTS-1];
   reg     [`ICU_WIDTH_BITS-1:0] width_reg                                 [0:SLOTS-1];
   reg     [               15:0] band_reg                                  [0:SLOTS-1];
-  reg     [               31:0] addr_reg                                  [0:SLOTS-1];
-  reg     [               31:0] stride_reg                                [0:SLOTS-1];
-  reg     [               31:0] budget_reg                                [0:SLOTS-1];
-  reg     [               31:0] dst_stride_reg                            [0:SLOTS-1];
+  reg     [               31:0] desc_word2_reg                            [0:SLOTS-1];
+  reg     [               31:0] desc_word3_reg                            [0:SLOTS-1];
+  reg     [               31:0] desc_word4_reg                            [0:SLOTS-1];
+  reg     [               31:0] desc_word5_reg                            [0:SLOTS-1];
 
   // slot table: progress and results
   reg     [                3:0] done_reg                                  [0:SLOTS-1];
@@ -376,10 +375,23 @@ module icu_scheduler #(
     end
   end
 
+  // 5/3 coded down to plane 0 with no budget cut
+  function automatic lossless_coding;
+    input filter;
+    input [`ICU_PLANE_BITS-1:0] final_plane;
+    input cut;
+    begin
+      lossless_coding = !filter && (final_plane == {`ICU_PLANE_BITS{1'b0}}) && !cut;
+    end
+  endfunction
+
   // stage 4 status
   wire s4_y_error = y_read_error_reg || y_read_uncorr;
-  wire       s4_lossless = !filter_reg[s4_slot_reg] &&
-      (dst_stride_reg[s4_slot_reg][`ICU_PLANE_BITS-1:0] == {`ICU_PLANE_BITS{1'b0}}) && !cut_reg[s4_slot_reg];
+  wire s4_lossless = lossless_coding(
+      filter_reg[s4_slot_reg],
+      desc_word5_reg[s4_slot_reg][`ICU_PLANE_BITS-1:0],
+      cut_reg[s4_slot_reg]
+  );
   reg [7:0] s4_status;
   always @(*) begin
     s4_status = status_reg[s4_slot_reg];
@@ -517,10 +529,10 @@ module icu_scheduler #(
       tag_reg[alloc_slot] <= job_tag;
       width_reg[alloc_slot] <= job_width;
       band_reg[alloc_slot] <= job_band;
-      addr_reg[alloc_slot] <= job_decode ? job_strm_addr : job_src_addr;
-      stride_reg[alloc_slot] <= job_decode ? job_strm_bytes : job_src_stride;
-      budget_reg[alloc_slot] <= job_decode ? job_dst_addr : job_budget;
-      dst_stride_reg[alloc_slot] <= job_decode ? job_dst_stride : {27'd0, job_final_plane};
+      desc_word2_reg[alloc_slot] <= job_decode ? job_strm_addr : job_src_addr;
+      desc_word3_reg[alloc_slot] <= job_decode ? job_strm_bytes : job_src_stride;
+      desc_word4_reg[alloc_slot] <= job_decode ? job_dst_addr : job_budget;
+      desc_word5_reg[alloc_slot] <= job_decode ? job_dst_stride : {27'd0, job_final_plane};
       status_reg[alloc_slot] <= `ICU_ST_OK;
       n_top_reg[alloc_slot] <= {`ICU_PLANE_BITS{1'b0}};
       last_plane_reg[alloc_slot] <= {`ICU_PLANE_BITS{1'b0}};
@@ -677,7 +689,7 @@ module icu_scheduler #(
   end
 
   always @(posedge clk) begin
-    if (s3_go) s3_addr_reg <= decode_reg[p3] ? addr_reg[p3] : out_base + offset_reg[p3];
+    if (s3_go) s3_addr_reg <= decode_reg[p3] ? desc_word2_reg[p3] : out_base + offset_reg[p3];
   end
 
   // stage 4 control
@@ -735,9 +747,9 @@ module icu_scheduler #(
   assign s1_buf = xbuf_reg[s1_slot_reg];
   assign s1_flush = flush;
   assign src_flush = flush;
-  assign src_cmd_addr = addr_reg[s1_slot_reg];
+  assign src_cmd_addr = desc_word2_reg[s1_slot_reg];
   assign src_cmd_rows = SEG_ROWS;
-  assign src_cmd_stride = stride_reg[s1_slot_reg];
+  assign src_cmd_stride = desc_word3_reg[s1_slot_reg];
   assign src_cmd_bytes = row_bytes(width_reg[s1_slot_reg], bits16_reg[s1_slot_reg]);
   assign src_cmd_mode = bits16_reg[s1_slot_reg] ? `ICU_RD_MODE_16 : `ICU_RD_MODE_12;
   assign src_cmd_width = width_reg[s1_slot_reg];
@@ -750,8 +762,8 @@ module icu_scheduler #(
   assign s2_band = band_reg[s2_slot_reg];
   assign s2_tag = tag_reg[s2_slot_reg];
   assign s2_n_top = n_top_reg[s2_slot_reg];
-  assign s2_final_plane = dst_stride_reg[s2_slot_reg][`ICU_PLANE_BITS-1:0];
-  assign s2_budget = budget_reg[s2_slot_reg];
+  assign s2_final_plane = desc_word5_reg[s2_slot_reg][`ICU_PLANE_BITS-1:0];
+  assign s2_budget = desc_word4_reg[s2_slot_reg];
   assign s2_buf = xbuf_reg[s2_slot_reg];
   assign s2_flush = flush;
   assign strm_rollback = rollback_reg || abort_rollback || flush;
@@ -759,10 +771,10 @@ module icu_scheduler #(
   // stage 3 outputs
   assign s3_decode = decode_reg[s3_slot_reg];
   assign s3_addr = s3_addr_reg;
-  assign s3_bytes = decode_reg[s3_slot_reg] ? stride_reg[s3_slot_reg] : length_reg[s3_slot_reg];
+  assign s3_bytes = decode_reg[s3_slot_reg] ? desc_word3_reg[s3_slot_reg] : length_reg[s3_slot_reg];
   assign s3_complete = decode_reg[s3_slot_reg] ? complete_reg[s3_slot_reg] : 1'b1;
   assign s3_ring = !decode_reg[s3_slot_reg];
-  assign s3_dst_stride = decode_reg[s3_slot_reg] ? dst_stride_reg[s3_slot_reg] : 32'd0;
+  assign s3_dst_stride = decode_reg[s3_slot_reg] ? desc_word5_reg[s3_slot_reg] : 32'd0;
   // an idle decode stage points the write port away from the buffer the inverse transform reads
   assign s3_buf = s3_busy_reg ? ybuf_reg[s3_slot_reg] : !ybuf_reg[s4_slot_reg];
   assign s3_flush = flush;
@@ -778,14 +790,14 @@ module icu_scheduler #(
   assign s4_buf = ybuf_reg[s4_slot_reg];
   assign s4_flush = flush;
   assign chk_flush = flush;
-  assign chk_cmd_addr = addr_reg[s4_slot_reg];
+  assign chk_cmd_addr = desc_word2_reg[s4_slot_reg];
   assign chk_cmd_rows = SEG_ROWS;
-  assign chk_cmd_stride = stride_reg[s4_slot_reg];
+  assign chk_cmd_stride = desc_word3_reg[s4_slot_reg];
   assign chk_cmd_bytes = s4_row_bytes;
   assign chk_cmd_mode = bits16_reg[s4_slot_reg] ? `ICU_RD_MODE_16 : `ICU_RD_MODE_12;
   assign chk_cmd_width = width_reg[s4_slot_reg];
-  assign smp_cmd_addr = budget_reg[s4_slot_reg];
-  assign smp_cmd_stride = dst_stride_reg[s4_slot_reg];
+  assign smp_cmd_addr = desc_word4_reg[s4_slot_reg];
+  assign smp_cmd_stride = desc_word5_reg[s4_slot_reg];
   assign smp_cmd_bytes = s4_row_bytes;
   assign smp_cmd_rows = SEG_ROWS;
 
@@ -802,12 +814,14 @@ module icu_scheduler #(
   assign inv_out_ready = s4_encode ? quality_in_ready : (pack_in_ready || smp_stop);
 
   // results
+  wire retire_lossless = lossless_coding(
+      filter_reg[pr], desc_word5_reg[pr][`ICU_PLANE_BITS-1:0], cut_reg[pr]
+  );
+
   assign ret_tag = tag_reg[pr];
   assign ret_status = status_reg[pr];
   assign ret_cut = cut_reg[pr];
-  assign ret_lossless = !decode_reg[pr] && !filter_reg[pr] &&
-      (dst_stride_reg[pr][`ICU_PLANE_BITS-1:0] == {`ICU_PLANE_BITS{1'b0}}) && !cut_reg[pr] &&
-      (status_reg[pr] != `ICU_ST_READ_ERROR);
+  assign ret_lossless = !decode_reg[pr] && retire_lossless && (status_reg[pr] != `ICU_ST_READ_ERROR);
   assign ret_decode_back_ran = !decode_reg[pr] && ran3_reg[pr];
   assign ret_offset = offset_reg[pr];
   assign ret_length = length_reg[pr];

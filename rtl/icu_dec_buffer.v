@@ -1,5 +1,3 @@
-// First-word-fall-through FIFO on a 1R1W macro, followed by a short flop queue
-// that hides the read latency.
 module icu_dec_buffer #(
     parameter WIDTH = 128,
     parameter DEPTH = 512
@@ -61,6 +59,7 @@ module icu_dec_buffer #(
     end
   end
 
+  // storage
   icu_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
@@ -74,6 +73,7 @@ module icu_dec_buffer #(
       .wdata(in_data)
   );
 
+  // flop queue that hides the read latency
   icu_fifo #(
       .WIDTH(WIDTH),
       .DEPTH(QUEUE_DEPTH)

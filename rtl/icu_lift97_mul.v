@@ -1,4 +1,3 @@
-// constant multiply with rounding, two stages: (c * v + 2^(f-1)) >>> f
 module icu_lift97_mul #(
     parameter NODE_BITS = 29,
     parameter signed [17:0] CONSTANT = 18'sd0,
@@ -11,6 +10,7 @@ module icu_lift97_mul #(
     output wire [NODE_BITS-1:0] out_value
 );
 
+  // (c * v + 2^(f-1)) >>> f over two stages
   // the sum is kept modulo 2^SUM_BITS, which is exact for every bit kept
   localparam SUM_BITS = FRAC + NODE_BITS;
   localparam DIGITS = 20;

@@ -308,23 +308,10 @@ module icu_read_dma #(
   );
 
   // round-robin burst arbitration, starting after the last winner
-  reg [REQUESTERS-1:0] pick;
-  reg [1:0] pick_id;
-  reg [1:0] candidate;
-  integer offset;
+  `include "icu_round_robin.vh"
 
-  always @(*) begin
-    pick = {REQUESTERS{1'b0}};
-    pick_id = rr_reg;
-    for (offset = REQUESTERS; offset >= 1; offset = offset - 1) begin
-      candidate = rr_reg + offset[1:0];
-      if (req_valid[candidate]) begin
-        pick = {REQUESTERS{1'b0}};
-        pick[candidate] = 1'b1;
-        pick_id = candidate;
-      end
-    end
-  end
+  wire [1:0] pick_id = round_robin(req_valid, rr_reg, REQUESTERS);
+  wire [REQUESTERS-1:0] pick = {{(REQUESTERS - 1) {1'b0}}, 1'b1} << pick_id;
 
   wire ar_load = issue_ok && (req_valid != {REQUESTERS{1'b0}});
   assign grant = ar_load ? pick : {REQUESTERS{1'b0}};

@@ -284,24 +284,10 @@ module icu_write_dma (
   wire [QUEUE_BITS-1:0] queue_out;
   wire queue_take;
 
-  reg [SOURCES-1:0] pick;
-  reg [1:0] pick_id;
-  reg [1:0] candidate;
-  integer offset;
+  `include "icu_round_robin.vh"
 
-  always @(*) begin
-    pick = {SOURCES{1'b0}};
-    pick_id = rr_reg;
-    for (offset = SOURCES; offset >= 1; offset = offset - 1) begin
-      candidate = (rr_reg + offset[1:0] >= SOURCES) ? (rr_reg + offset[1:0] - SOURCES[1:0]) :
-          (rr_reg + offset[1:0]);
-      if (req_valid[candidate]) begin
-        pick = {SOURCES{1'b0}};
-        pick[candidate] = 1'b1;
-        pick_id = candidate;
-      end
-    end
-  end
+  wire [1:0] pick_id = round_robin({1'b0, req_valid}, rr_reg, SOURCES);
+  wire [SOURCES-1:0] pick = {{(SOURCES - 1) {1'b0}}, 1'b1} << pick_id;
 
   wire aw_free = !aw_valid_reg || m_axi_awready;
   wire aw_load = aw_free && (bursts_reg != MAX_BURSTS) && (req_valid != {SOURCES{1'b0}});

@@ -51,26 +51,17 @@ module icu_inv_col #(
     control_reg[stage] <= control_reg[stage-1];
   end
 
-  function [CONTEXT_BITS-1:0] context_at;
-    input integer at;
-    begin
-      context_at = control_reg[at][ADDR_BITS+KIND_BITS+:CONTEXT_BITS];
-    end
-  endfunction
+  // fields of each stage's control word
+  wire [CONTEXT_BITS-1:0] context_at[1:LAST_STAGE];
+  wire [ADDR_BITS-1:0] addr_at[1:LAST_STAGE];
+  wire [KIND_BITS-1:0] kind_at[1:LAST_STAGE];
 
-  function [ADDR_BITS-1:0] addr_at;
-    input integer at;
-    begin
-      addr_at = control_reg[at][KIND_BITS+:ADDR_BITS];
+  genvar field_stage;
+  generate
+    for (field_stage = 1; field_stage <= LAST_STAGE; field_stage = field_stage + 1) begin : g_fields
+      assign {context_at[field_stage], addr_at[field_stage], kind_at[field_stage]} = control_reg[field_stage];
     end
-  endfunction
-
-  function [KIND_BITS-1:0] kind_at;
-    input integer at;
-    begin
-      kind_at = control_reg[at][0+:KIND_BITS];
-    end
-  endfunction
+  endgenerate
 
   // input pair
   reg [PAIR_BITS-1:0] low_reg;
@@ -95,7 +86,7 @@ module icu_inv_col #(
       localparam WRITE_KIND = (buffer < 2) ? KIND_WRITE_LOW : (buffer < 4) ? KIND_WRITE_PAIR : KIND_WRITE_ODD;
 
       wire [PAIR_BITS-1:0] write_data = made[buffer*PAIR_BITS+:PAIR_BITS];
-      wire [KIND_BITS-1:0] use_kind = kind_at(USE_STAGE);
+      wire [KIND_BITS-1:0] use_kind = kind_at[USE_STAGE];
       wire write = valid_reg[USE_STAGE] && use_kind[WRITE_KIND];
       wire [CONTEXTS*PAIR_BITS-1:0] read_data;
 
@@ -103,8 +94,8 @@ module icu_inv_col #(
       for (slot = 0; slot < CONTEXTS; slot = slot + 1) begin : g_context
         localparam DEPTH = MAX_COLUMNS >> (FIRST_LEVEL + slot);
         localparam DEPTH_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-        wire [ADDR_BITS-1:0] read_addr = addr_at(READ_STAGE);
-        wire [ADDR_BITS-1:0] write_addr = addr_at(USE_STAGE);
+        wire [ADDR_BITS-1:0] read_addr = addr_at[READ_STAGE];
+        wire [ADDR_BITS-1:0] write_addr = addr_at[USE_STAGE];
         wire unused_addr = &{1'b0, read_addr, write_addr};
 
         icu_ram_1r1w #(
@@ -112,16 +103,16 @@ module icu_inv_col #(
             .WIDTH(PAIR_BITS)
         ) u_ram (
             .clk  (clk),
-            .re   (valid_reg[READ_STAGE] && context_at(READ_STAGE) == slot),
+            .re   (valid_reg[READ_STAGE] && context_at[READ_STAGE] == slot),
             .raddr(read_addr[DEPTH_BITS-1:0]),
             .rdata(read_data[slot*PAIR_BITS+:PAIR_BITS]),
-            .we   (write && context_at(USE_STAGE) == slot),
+            .we   (write && context_at[USE_STAGE] == slot),
             .waddr(write_addr[DEPTH_BITS-1:0]),
             .wdata(write_data)
         );
       end
 
-      wire [CONTEXT_BITS-1:0] read_context = context_at(READ_STAGE + 1);
+      wire [CONTEXT_BITS-1:0] read_context = context_at[READ_STAGE+1];
       wire [PAIR_BITS-1:0] ram_row = read_data[read_context*PAIR_BITS+:PAIR_BITS];
       reg [PAIR_BITS-1:0] above_reg;
 
@@ -131,8 +122,8 @@ module icu_inv_col #(
         reg last_write_reg;
         reg [CONTEXT_BITS+ADDR_BITS-1:0] last_place_reg;
         reg [PAIR_BITS-1:0] last_data_reg;
-        wire [CONTEXT_BITS+ADDR_BITS-1:0] place = {read_context, addr_at(READ_STAGE + 1)};
-        wire [CONTEXT_BITS+ADDR_BITS-1:0] write_place = {context_at(USE_STAGE), addr_at(USE_STAGE)};
+        wire [CONTEXT_BITS+ADDR_BITS-1:0] place = {read_context, addr_at[READ_STAGE+1]};
+        wire [CONTEXT_BITS+ADDR_BITS-1:0] write_place = {context_at[USE_STAGE], addr_at[USE_STAGE]};
 
         always @(posedge clk) begin
           if (!rst_n || clear) last_write_reg <= 1'b0;
@@ -158,10 +149,10 @@ module icu_inv_col #(
   endgenerate
 
   // two columns
-  wire [KIND_BITS-1:0] kind_3 = kind_at(3);
-  wire [KIND_BITS-1:0] kind_7 = kind_at(7);
-  wire [KIND_BITS-1:0] kind_11 = kind_at(11);
-  wire [KIND_BITS-1:0] kind_15 = kind_at(15);
+  wire [KIND_BITS-1:0] kind_3 = kind_at[3];
+  wire [KIND_BITS-1:0] kind_7 = kind_at[7];
+  wire [KIND_BITS-1:0] kind_11 = kind_at[11];
+  wire [KIND_BITS-1:0] kind_15 = kind_at[15];
   genvar column;
   generate
     for (column = 0; column < 2; column = column + 1) begin : g_column
@@ -208,7 +199,7 @@ module icu_inv_col #(
   reg out_first_reg;
   reg out_last_reg;
   reg [PAIR_BITS-1:0] out_data_reg;
-  wire [KIND_BITS-1:0] last_kind = kind_at(LAST_STAGE);
+  wire [KIND_BITS-1:0] last_kind = kind_at[LAST_STAGE];
 
   always @(posedge clk) begin
     if (!rst_n || clear) out_valid_reg <= 1'b0;
@@ -217,7 +208,7 @@ module icu_inv_col #(
   end
 
   always @(posedge clk) begin
-    out_context_reg <= context_at(LAST_STAGE);
+    out_context_reg <= context_at[LAST_STAGE];
     out_first_reg <= last_kind[KIND_FIRST_WORD];
     out_last_reg <= last_kind[KIND_LAST_WORD];
     out_data_reg <= last_kind[KIND_EMIT_ODD] ? above[4*PAIR_BITS+:PAIR_BITS] : even_above_19;

@@ -100,10 +100,6 @@
 `define ICU_JOB_ENCODE 2'd0
 `define ICU_JOB_DECODE 2'd1
 
-// filters
-`define ICU_FILTER_53 1'b0
-`define ICU_FILTER_97 1'b1
-
 // completion record: 32 bytes, word 0 fields
 `define ICU_REC_BYTES 32
 `define ICU_REC_TAG 15:0

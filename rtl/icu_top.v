@@ -1179,8 +1179,9 @@ module icu_top #(
       .out_strb(smp_strb)
   );
 
-  // outputs left open on purpose: status and header echoes not used by the record, lane
-  // handshakes the assembler already tracks, and the read requesters' own last flags
+  // outputs left open on purpose: status and header echoes not used by the record, the queue's copy
+  // of the output ring pointer, the tree writer's block counts, lane handshakes the assembler already
+  // tracks, and the read requesters' own last flags
   wire unused_top = &{1'b0, halted, queue_wptr, tw_block_count, lane_busy, lane_done, asm_busy, asm_n_top,
                       dec_band, dec_tag, dec_final, dec_budget, src_smp_last, chk_smp_last, inv_out_last,
                       dec_cut_sub};

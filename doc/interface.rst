@@ -616,7 +616,8 @@ Ring set-up
 
 The base and size registers can be written only while ``CTRL.ENABLE`` is clear, and writes at other times are ignored.
 Writing a ring's size register clears the unit-owned index of that ring (``DQ_HEAD``, ``CQ_HEAD``, or ``OUT_WPTR`` and the fill pointer).
-A descriptor ring of size 0 is never fetched from, and a completion ring of size 0 or 1 is always full.
+A descriptor is fetched only while ``DQ_TAIL`` is below ``DQ_SIZE``, so a descriptor ring of size 0 is never fetched from, and a ring whose size was written at or below ``DQ_TAIL`` waits for the next write of ``DQ_TAIL``.
+A completion ring of size 0 or 1 is always full.
 ``CQ_TAIL`` and ``OUT_RPTR`` are stored without a range check, and software must keep them inside the ring.
 
 Operation

@@ -173,7 +173,7 @@ module icu_job_queue #(
   wire fetch_room = (order_count < ORDER_DEPTH[ORDER_COUNT_BITS-1:0]) &&
       (job_count < JOB_DEPTH[JOB_COUNT_BITS-1:0]);
   wire fetch_start = (fetch_state_reg == FETCH_IDLE) && ctrl_enable && !enable_clear && !fetch_halt_reg && !abort_active &&
-      (dq_head_reg != dq_tail) && fetch_room;
+      (dq_head_reg != dq_tail) && (dq_tail < dq_size) && fetch_room;
   wire beat_accept = desc_data_valid && desc_data_ready;
   wire fetch_end = beat_accept && desc_data_last;
   wire fetch_failed = fetch_error_reg || desc_err;

@@ -16,17 +16,14 @@ from icu_tb.params import Case, params
 HERE = Path(__file__).resolve().parent
 BOTH = ("small", "large")
 
-EMPTY_RING_FETCH = ("with DQ_SIZE written 0 while DQ_TAIL holds 1, the unit fetches the descriptor at DQ_BASE once "
-                    "it is enabled, DQ_HEAD becomes 1 and the job's record is written, where a descriptor ring of "
-                    "size 0 is never fetched from")
-
 CASES = {
     "top_abort_idle": Case(builds=BOTH),
     "top_abort_disabled": Case(builds=BOTH),
     "top_abort_after_fetch_halt": Case(builds=BOTH),
     "top_abort_full_completion_ring": Case(builds=BOTH),
     "top_ring_size_writes": Case(builds=BOTH),
-    "top_ring_size_zero": Case(builds=BOTH, known=EMPTY_RING_FETCH),
+    "top_ring_size_zero": Case(builds=BOTH),
+    "top_ring_size_below_tail": Case(builds=BOTH),
     "top_ring_size_one": Case(builds=BOTH),
     "top_failed_descriptor_records": Case(builds=BOTH),
     "top_decode_complete_short": Case(builds=BOTH),
@@ -252,6 +249,36 @@ async def top_ring_size_zero(dut):
     env.check(head == 0, f"DQ_HEAD {head} in a ring of size 0")
     records = [(b.cycle, hex(b.addr)) for b in record_writes(env, writes)]
     env.check(not records, f"records written (cycle, address) with nothing fetched: {records[:4]}")
+    env.finish()
+
+
+@cocotb.test()
+async def top_ring_size_below_tail(dut):
+    """DQ_SIZE is written 2 while DQ_TAIL holds 3, so the ring waits until DQ_TAIL is written again."""
+    env, driver = await bring_up(dut, configure=False)
+    apb = env.apb
+    await driver.configure(enable=False)
+    for name in ("gradient", "edges", "texture"):
+        await driver.submit(driver.encode_job(segment(env, name, 32), budget=200))
+    await apb.write(spec.DQ_SIZE, 2)
+    head, tail = await apb.read(spec.DQ_HEAD), await apb.read(spec.DQ_TAIL)
+    env.check(head == 0 and tail == 3, f"DQ_HEAD {head} and DQ_TAIL {tail} after DQ_SIZE 2")
+    reads = len(env.mem.read_log)
+    await apb.write(spec.CTRL, spec.CTRL_ENABLE)
+    await env.cycles(50_000)
+    fetches = [(b.cycle, hex(b.addr)) for b in env.mem.read_log[reads:] if b.arid == 0]
+    env.check(not fetches, f"{len(fetches)} descriptor fetches (cycle, address) with DQ_TAIL at DQ_SIZE or above: "
+                           f"{fetches[:4]}")
+
+    # a tail inside the ring starts the fetch from DQ_HEAD
+    reads = len(env.mem.read_log)
+    await apb.write(spec.DQ_TAIL, 1)
+
+    async def head_moved():
+        return await apb.read(spec.DQ_HEAD) == 1
+    await env.wait_for(head_moved, 20_000, poll=8, what="DQ_HEAD 1 after DQ_TAIL 1")
+    fetches = [hex(b.addr) for b in env.mem.read_log[reads:] if b.arid == 0]
+    env.check(fetches == [hex(DQ_BASE)], f"descriptor fetches {fetches} after DQ_TAIL 1, expected one at DQ_BASE")
     env.finish()
 
 

@@ -8,7 +8,7 @@ The stream is then read back from the ring and decoded on chip, and the reconstr
 One completion record per descriptor reports the outcome and the measured error.
 A decode descriptor runs only the decoding half and writes the decoded samples to memory.
 
-This document specifies what is seen at the ports and in memory.
+This document specifies release 1.0 of the block, which the ``VERSION`` register gives as 0x00010000 (major release in bits 31:16, minor in bits 15:0), at its ports and in memory.
 It is the contract against which the RTL, the reference model and the testbench are written.
 
 Builds and parameters
@@ -581,7 +581,8 @@ Descriptor ring
 
 The descriptor ring holds ``DQ_SIZE`` descriptors of 32 bytes from ``DQ_BASE``.
 Software writes descriptors and then advances ``DQ_TAIL``.
-The unit fetches while ``CTRL.ENABLE`` is set, ``STATUS.HALTED`` is clear and ``DQ_HEAD`` differs from ``DQ_TAIL``.
+The unit fetches while ``CTRL.ENABLE`` is set, ``STATUS.HALTED`` is clear, ``DQ_TAIL`` is below ``DQ_SIZE`` and ``DQ_HEAD`` differs from ``DQ_TAIL``.
+Clearing ``CTRL.ENABLE`` stops further fetches only: a fetch already issued completes, consumed descriptors run to their records, and ``STATUS.HALTED`` stays clear.
 ``DQ_HEAD`` advances, modulo ``DQ_SIZE``, when a fetch has returned both beats with OKAY, and the descriptor is then consumed.
 Every consumed descriptor gets exactly one record.
 A write of ``DQ_TAIL`` with a value of ``DQ_SIZE`` or more is ignored.
@@ -704,12 +705,14 @@ A fetch whose beats have not all returned completes on the bus, but its descript
 Bursts in flight complete and their data is dropped.
 A decode job aborted while its samples are written leaves in its destination the bursts issued before the abort took effect, and the rest of the destination unchanged.
 Every consumed descriptor without a record gets an ``ABORTED`` record, in descriptor order.
+These records wait for room in the completion ring like any other, ``STATUS.ABORTING`` stays set until the last has its write response, and each sets ``INT_STATUS.DONE`` when its descriptor requests an interrupt.
 A record whose write has started completes as it is.
 The fill pointer returns to ``OUT_WPTR``.
 The unit then sets ``STATUS.HALTED`` with ``HALT_CODE`` 3, clears ``STATUS.ABORTING`` and ``CTRL.ENABLE``, and sets ``INT_STATUS.HALT``.
 Writing 1 to ``CTRL.ENABLE`` after a halt clears ``STATUS.HALTED`` and ``HALT_CODE`` and resumes fetching at ``DQ_HEAD``.
 A ``CTRL`` write with ``ABORT`` set ignores its ``ENABLE`` bit.
 When the unit clears ``ENABLE`` in the cycle of a software write to ``CTRL``, the unit's clear wins.
+An abort is taken in any state of the queue: with no consumed descriptor, with ``CTRL.ENABLE`` clear or with the queue already halted it writes no record and ends as above, and a ``HALT_CODE`` of 1 or 2 becomes 3.
 
 Reset
 ~~~~~
@@ -1212,6 +1215,7 @@ Quality figures
 For an encode job with decode-back the record carries the largest absolute difference and the sum of squared differences between the decoded samples and the second read of the source, over all 32 W samples.
 A segment is lossless when it uses the 5/3 filter, its final plane is 0 and it was not cut.
 Any difference in a lossless segment is a lossless fault: status ``LOSSLESS_FAULT``, ``CNT_LOSSLESS`` and ``INT_STATUS.LOSSLESS``.
+A reconstruction word with an uncorrectable error in decode-back is used with its data bits as stored, so the record's quality figures include the error, and ``CNT_LOSSLESS`` and ``INT_STATUS.LOSSLESS`` change only with a record of status ``LOSSLESS_FAULT``.
 
 Concurrent requests
 -------------------

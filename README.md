@@ -217,7 +217,7 @@ Not laid out: `icu_job_queue`, `icu_assembler`, `icu_read_dma`, `icu_scheduler`,
 
 `syn/run.sh breakdown <unit> <build>` gives a unit's generic cells per submodule from a separate Yosys run that keeps the hierarchy. On the large build, the four decoder lanes took 95.0% of `icu_dec_front` and `icu_dec_visit` alone 79.5% (29,076 of its 39,646 flip-flops); `icu_fwd_col` took 69.2% of `icu_fwd_dwt`; `icu_inv_col` 52.1% of `icu_inv_dwt`; the 24 read muxes of `icu_ram_1r1w` 63.8% of `icu_recon_store`; and the two `icu_enc_search` instances 67.9% of `icu_enc_lane`.
 
-`make formal` proves the tree address map a bijection (k-induction at both builds' full sizes), the saturation of the `icu_regs` counters (k-induction with every input free, both builds) and the state rules of the encoder's word decode and entry visit and of the decoder's decision stage, all by induction. The table coherence runs of both lanes are bounded (16 and 14 clocks) and said so by `make formal`, and the cover tasks show that the states the proofs rely on are reached. `dv/formal/README.md` lists each proof.
+`make formal` runs 28 SymbiYosys tasks: 22 proofs by k-induction, none bounded, and 6 cover tasks that show that the states the proofs rely on are reached. It proves the tree address map a bijection at three small sizes and at both builds' full sizes (one task per level count), the saturation of the `icu_regs` counters with every input free on both builds, the state-table rules of the encoder's word decode and entry visit and of the decoder's decision stage, the table coherence of both lanes (the encoder's on the whole lane, the decoder's on its fetch unit at both builds' table sizes), the rule that a child word leaves `IDLE` only after its parent's split, and the decoder's summary map. `make formal FORMAL_ARGS="--jobs 2"` used 650 s of processor time on six cores of a loaded machine on 2026-12-21 and prints each proof's share; the largest are the encoder's table cover (187 s) and coherence proof (121 s) and the eight full-size tree-map tasks (179 s together). `dv/formal/README.md` lists each proof with its engine and depth.
 
 A run of `.ci/run` on a clean clone of the design before the CI change, the counter proof, the new top-level and lane cases and the RTL read-through, one commit before the coverage exclusion of the CRC-32 mask functions, on a machine also running synthesis, gave these results. `make lint` and `make elab` pass on both builds. The default `make test` set with coverage gave 311 passed and 4 known failures in 53 minutes on 8 workers. `make coverage` failed only on `icu_crc32.v` (6 of 32 lines, the rest being its elaboration-time mask functions); with the exclusion now in `dv/coverage/waivers.md` the same data passes, every unit at 90% or more and every cover bin hit (`dv/coverage/report.py --waivers`). `make mutants` killed 25 rows and listed the 5 known survivors, none unjudged, in 19 minutes. `make formal` passed 12 of 13 proofs: the decoder lane's table run reached step 13 of 14 and stopped at the 1,800 s limit per proof beside the tests, so CI now gives each proof 90 minutes. The unit tests with seed 2 had not ended when this was written.
 On 2026-12-21 a run of the present `.ci/run` on 8 cores, on a tree that also held rewrites of both lanes since taken out, gave `make lint` in 106 s, `make elab` in 400 s and `make formal` 19 of 19 proofs in 831 s (the full-size tree-map proofs in 312 and 550 s); its test step was stopped after 57 minutes, so the design as it stands has no whole `.ci/run` time on 8 cores, and none on 2 cores.
@@ -239,11 +239,8 @@ No top-level case of the default set is marked as known to fail. The cases that 
 - The decoder lane misses 480 MHz on the small build after its second attempt: its search misses by 76.6 ps at a logic depth of 62, from the search phase to the search position (`make synth`, small build, 112.2 ps in the linked top from the header's level count). The large build's `icu_dec_front` meets 480 MHz (+85.1 ps) and its linked top +40.4 ps (`make synth`, large build, 2026-12-21).
 - Before placement, input ports that drive RAM macro pins directly show -5.0 ps of hold slack in per-unit timing (`icu_enc_lane`), because the SDC's 45 ps minimum input delay, a flip-flop's clock-to-output into one macro pin at the fast corner (46.6 ps), is below the macro's 50 ps hold time. In the linked top those pins are driven by flip-flops of other units and hold is positive; the linked top's own arrival at those pins has not been measured.
 - Both lanes keep their search maps in flip-flops, against the rule that arrays over 4,096 bits go through the RAM wrappers: each encoder lane search keeps its three maps as one 6,144-bit vector (small build), and the decoder lane about 14,400 bits. The two-level summary in RAM that the plan now gives them is not built, and the lane cases for its review findings (R31 to R34 of the design review) run on the flip-flop maps.
-- The state-rule proofs are unbounded for the encoder's word decode and entry visit and for the decoder's decision stage. Read-after-write coherence of the tables is proved only to 16 (encoder) and 14 (decoder) clocks, which reach no re-read of a written word, and the rule that a child word leaves `IDLE` only after its parent's split is checked in simulation only.
-- Mutant row 8 is waived on an argument: it differs in `icu_inv_fetch` after a flush until the next start, and an equivalence run over `icu_inv_dwt` would need invariants over the word FIFO and cache RAM contents.
-- The tree-map proofs at full size (`lanes4_full`, `lanes1_full`) took about 30 minutes each on a loaded machine, and CI allows each proof 90 minutes.
+- No cover task reaches the encoder's re-read of a written state word (about 80 clocks from reset), which is shown only in simulation (`state_read_coherent` of the lane checker), and no cover task shows the encoder reading a child word that was activated but never written. The proofs themselves are unbounded (`make formal`).
 - `make pnr` has laid out `icu_regs`, `icu_quality` and `icu_sample_pack` (table above). The other small units of `PNR_UNITS` were not run, the four largest units and the whole top do not fit this machine's memory, and splitting them into their largest sub-blocks was not attempted. The gate-level reset check in Icarus has not been run.
 - Both builds miss their area budget after two attempts (`make synth`): the small build has 651,430 logic cells outside the RAM macros against 300,000 (752,621 before the second attempt), and the large build 1,074,053 against 700,000 (`make synth` of 2026-12-21; 1,252,252 before the second attempt). The second attempt moved the reconstruction store's written flags into RAM (small 113,288 to 25,662 cells, large 234,699 to 78,491 in per-unit synthesis) and cut the encoder lane's search write-back (small 154,274 to 126,128), about 120,000 cells of the small build. The largest units are the decoder front end with its lanes and the encoder lane, whose two searches keep 12,288 map bits in flip-flops with wide read and write-back muxes, and the transforms. Most of the remaining `icu_recon_store` is the 64-way read mux of `icu_ram_1r1w` for 8,192-word arrays on 128-word macros.
 - The small build's linked run is from the design before the RTL read-through and the SDC change (-112.2 ps, 651,430 cells), and was not repeated.
-- Ten features run at the top level in the default set on the small build only: interrupts, the full completion ring, the S1 buffers, the small output ring, write-response delays, decode length fields, flat and empty decodes, abort during a descriptor fetch, abort in mid-segment and the stream write error.
 - `.ci/run` has not been shown to pass within 100 minutes on 2 cores: a run pinned to two cores on a machine loaded by other work was stopped after 76 minutes in its test step.

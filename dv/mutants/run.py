@@ -16,6 +16,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -78,30 +79,43 @@ def apply(repo, mutant):
 
 
 def run_test(repo, test, build_dir, timeout):
+    """(outcome, output, processor seconds) of one test run; the processor time counts every process the test waited
+    for, compiles and simulator included."""
     # the regression stops at its first failing cocotb test: a later test of the same run can only add a
     # watchdog wait, and a killed mutant needs one failure
     env = dict(os.environ, ICU_BUILD_DIR=str(build_dir), COCOTB_MAX_FAILURES="1")
     command = [sys.executable, "-m", "pytest", "-x", "-q", "--runxfail", "-p", "no:cacheprovider", "-p", "no:xdist",
                test]
+    build_dir.mkdir(parents=True, exist_ok=True)
+    log = build_dir / "pytest.log"
+    stopped = threading.Event()
     # the test runs in a session of its own, so a time-out also stops the simulator under pytest
-    with subprocess.Popen(command, cwd=repo, env=env, stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True,
-                          start_new_session=True) as done:
-        try:
-            stdout, stderr = done.communicate(timeout=timeout)
-        except subprocess.TimeoutExpired:
+    with open(log, "w") as sink:
+        done = subprocess.Popen(command, cwd=repo, env=env, stdout=sink, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+
+        def stop():
+            stopped.set()
             os.killpg(done.pid, signal.SIGKILL)
-            done.communicate()
-            return "timeout", ""
-    output = stdout + stderr
+
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        _, status, usage = os.wait4(done.pid, 0)
+        timer.cancel()
+        done.returncode = os.waitstatus_to_exitcode(status)
+    seconds = usage.ru_utime + usage.ru_stime
+    output = log.read_text(errors="replace")
+    if stopped.is_set():
+        return "timeout", output, seconds
     if done.returncode == 0:
-        return "passed", output
+        return "passed", output, seconds
     if "watchdog" in output:
-        return "watchdog", output
+        return "watchdog", output, seconds
     if "Assertion failed" in output:
-        return "assertion", output
+        return "assertion", output, seconds
     if any(marker in output for marker in BUILD_ERRORS) and "cocotb tests failed" not in output:
-        return "build error", output
-    return "failed", output
+        return "build error", output, seconds
+    return "failed", output, seconds
 
 
 def table_committed():
@@ -131,6 +145,7 @@ def main():
         sys.exit("mutants: no rows to run")
     WORK.mkdir(parents=True, exist_ok=True)
 
+    started = time.monotonic()
     known = known_survivors()
 
     # a mutant proved equivalent is decided by its proof in dv/mutants/equiv, and no test can kill it
@@ -158,8 +173,10 @@ def main():
         if problem:
             return mutant, problem
         began = time.monotonic()
-        outcome, output = run_test(repo, mutant["test"], WORK / f"row{mutant['row']}" / "build", args.timeout)
+        outcome, output, processor = run_test(repo, mutant["test"], WORK / f"row{mutant['row']}" / "build",
+                                              args.timeout)
         mutant["seconds"] = round(time.monotonic() - began)
+        mutant["processor"] = round(processor)
         (WORK / f"row{mutant['row']}" / "log.txt").write_text(output)
         # a run stopped by the wall-clock limit decides nothing, even for a listed survivor
         if outcome == "timeout":
@@ -173,14 +190,13 @@ def main():
     with ThreadPoolExecutor(args.jobs) as pool:
         results = list(pool.map(one, mutants))
 
-    lines = ["| row | line | operator | result | seconds |", "|---|---|---|---|---|"]
+    lines = ["| row | line | operator | result | wall seconds | processor seconds |", "|---|---|---|---|---|---|"]
     for mutant in proved:
         lines.append(f"| {mutant['row']} | {mutant['file']}:{mutant['line']} | {mutant['operator']} "
-                     f"| equivalent, proved in dv/mutants/equiv, not run | |")
+                     f"| equivalent, proved in dv/mutants/equiv, not run | | |")
     for mutant, verdict in results:
-        seconds = mutant.get("seconds", "")
         lines.append(f"| {mutant['row']} | {mutant['file']}:{mutant['line']} | {mutant['operator']} | {verdict} "
-                     f"| {seconds} |")
+                     f"| {mutant.get('seconds', '')} | {mutant.get('processor', '')} |")
     report = "\n".join(lines)
     (WORK / "results.md").write_text(report + "\n")
     print(report)
@@ -188,8 +204,8 @@ def main():
     survived = sum(v == "SURVIVED" for _, v in results)
     listed = sum(v.startswith("survived, listed") for _, v in results)
     uncounted = len(results) - killed - survived - listed
-    print(f"mutants: {killed} killed, {survived} survived, {listed} listed survivors, {len(proved)} proved "
-          f"equivalent, {uncounted} not decided")
+    print(f"mutants: {killed} killed, {survived + listed} survived ({listed} of them listed with a reason), "
+          f"{len(proved)} equivalent, {uncounted} not decided, in {round(time.monotonic() - started)} s")
     sys.exit(1 if survived or uncounted or (results and killed == 0) else 0)
 
 

@@ -129,7 +129,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per test run")
-    parser.add_argument("--rows", type=str, default="", help="comma-separated rows to run")
+    parser.add_argument("--rows", type=str, default="", help="comma-separated rows to run, in this order")
     parser.add_argument("--skip-baseline", action="store_true",
                         help="trust that the tests pass on the unchanged RTL (make test has just run them)")
     args = parser.parse_args()
@@ -139,8 +139,9 @@ def main():
         sys.exit("mutants: table.md has changes that are not committed; commit the table before any run")
     mutants = rows()
     if args.rows:
-        wanted = {int(r) for r in args.rows.split(",")}
-        mutants = [m for m in mutants if m["row"] in wanted]
+        # rows start in the order given, so that rows without a verdict can go first
+        wanted = [int(r) for r in args.rows.split(",")]
+        mutants = sorted((m for m in mutants if m["row"] in wanted), key=lambda m: wanted.index(m["row"]))
     if not mutants:
         sys.exit("mutants: no rows to run")
     WORK.mkdir(parents=True, exist_ok=True)

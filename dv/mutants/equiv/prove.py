@@ -27,11 +27,16 @@ def commands_for(row, folder, jobs):
         return [(task, ["sby", "-f", "-d", str(folder / f"work_{task}"), lemma[0].name, task], HERE)
                 for task in ("prove", "cover")]
     found = {build: sorted(HERE.glob(f"row{row:02d}_*_{build}.eqy")) for build in BUILDS}
-    wrong = [build for build in BUILDS if len(found[build]) != 1]
+    wrong = [build for build in BUILDS if not found[build]]
     if wrong:
-        sys.exit(f"row {row}: expected one eqy script for each of the {' and '.join(wrong)} builds")
-    return [(build, ["eqy", "-f", "-j", str(jobs), "-d", f"work_{build}", str(found[build][0])], folder)
-            for build in BUILDS]
+        sys.exit(f"row {row}: no eqy script for the {' and '.join(wrong)} build")
+    # a unit with instances of different parameters in one build has a script per instance
+    out = []
+    for build in BUILDS:
+        for script in found[build]:
+            name = build if len(found[build]) == 1 else script.stem.removeprefix(f"row{row:02d}_")
+            out.append((name, ["eqy", "-f", "-j", str(jobs), "-d", f"work_{name}", str(script)], folder))
+    return out
 
 
 def prepare(mutant):
@@ -62,7 +67,7 @@ def main():
     for row in rows:
         folder = prepare(table[row])
         for build, command, where in commands_for(row, folder, args.jobs):
-            if args.build and build not in (args.build, "prove", "cover"):
+            if args.build and not (build.endswith(args.build) or build in ("prove", "cover")):
                 continue
             if args.setup_only:
                 if command[0] != "eqy":

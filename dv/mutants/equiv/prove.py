@@ -20,12 +20,14 @@ WORK = Path(os.environ.get("ICU_BUILD_DIR", run.ROOT / "build")) / "equiv"
 BUILDS = ("large", "small")
 
 
-def commands_for(row, folder, jobs):
+def commands_for(row, folder, jobs, whole_unit=False):
     """(name, command, folder) of every proof of one row: an eqy run per build, or the tasks of one sby file."""
     lemma = sorted(HERE.glob(f"row{row:02d}_*.sby"))
-    if lemma:
+    if lemma and not whole_unit:
+        tasks = subprocess.run(["sby", "--dumptasks", lemma[0].name], cwd=HERE, capture_output=True, text=True,
+                               check=True).stdout.split()
         return [(task, ["sby", "-f", "-d", str(folder / f"work_{task}"), lemma[0].name, task], HERE)
-                for task in ("prove", "cover")]
+                for task in tasks]
     found = {build: sorted(HERE.glob(f"row{row:02d}_*_{build}.eqy")) for build in BUILDS}
     wrong = [build for build in BUILDS if not found[build]]
     if wrong:
@@ -59,6 +61,8 @@ def main():
     parser.add_argument("--setup-only", action="store_true", help="build the partitions without proving them")
     parser.add_argument("--build", choices=BUILDS, help="prove one build only (default: both)")
     parser.add_argument("-j", "--jobs", type=int, default=2, help="partitions proved at once")
+    parser.add_argument("--whole-unit", action="store_true",
+                        help="run a row's eqy scripts of the whole unit where it also has a lemma")
     args = parser.parse_args()
 
     table = {m["row"]: m for m in run.rows()}
@@ -66,8 +70,8 @@ def main():
     failed = False
     for row in rows:
         folder = prepare(table[row])
-        for build, command, where in commands_for(row, folder, args.jobs):
-            if args.build and not (build.endswith(args.build) or build in ("prove", "cover")):
+        for build, command, where in commands_for(row, folder, args.jobs, args.whole_unit):
+            if args.build and (build.endswith("_large") or build.endswith("_small")) and not build.endswith(args.build):
                 continue
             if args.setup_only:
                 if command[0] != "eqy":

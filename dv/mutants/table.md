@@ -17,6 +17,34 @@ on it even when the row is listed below. Row 8 (the flush and reset clear of the
 is killed by the fetch checker's rule that a level pushes and offers no word from a flush or a reset to its next
 start. The first case of its test flushes the transform in a clock in which a level below the top moves a word.
 
+Rows 16 and 28 left the table when the transform and coder rework deleted `icu_enc_scan.v` and
+`icu_inv97_col.v`. Both had survived, and the logic of both lines is still in the design. Row 45 left when the
+decoder's search moved to its two-level summary in RAM, with no verdict recorded, and its loop over the summary
+rows is now a loop over the chunks of the same summary. Each comes back with its old operator on the line that now
+does its job.
+
+| old row | old line | job | line now | row now |
+|---|---|---|---|---|
+| 16 | `icu_enc_scan.v:110`, `` padded = {{(64 - WORDS) {1'b0}}, value}; `` | pads the summary of words with work into the 64-bit first-set search for the next word | `icu_enc_search.v:107`, the same padding of the slot's chunk summary for the next chunk | 48 |
+| 28 | `icu_inv97_col.v:234`, `` assign odd_we = leave && end_kind_reg[KIND_EMIT_EVEN]; `` | write enable of the odd row's line buffer, gated by the beat kind | `icu_inv_col.v:99`, the write enable of all five line buffers, and `icu_inv_engine.v:191`, the beat kind that enables the odd buffer alone | 49 and 51 |
+| 45 | `icu_dec_visit.v:174`, `` for (row = 0; row < ROWS; row = row + 1) begin `` | loop over the summary rows of the decoder's search | `icu_dec_visit.v:250`, the loop over the summary's chunks | 50 |
+
+Line 99 of `icu_inv_col.v` is one generate line for the five line buffers, so row 49 widens the writes of all of
+them, and its test fails on a wrong sample. Row 51 puts the operator on the odd buffer's own kind. The operator
+drops the last term, `pass_late`, so the odd buffer is also written in pass 0 of each level. The old fault wrote the
+odd buffer on every beat, and a probe outside the table that sets the odd buffer's kind to 1 passed
+`test_inv_dwt[small]` as well.
+
+Rows 1, 2, 7, 12, 13, 19, 22, 26, 27 and 29 left in the same rework after their tests had killed them (the
+survivor list of that time names rows 5, 8, 16, 20 and 28 only), so they do not come back. No fault has been
+rewritten and no line redrawn. Rows whose lines moved follow them to their new line numbers or files (rows 15 and
+36 into `icu_enc_control.v`). Three rows name another test than at their draw: row 6 the read DMA's unit test
+instead of a top-level codec case, row 38 `part_bounds` instead of `corrupted_headers`, and row 47 the visit
+stage's bit-length bench instead of `test_enc_lane[small0]`.
+
+run.py prints every row's result with its wall-clock and processor seconds, and at the end the counts of rows
+killed, survived, equivalent and not decided. Equivalent rows are reported from their proofs and not run.
+
 | row | line | kind | operator | old text | new text | test |
 |---|---|---|---|---|---|---|
 | 3 | icu_read_port.v:122 | control | swap_constant | `` beats_left_reg <= beats_left_reg - {{(ROW_BEAT_BITS - LEN_BITS) {1'b0}}, next_len}; `` | `` beats_left_reg <= beats_left_reg - {{(ROW_BEAT_BITS - LEN_BITS) {1'b1}}, next_len}; `` | dv/tests/unit/test_read_dma.py::test_read_dma[small] |
@@ -68,13 +96,20 @@ start. The first case of its test flushes the transform in a clock in which a le
 | 4 | 20261223 | 46 to 46 |
 | 5 | 20261224 | 47 to 47 |
 
+Rows 48 to 51 are not drawn. They restore rows 16, 28 and 45 as described above.
+
 ## Survivors
 
-Rows whose mutant passed its test. Rows 5, 20 and 35 are proved equivalent by eqy, and row 37 by a lemma on its loop, so none of them counts as live and run.py does not run them.
+Rows whose mutant passed its test. Rows 5, 20 and 35 are proved equivalent by eqy, and rows 37, 48 and 50 by sby
+lemmas on the mutated logic with its inputs free, so none of them counts as live and run.py does not run them.
+Row 51 is waived, the one waiver of the table.
 
 | row | reason |
 |---|---|
 | 5 | equivalent, proved by eqy on both builds (`dv/mutants/equiv/row05_scheduler_corrected_count_large.eqy` and `_small.eqy`, `icu_scheduler` from reset, every partition proved by induction or abc pdr without a bound): `s2_corr_reg` is read only at `s2_finish`, which needs `s2_busy_reg`, and the `s2_go` that sets `s2_busy_reg` also clears the count |
 | 20 | equivalent, proved by eqy on both builds (`dv/mutants/equiv/row20_regs_enable_rise_large.eqy` and `_small.eqy`, `icu_top` from reset with `icu_regs` and `icu_job_queue` only, every other unit removed and its outputs free, all 3,533 partitions proved by induction): `icu_job_queue` loads `halt_set` and `enable_clear` from the same registered halt event, so `!enable_clear` implies `!halt_set`. The mutant is not equivalent in `icu_regs` alone, where the two are independent inputs |
 | 35 | equivalent, proved by eqy on both builds (`dv/mutants/equiv/row35_dec_update_valid_reset_large.eqy` and `_small.eqy`, `icu_dec_update` from reset, induction or abc pdr without a bound): the narrower zero constant is zero-extended to the register's width, so the reset value is unchanged |
-| 37 | equivalent, proved by sby (`dv/mutants/equiv/row37_swap_loop.sby`, no build parameter enters the function): the mutated loop steps its 32-bit signed index down from 0 to -2^31 and leaves when it wraps to 2^31 - 1. In every pass the write base (15 - b) * 8 and the read base b * 8 add up to 120 modulo 2^32, so a pass whose write lies inside the result moves byte 15 - j of the word to byte j, and every other pass writes outside the result, which has no effect. The passes at b = 0 and b = 15 - j - 2^29 write every byte, so the function returns the byte swap for every word, as the unchanged line does. The mutant costs only simulation time (its first clock edge in `icu_dec_tb` came after 326 s), and eqy cannot unroll the loop, so the lemma is proved on one pass with the index free |
+| 37 | equivalent, proved by sby in part (`dv/mutants/equiv/row37_swap_loop.sby`, no build parameter enters the function). The prove task shows, for every value of the 32-bit signed index `b`, that a pass whose write base (15 - b) * 8 lies in 0 to 120 reads at base 120 minus the write base, so it moves byte 15 - j of the word to byte j. The cover task reaches, for every byte j, an index at or below 0 whose pass writes byte j. An argument, not a tool, gives the rest: the mutated loop runs `b` from 0 down to -2^31 and leaves when the decrement wraps to 2^31 - 1, a write outside the 128-bit result has no effect, and so every byte is written, each time with its mirrored byte, as in the unchanged function. eqy cannot elaborate a loop of 2^31 + 1 passes. The mutant costs simulation time only (its first clock edge in `icu_dec_tb` came after 326 s) |
+| 48 | equivalent, proved by sby on both builds (`dv/mutants/equiv/row48_padding.sby`, `POSITION_BITS` 10 for the large build and 9 for the small, the value of both `icu_enc_search` instances of each build): the lemma holds the line and its mutant with `later_chunks` free and proves the padded words equal, because the extra zero falls off the 64-bit wire. The lemma is a copy of the line, and nothing else in the unit differs. eqy of the whole `icu_enc_search` (`row48_enc_search_padding_masks*.eqy`, `prove.py 48 --whole-unit`) proved the large build's instance with `MASKS` 1 in 1,460 s (427 partitions, one job on a loaded machine); the other three instances were not run by eqy |
+| 50 | equivalent, proved by sby on both builds (`dv/mutants/equiv/row50_chunk_loop.sby`, `WORD_BITS` 10 and 11, 16 and 32 chunks, the value of the one `icu_dec_visit` of each lane): the lemma holds the design's block and the mutated one with `window_level2`, `chunk_reg` and `range_end_reg` free and proves `later_chunks` equal. The extra pass at `chunk_index` = `CHUNKS` writes outside the vector, which has no effect. The cover tasks reach a set bit in every chunk after the first. The lemma is a copy of the block, and nothing else in the unit differs. No eqy run of the whole `icu_dec_visit` was made: its partitioning of the large build had not ended after 12 minutes |
+| 51 | waived, equivalent by argument, no tool proof: the odd buffer is read only for the odd row that an odd pass at or after pass 3 emits. The extra write in pass 0 of a level goes to the addresses that pass 2 of the same level writes again before pass 3 reads them, and the buffer's write bypass takes the newest write of a place, so the emitted rows are unchanged. An eqy run would need invariants over the line buffer RAM contents of `icu_inv_col`, which were not written. The old fault of row 28 (a write on every beat) passed the same test in a probe |

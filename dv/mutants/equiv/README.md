@@ -12,9 +12,12 @@ leaves about a third of the partitions open after some 17 s each, so the small b
 pdr, and the large build's script uses pdr alone. The depth of 20 in the scripts is used only by engines that need a
 bound and does not limit a pdr result.
 
-Where eqy cannot elaborate the mutant, the row has a lemma instead (`rowNN_<name>.sby` with its Verilog), proved by
-sby in prove mode with a cover task beside it. The lemma states the fact that the equivalence argument in the
-survivor list rests on, and it holds for both builds when no build parameter enters the mutated logic.
+Where eqy cannot elaborate the mutant, or where an eqy run of the whole unit takes too long, the row has a lemma
+instead (`rowNN_<name>.sby` with its Verilog), proved by sby in prove mode with a cover task beside it. The lemma
+holds a copy of the mutated line or block and its unchanged form, with their inputs free, or states the fact that
+the equivalence argument in the survivor list rests on. A lemma whose logic depends on a build parameter has a
+prove and a cover task for each build's value (`prove_large`, `prove_small`). A unit that a build instantiates with
+different parameters has an eqy script per instance (`rowNN_<name>_<instance>_<build>.eqy`).
 
 ## Running
 
@@ -25,7 +28,8 @@ export ICU_BUILD_DIR=$PWD/build
 
 The runner copies `rtl/` to `$ICU_BUILD_DIR/equiv/rowNN/gold` and `gate`, applies the row to `gate`, and runs eqy
 there for each build in `work_large` and `work_small` (`--build` selects one, `-j` sets the partitions proved at
-once, two by default), or sby for a lemma. It keeps each log in `eqy_<build>.log` or `sby_<task>.log`. A row passes
+once, two by default), or every task of a lemma's sby file. With `--whole-unit` it runs a row's eqy scripts
+where the row also has a lemma. It keeps each log in `eqy_<build>.log` or `sby_<task>.log`. A row passes
 only when every run passes. A partition that is not proved, a script that is missing for either build or a line of
 the table that no longer matches the RTL fails the run.
 
@@ -37,6 +41,9 @@ the table that no longer matches the RTL fails the run.
 | 20 | `row20_regs_enable_rise_*.eqy` | `icu_top` with `icu_regs` and `icu_job_queue` only | `halt_set`, `enable_clear` |
 | 35 | `row35_dec_update_valid_reset_*.eqy` | `icu_dec_update` alone | none |
 | 37 | `row37_swap_loop.sby` | one pass of the mutated loop of `swap_bytes` in `icu_dec_front` | |
+| 48 | `row48_padding.sby` | the padding line of `icu_enc_search`, both builds | |
+| 48 | `row48_enc_search_padding_masks*_*.eqy` (`--whole-unit`) | `icu_enc_search` alone, each instance of each build | none |
+| 50 | `row50_chunk_loop.sby` | the chunk loop of `icu_dec_visit`, both builds | |
 
 Row 5 holds for the scheduler on its own. The stage-2 count may differ between gold and gate while `s2_busy_reg` is
 low, and pdr finds the invariant that it is equal whenever `s2_busy_reg` is set.
@@ -50,3 +57,9 @@ Row 37 cannot be elaborated, because the mutated loop runs 2^31 + 1 times. The l
 32-bit signed index, that a pass whose write falls inside the 128-bit result reads the mirrored byte, and the cover
 task shows that the passes with the index at or below 0 write every byte of the result. Writes outside a vector have
 no effect in Verilog, so the mutated function returns the same word as the unchanged one.
+
+Rows 48 and 50 are lemmas on a copy of the mutated logic, because the eqy runs of their whole units are long. The
+run of `icu_enc_search` for the large build's instance with `MASKS` 1 proved 427 partitions in 1,460 s with one
+job on a loaded machine, most of it in the partition of the 3,072-bit map register. The partitioning of
+`icu_dec_visit` for the large build had not ended after 12 minutes and was stopped. Each lemma task takes a few
+seconds.

@@ -100,8 +100,8 @@ Rows 48 to 51 are not drawn. They restore rows 16, 28 and 45 as described above.
 
 ## Survivors
 
-Rows whose mutant passed its test. Rows 5, 20 and 35 are proved equivalent by eqy, and rows 37, 48 and 50 by sby
-lemmas on the mutated logic with its inputs free, so none of them counts as live and run.py does not run them.
+Rows whose mutant passed its test. Rows 5, 20 and 35 are proved equivalent by eqy, and rows 37, 48 and 50 by sby on a
+copy of the mutated logic with its inputs free, so none of them counts as live and run.py does not run them.
 Row 51 is waived, the one waiver of the table.
 
 | row | reason |
@@ -109,7 +109,7 @@ Row 51 is waived, the one waiver of the table.
 | 5 | equivalent, proved by eqy on both builds (`dv/mutants/equiv/row05_scheduler_corrected_count_large.eqy` and `_small.eqy`, `icu_scheduler` from reset, every partition proved by induction or abc pdr without a bound): `s2_corr_reg` is read only at `s2_finish`, which needs `s2_busy_reg`, and the `s2_go` that sets `s2_busy_reg` also clears the count |
 | 20 | equivalent, proved by eqy on both builds (`dv/mutants/equiv/row20_regs_enable_rise_large.eqy` and `_small.eqy`, `icu_top` from reset with `icu_regs` and `icu_job_queue` only, every other unit removed and its outputs free, all 3,533 partitions proved by induction): `icu_job_queue` loads `halt_set` and `enable_clear` from the same registered halt event, so `!enable_clear` implies `!halt_set`. The mutant is not equivalent in `icu_regs` alone, where the two are independent inputs |
 | 35 | equivalent, proved by eqy on both builds (`dv/mutants/equiv/row35_dec_update_valid_reset_large.eqy` and `_small.eqy`, `icu_dec_update` from reset, induction or abc pdr without a bound): the narrower zero constant is zero-extended to the register's width, so the reset value is unchanged |
-| 37 | equivalent, proved by sby in part (`dv/mutants/equiv/row37_swap_loop.sby`, no build parameter enters the function). The prove task shows, for every value of the 32-bit signed index `b`, that a pass whose write base (15 - b) * 8 lies in 0 to 120 reads at base 120 minus the write base, so it moves byte 15 - j of the word to byte j. The cover task reaches, for every byte j, an index at or below 0 whose pass writes byte j. An argument, not a tool, gives the rest: the mutated loop runs `b` from 0 down to -2^31 and leaves when the decrement wraps to 2^31 - 1, a write outside the 128-bit result has no effect, and so every byte is written, each time with its mirrored byte, as in the unchanged function. eqy cannot elaborate a loop of 2^31 + 1 passes. The mutant costs simulation time only (its first clock edge in `icu_dec_tb` came after 326 s) |
+| 37 | equivalent, proved by sby (`dv/mutants/equiv/row37_swap_loop.sby`, no build parameter enters the function). The task `loop` runs the mutated loop one pass a clock on a free word held for the run (`row37_loop_model.v`): the 32-bit signed index starts at 0 and steps down while it is below 16, and a pass writes its byte only when the write base lies inside the 128-bit result. k-induction proves that the index stays at or below 0 until it wraps to 2^31 - 1, that the bytes written so far follow from the index alone, that every written byte holds the mirrored byte of the word, and that every byte is written when the loop leaves, so the result is the byte swap of the unchanged line. The tasks `prove` and `cover` show the step that the model rests on for every index value and reach a write of every byte. The model is a copy of the loop, in which a write outside the result is left out, as the language rule for an out-of-range part select gives. eqy cannot elaborate a loop of 2^31 + 1 passes. The mutant costs simulation time only (its first clock edge in `icu_dec_tb` came after 326 s) |
 | 48 | equivalent, proved by sby on both builds (`dv/mutants/equiv/row48_padding.sby`, `POSITION_BITS` 10 for the large build and 9 for the small, the value of both `icu_enc_search` instances of each build): the lemma holds the line and its mutant with `later_chunks` free and proves the padded words equal, because the extra zero falls off the 64-bit wire. The lemma is a copy of the line, and nothing else in the unit differs. eqy of the whole `icu_enc_search` (`row48_enc_search_padding_masks*.eqy`, `prove.py 48 --whole-unit`) proved the large build's instance with `MASKS` 1 in 1,460 s (427 partitions, one job on a loaded machine); the other three instances were not run by eqy |
 | 50 | equivalent, proved by sby on both builds (`dv/mutants/equiv/row50_chunk_loop.sby`, `WORD_BITS` 10 and 11, 16 and 32 chunks, the value of the one `icu_dec_visit` of each lane): the lemma holds the design's block and the mutated one with `window_level2`, `chunk_reg` and `range_end_reg` free and proves `later_chunks` equal. The extra pass at `chunk_index` = `CHUNKS` writes outside the vector, which has no effect. The cover tasks reach a set bit in every chunk after the first. The lemma is a copy of the block, and nothing else in the unit differs. No eqy run of the whole `icu_dec_visit` was made: its partitioning of the large build had not ended after 12 minutes |
 | 51 | waived, equivalent by argument, no tool proof: the odd buffer is read only for the odd row that an odd pass at or after pass 3 emits. The extra write in pass 0 of a level goes to the addresses that pass 2 of the same level writes again before pass 3 reads them, and the buffer's write bypass takes the newest write of a place, so the emitted rows are unchanged. An eqy run would need invariants over the line buffer RAM contents of `icu_inv_col`, which were not written. The old fault of row 28 (a write on every beat) passed the same test in a probe |

@@ -40,7 +40,7 @@ the table that no longer matches the RTL fails the run.
 | 5 | `row05_scheduler_corrected_count_*.eqy` | `icu_scheduler` alone | `s2_corr_reg`, `s2_busy_reg`, `s2_finish` |
 | 20 | `row20_regs_enable_rise_*.eqy` | `icu_top` with `icu_regs` and `icu_job_queue` only | `halt_set`, `enable_clear` |
 | 35 | `row35_dec_update_valid_reset_*.eqy` | `icu_dec_update` alone | none |
-| 37 | `row37_swap_loop.sby` | one pass of the mutated loop of `swap_bytes` in `icu_dec_front` | |
+| 37 | `row37_swap_loop.sby` | one pass of the mutated loop of `swap_bytes` in `icu_dec_front` (`prove`, `cover`), and the whole loop a pass a clock (`loop`) | |
 | 48 | `row48_padding.sby` | the padding line of `icu_enc_search`, both builds | |
 | 48 | `row48_enc_search_padding_masks*_*.eqy` (`--whole-unit`) | `icu_enc_search` alone, each instance of each build | none |
 | 50 | `row50_chunk_loop.sby` | the chunk loop of `icu_dec_visit`, both builds | |
@@ -53,10 +53,11 @@ proved inside `icu_top` as elaborated for each build, with every other unit remo
 inputs. The proof therefore covers any behaviour of those units. Note that eqy splits this design into 3,533
 partitions, and a run of one build takes about an hour with two jobs on a loaded machine.
 
-Row 37 cannot be elaborated, because the mutated loop runs 2^31 + 1 times. The lemma proves, for every value of the
-32-bit signed index, that a pass whose write falls inside the 128-bit result reads the mirrored byte, and the cover
-task shows that the passes with the index at or below 0 write every byte of the result. Writes outside a vector have
-no effect in Verilog, so the mutated function returns the same word as the unchanged one.
+Row 37 cannot be elaborated, because the mutated loop runs 2^31 + 1 times. The tasks `prove` and `cover` show, for
+every value of the 32-bit signed index, that a pass whose write falls inside the 128-bit result reads the mirrored
+byte, and that the passes with the index at or below 0 write every byte of the result. The task `loop` runs the
+loop one pass a clock in `row37_loop_model.v` and proves by induction that the index wraps only after every byte
+has been written with its mirrored byte, so the mutated function returns the same word as the unchanged one.
 
 Rows 48 and 50 are lemmas on a copy of the mutated logic, because the eqy runs of their whole units are long. The
 run of `icu_enc_search` for the large build's instance with `MASKS` 1 proved 427 partitions in 1,460 s with one

@@ -22,6 +22,10 @@ gate-nomatch s2_corr_reg
 gate-nomatch s2_busy_reg
 gate-nomatch s2_finish
 
+[strategy sat]
+use sat
+depth 2
+
 [strategy pdr]
 use sby
 depth 20

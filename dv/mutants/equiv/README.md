@@ -8,8 +8,9 @@ reset starts from its reset value, and the registers that the mutation can make 
 The scripts of rows 20 and 35 try every partition first with the `sat` strategy (induction to depth 5), which proves
 the partitions built from the same logic on both sides in a few seconds each. A partition that it leaves open is
 proved with sby in prove mode using `abc pdr`, which is unbounded. In the scheduler of row 5 induction to depth 5
-leaves about a third of the partitions open after some 17 s each, so the small build's script tries depth 2 before
-pdr, and the large build's script uses pdr alone. The depth of 20 in the scripts is used only by engines that need a
+leaves about a third of the partitions open after some 17 s each, so both of its scripts try depth 2 before pdr.
+With pdr alone the large build's run had proved 14 of its 556 partitions after about 80 s, and with depth 2 first
+it proved all of them in 355 s with two jobs on a loaded machine. The depth of 20 in the scripts is used only by engines that need a
 bound and does not limit a pdr result.
 
 Where eqy cannot elaborate the mutant, or where an eqy run of the whole unit takes too long, the row has a lemma

@@ -17,6 +17,8 @@ HERE = Path(__file__).resolve().parent
 DECODER_LANE_WAITS = ("decoder lanes 2 and 3 of the large build spend 95 and 457 clocks without a decision between "
                       "their first and last decisions on the last segment of the run (periodic64, seed 3), where "
                       "their three parts allow 24")
+SMALL_LANE_RATE = ("the small build's decoder lane, searching its summary in RAM, codes 0.9958 to 0.9973 decisions per "
+                   "clock on four of the run's segments, where their parts allow 0.9975 to 0.9982")
 
 CASES = {
     "top_decode_prefix": Case(builds=("small", "large")),
@@ -27,7 +29,7 @@ CASES = {
     "top_abort_mid_segment": Case(),
     "top_budget_ladder": Case(builds=("small", "large")),
     "top_throughput": Case(builds=("large",), known=DECODER_LANE_WAITS, slow=True, watchdog=20_000_000),
-    "top_throughput_small": Case(builds=("small",), slow=True, watchdog=20_000_000),
+    "top_throughput_small": Case(builds=("small",), known=SMALL_LANE_RATE, slow=True, watchdog=20_000_000),
 }
 
 

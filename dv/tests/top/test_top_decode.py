@@ -14,9 +14,9 @@ from icu_tb.samples import flat
 
 HERE = Path(__file__).resolve().parent
 
-DECODER_LANE_WAITS = ("decoder lanes 2 and 3 of the large build spend 95 and 457 clocks without a decision between "
-                      "their first and last decisions on the last segment of the run (periodic64, seed 3), where "
-                      "their three parts allow 24")
+DECODER_LANE_WAITS = ("the large build's decoder lanes, searching their summary in RAM, fall below their part limits "
+                      "on three of the four segments, at 0.9768 to 0.9993 decisions per clock against 0.9983 to "
+                      "0.9993 (lane 3 of the last segment, periodic64 seed 3, at 0.9768 against 0.9988)")
 SMALL_LANE_RATE = ("the small build's decoder lane, searching its summary in RAM, codes 0.9958 to 0.9973 decisions per "
                    "clock on four of the run's segments, where their parts allow 0.9975 to 0.9982")
 

@@ -6,7 +6,8 @@ HERE = Path(__file__).resolve().parent
 
 # Cases left to make test-slow because the default set already runs what they check. Each top-level case here repeats
 # a feature, filter, level count or corner case that a default case runs on both builds, and each unit case a unit
-# that keeps at least one default run on both builds. README.md maps each feature to the default cases that cover it.
+# that keeps at least one default run: on both builds, unless the other default runs reach every line, branch and
+# cover bin that its run on the build it leaves reaches. README.md maps each feature to the default cases that cover it.
 SLOW_CASES = {
     # every segment at every filter and level count, in the two sweeps kept per build
     *(f"top/test_top.py::test_top[small-top_codec_{name}]"
@@ -44,6 +45,10 @@ SLOW_CASES = {
     "top/test_top_corner.py::test_top_corner[large-top_reset_first_access]",
 
     # units
+    # the large build's runs of the encoder stage and the tree writer: their small-build runs and the top-level cases
+    # of the large build reach every line, branch and cover bin that these reach
+    "unit/test_assembler.py::test_assembler[large]",
+    "unit/test_tree_writer.py::test_tree_writer[large]",
     "unit/test_assembler.py::test_assembler[large_buffer128]",
     *(f"unit/test_dec_front.py::test_dec_front[{case}-{build}]"
       for build in ("small", "large")

@@ -60,6 +60,7 @@ module icu_enc_lane #(
   localparam DELAY = CR_LATENCY + 1;
   localparam RECORDS = 8;
   localparam RECORD_BITS = 3;
+  localparam PIN_WORDS = RECORDS + 3;
   localparam QUEUE_DEPTH = 8;
   localparam QUEUE_COUNT_BITS = $clog2(QUEUE_DEPTH + 1);
   localparam SLOTS = 18;
@@ -96,6 +97,7 @@ module icu_enc_lane #(
   wire scan_finished;
   wire search_take;
   wire search_exhausted;
+  wire search_ready;
   wire [POSITION_BITS-1:0] candidate;
 
   wire clear_pipeline = !rst_n || flush || stop || start;
@@ -124,6 +126,9 @@ module icu_enc_lane #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_group_written;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire group_ready;
+  wire state_ready;
+  wire state_reserve_ready;
   wire candidate_found = group_phase ? group_found : state_found;
   assign candidate = group_phase ? group_found_position : state_found_position;
 
@@ -219,8 +224,9 @@ module icu_enc_lane #(
       {{RECORD_BITS{1'b0}}, s2_valid_reg};
   wire search_room = (occupancy < RECORDS);
   wire search_active = (state_reg == ST_RUN) && search_room;
-  assign search_take = search_active && !search_hold && candidate_found && !search_blocked;
-  assign search_exhausted = search_active && !search_hold && !candidate_found && !search_waits;
+  assign search_ready = group_phase ? (group_ready && state_reserve_ready) : state_ready;
+  assign search_take = search_active && !search_hold && search_ready && candidate_found && !search_blocked;
+  assign search_exhausted = search_active && !search_hold && search_ready && !candidate_found && !search_waits;
 
   icu_enc_control #(
       .LANES(LANES),
@@ -266,25 +272,122 @@ module icu_enc_lane #(
       .done(done)
   );
 
+  // candidate geometry
+  wire [POSITION_BITS-1:0] word_mask = ~({POSITION_BITS{1'b1}} << word_shift_reg);
+  wire [POSITION_BITS-1:0] candidate_u = candidate & word_mask;
+  wire [POSITION_BITS-1:0] candidate_block_base = candidate & ~word_mask;
+  wire [POSITION_BITS-1:0] candidate_group_child = candidate << (word_shift_reg + 3'd2);
+  wire [POSITION_BITS-1:0] candidate_group = (candidate >> word_shift_reg) >> 2;
+  wire candidate_grandchildren = (levels_reg >= 3'd3) && ((candidate_u >> (word_shift_reg - 3'd2)) == 0);
+
   // search maps: group words (root refinement, root sorting, group sorting) and state words
   // (refinement, sorting, written)
+
+  // Chunks that sorting words in flight will still write. A group-phase word pins the state chunk of the
+  // first words of its blocks, which its band splits set.
+  wire [RECORDS-1:0] held_sort;
+  wire [3*RECORDS-1:0] held_phase;
+  wire [RECORDS*SLOT_BITS-1:0] held_slot;
+  wire [RECORDS*POSITION_BITS-1:0] held_position;
+  wire [RECORDS*POSITION_BITS-1:0] held_child;
+  reg [PIN_WORDS-1:0] group_pin_valid;
+  reg [PIN_WORDS-1:0] state_pin_valid;
+  reg [PIN_WORDS*SLOT_BITS-1:0] pin_slot;
+  reg [PIN_WORDS*POSITION_BITS-1:0] group_pin_position;
+  reg [PIN_WORDS*POSITION_BITS-1:0] state_pin_position;
+  wire unused_group_reserve_ready;
+  wire clear_maps = clear_maps_reg || flush || stop;
+  wire state_reserve = sort_reg && (phase_reg == PH_GROUP) && (levels_reg >= 3'd2);
+
+  // the search each map serves next, so that its first word is read ahead
+  wire last_level = (phase_reg == (levels_reg >= 3'd2 ? levels_reg : PH_LEVEL1));
+  wire [SLOT_BITS-1:0] hint_next_slot = (slot_reg == SUBS[SLOT_BITS-1:0] - 1'b1) ? {SLOT_BITS{1'b0}} :
+      slot_reg + 1'b1;
+  reg [1:0] group_hint_kind;
+  reg [SLOT_BITS-1:0] group_hint_slot;
+  reg [1:0] state_hint_kind;
+  reg [1:0] state_hint_mask;
+  reg [SLOT_BITS-1:0] state_hint_slot;
+  always @(*) begin
+    group_hint_kind = 2'd1;
+    group_hint_slot = slot_reg;
+    if (sort_reg && phase_reg == PH_ROOT) group_hint_kind = 2'd2;
+    if (sort_reg && phase_reg >= PH_GROUP) begin
+      group_hint_kind = 2'd0;
+      group_hint_slot = hint_next_slot;
+    end
+    state_hint_kind = {1'b0, sort_reg};
+    state_hint_mask = (phase_reg >= PH_LEVEL1) ? state_mask + 2'd1 : 2'd0;
+    state_hint_slot = slot_reg;
+    if (phase_reg >= PH_LEVEL1 && (last_level || levels_reg < 3'd2)) begin
+      state_hint_kind = {1'b0, !sort_reg};
+      state_hint_mask = 2'd0;
+      state_hint_slot = sort_reg ? hint_next_slot : slot_reg;
+    end
+  end
+
+  integer pin;
+  always @(*) begin
+    for (pin = 0; pin < RECORDS; pin = pin + 1) begin
+      group_pin_valid[pin] = held_sort[pin] && (held_phase[3*pin+:3] <= PH_GROUP);
+      state_pin_valid[pin] = held_sort[pin] && (held_phase[3*pin+:3] != PH_ROOT);
+      pin_slot[pin*SLOT_BITS+:SLOT_BITS] = held_slot[pin*SLOT_BITS+:SLOT_BITS];
+      group_pin_position[pin*POSITION_BITS+:POSITION_BITS] = held_position[pin*POSITION_BITS+:POSITION_BITS];
+      state_pin_position[pin*POSITION_BITS+:POSITION_BITS] = (held_phase[3*pin+:3] == PH_GROUP) ?
+          held_child[pin*POSITION_BITS+:POSITION_BITS] : held_position[pin*POSITION_BITS+:POSITION_BITS];
+    end
+    group_pin_valid[RECORDS] = s1_valid_reg && s1_sort_reg && (s1_phase_reg <= PH_GROUP);
+    state_pin_valid[RECORDS] = s1_valid_reg && s1_sort_reg && (s1_phase_reg != PH_ROOT);
+    pin_slot[RECORDS*SLOT_BITS+:SLOT_BITS] = s1_slot_reg;
+    group_pin_position[RECORDS*POSITION_BITS+:POSITION_BITS] = s1_position_reg;
+    state_pin_position[RECORDS*POSITION_BITS+:POSITION_BITS] = (s1_phase_reg == PH_GROUP) ? s1_child_reg :
+        s1_position_reg;
+    group_pin_valid[RECORDS+1] = s2_valid_reg && s2_sort_reg && (s2_phase_reg <= PH_GROUP);
+    state_pin_valid[RECORDS+1] = s2_valid_reg && s2_sort_reg && (s2_phase_reg != PH_ROOT);
+    pin_slot[(RECORDS+1)*SLOT_BITS+:SLOT_BITS] = s2_slot_reg;
+    group_pin_position[(RECORDS+1)*POSITION_BITS+:POSITION_BITS] = s2_position_reg;
+    state_pin_position[(RECORDS+1)*POSITION_BITS+:POSITION_BITS] = (s2_phase_reg == PH_GROUP) ? s2_child_reg :
+        s2_position_reg;
+    group_pin_valid[RECORDS+2] = wb_group_write_reg;
+    state_pin_valid[RECORDS+2] = wb_state_write_reg;
+    pin_slot[(RECORDS+2)*SLOT_BITS+:SLOT_BITS] = wb_slot_reg;
+    group_pin_position[(RECORDS+2)*POSITION_BITS+:POSITION_BITS] = wb_position_reg;
+    state_pin_position[(RECORDS+2)*POSITION_BITS+:POSITION_BITS] = wb_position_reg;
+  end
 
   icu_enc_search #(
       .SLOTS(SUBS),
       .SLOT_BITS(SLOT_BITS),
       .POSITION_BITS(POSITION_BITS),
-      .MASKS(1)
+      .MASKS(1),
+      .RAM_KINDS(3),
+      .FLAGS(0),
+      .PIN_WORDS(PIN_WORDS)
   ) u_group_search (
       .clk(clk),
       .rst_n(rst_n),
-      .clear(clear_maps_reg),
+      .clear(clear_maps),
       .cfg_masks({CHUNK{1'b1}}),
       .find_kind(group_kind),
       .find_mask(2'd0),
       .find_slot(slot_reg),
       .find_position(position_reg),
+      .find_enable(group_phase),
+      .find_sort(sort_reg),
       .found(group_found),
       .found_position(group_found_position),
+      .ready(group_ready),
+      .reserve_valid(1'b0),
+      .reserve_slot(slot_reg),
+      .reserve_position({POSITION_BITS{1'b0}}),
+      .reserve_ready(unused_group_reserve_ready),
+      .hint_valid(state_reg == ST_RUN),
+      .hint_kind(group_hint_kind),
+      .hint_mask(2'd0),
+      .hint_slot(group_hint_slot),
+      .pin_valid(group_pin_valid),
+      .pin_slot(pin_slot),
+      .pin_position(group_pin_position),
       .lookup_slot(s1_slot_reg),
       .lookup_position(s1_position_reg),
       .lookup_written(unused_group_written),
@@ -303,18 +406,35 @@ module icu_enc_lane #(
       .SLOTS(SUBS),
       .SLOT_BITS(SLOT_BITS),
       .POSITION_BITS(POSITION_BITS),
-      .MASKS(3)
+      .MASKS(3),
+      .RAM_KINDS(2),
+      .FLAGS(1),
+      .PIN_WORDS(PIN_WORDS)
   ) u_state_search (
       .clk(clk),
       .rst_n(rst_n),
-      .clear(clear_maps_reg),
+      .clear(clear_maps),
       .cfg_masks(level_masks_reg),
       .find_kind(state_kind),
       .find_mask(state_mask),
       .find_slot(slot_reg),
       .find_position(position_reg),
+      .find_enable(!group_phase),
+      .find_sort(sort_reg),
       .found(state_found),
       .found_position(state_found_position),
+      .ready(state_ready),
+      .reserve_valid(state_reserve),
+      .reserve_slot(slot_reg),
+      .reserve_position(candidate_group_child),
+      .reserve_ready(state_reserve_ready),
+      .hint_valid(state_reg == ST_RUN && levels_reg >= 3'd2),
+      .hint_kind(state_hint_kind),
+      .hint_mask(state_hint_mask),
+      .hint_slot(state_hint_slot),
+      .pin_valid(state_pin_valid),
+      .pin_slot(pin_slot),
+      .pin_position(state_pin_position),
       .lookup_slot(s1_slot_reg),
       .lookup_position(s1_position_reg),
       .lookup_written(state_written),
@@ -330,13 +450,6 @@ module icu_enc_lane #(
   );
 
   // stage S1
-  wire [POSITION_BITS-1:0] word_mask = ~({POSITION_BITS{1'b1}} << word_shift_reg);
-  wire [POSITION_BITS-1:0] candidate_u = candidate & word_mask;
-  wire [POSITION_BITS-1:0] candidate_block_base = candidate & ~word_mask;
-  wire [POSITION_BITS-1:0] candidate_group_child = candidate << (word_shift_reg + 3'd2);
-  wire [POSITION_BITS-1:0] candidate_group = (candidate >> word_shift_reg) >> 2;
-  wire candidate_grandchildren = (levels_reg >= 3'd3) && ((candidate_u >> (word_shift_reg - 3'd2)) == 0);
-
   function [TABLE_BITS-1:0] table_address;
     input [SLOT_BITS-1:0] slot;
     input [POSITION_BITS-1:0] position;
@@ -608,7 +721,12 @@ module icu_enc_lane #(
       .s2_slot(s2_slot_reg),
       .search_blocked(search_blocked),
       .search_waits(search_waits),
-      .old_writes(old_writes)
+      .old_writes(old_writes),
+      .held_sort(held_sort),
+      .held_phase(held_phase),
+      .held_slot(held_slot),
+      .held_position(held_position),
+      .held_child(held_child)
   );
 
   // ecc reports

@@ -85,7 +85,12 @@ module icu_enc_records #(
     input  wire [       SLOT_BITS-1:0] s2_slot,
     output reg                         search_blocked,
     output reg                         search_waits,
-    output reg  [                 7:0] old_writes
+    output reg  [                 7:0] old_writes,
+    output reg  [         RECORDS-1:0] held_sort,
+    output reg  [       3*RECORDS-1:0] held_phase,
+    output reg  [RECORDS*SLOT_BITS-1:0] held_slot,
+    output reg  [RECORDS*POSITION_BITS-1:0] held_position,
+    output reg  [RECORDS*POSITION_BITS-1:0] held_child
 );
 
   localparam [2:0] PH_ROOT = 3'd0;
@@ -372,6 +377,20 @@ module icu_enc_records #(
       rec_slot_reg[rec_write_ptr_reg] <= push_slot;
       rec_plane_reg[rec_write_ptr_reg] <= push_plane;
       rec_part_reg[rec_write_ptr_reg] <= push_part;
+    end
+  end
+
+  // sorting records still to write back, for the search maps
+  reg [RECORD_BITS-1:0] held_age;
+  integer a;
+  always @(*) begin
+    for (a = 0; a < RECORDS; a = a + 1) begin
+      held_age = a[RECORD_BITS-1:0] - rec_retire_ptr_reg;
+      held_sort[a] = ({1'b0, held_age} < rec_count_reg) && rec_sort_reg[a];
+      held_phase[3*a+:3] = rec_phase_reg[a];
+      held_slot[a*SLOT_BITS+:SLOT_BITS] = rec_slot_reg[a];
+      held_position[a*POSITION_BITS+:POSITION_BITS] = rec_position_reg[a];
+      held_child[a*POSITION_BITS+:POSITION_BITS] = rec_child_reg[a];
     end
   end
 

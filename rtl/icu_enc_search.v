@@ -3,34 +3,51 @@ module icu_enc_search #(
     parameter SLOT_BITS = 1,
     parameter POSITION_BITS = 10,
     parameter MASKS = 1,
+    parameter RAM_KINDS = 3,
+    parameter FLAGS = 0,
+    parameter LINES = 8,
+    parameter PIN_WORDS = 1,
     parameter CHUNK_BITS = (POSITION_BITS < 6) ? POSITION_BITS : 6,
     parameter CHUNK = 1 << CHUNK_BITS
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     clear,
-    input  wire [  MASKS*CHUNK-1:0] cfg_masks,
-    input  wire [              1:0] find_kind,
-    input  wire [              1:0] find_mask,
-    input  wire [    SLOT_BITS-1:0] find_slot,
-    input  wire [  POSITION_BITS:0] find_position,
-    output wire                     found,
-    output wire [POSITION_BITS-1:0] found_position,
-    input  wire [    SLOT_BITS-1:0] lookup_slot,
-    input  wire [POSITION_BITS-1:0] lookup_position,
-    output wire                     lookup_written,
-    input  wire                     write_valid,
-    input  wire [    SLOT_BITS-1:0] write_slot,
-    input  wire [POSITION_BITS-1:0] write_position,
-    input  wire [              2:0] write_bits,
-    input  wire                     set_valid,
-    input  wire [    SLOT_BITS-1:0] set_slot,
-    input  wire [POSITION_BITS-1:0] set_position,
-    input  wire [              3:0] set_mask,
-    input  wire [              2:0] set_shift
+    input  wire                               clk,
+    input  wire                               rst_n,
+    input  wire                               clear,
+    input  wire [            MASKS*CHUNK-1:0] cfg_masks,
+    input  wire [                        1:0] find_kind,
+    input  wire [                        1:0] find_mask,
+    input  wire [              SLOT_BITS-1:0] find_slot,
+    input  wire [            POSITION_BITS:0] find_position,
+    input  wire                               find_enable,
+    input  wire                               find_sort,
+    output wire                               found,
+    output wire [          POSITION_BITS-1:0] found_position,
+    output wire                               ready,
+    input  wire                               reserve_valid,
+    input  wire [              SLOT_BITS-1:0] reserve_slot,
+    input  wire [          POSITION_BITS-1:0] reserve_position,
+    output wire                               reserve_ready,
+    input  wire                               hint_valid,
+    input  wire [                        1:0] hint_kind,
+    input  wire [                        1:0] hint_mask,
+    input  wire [              SLOT_BITS-1:0] hint_slot,
+    input  wire [              PIN_WORDS-1:0] pin_valid,
+    input  wire [    PIN_WORDS*SLOT_BITS-1:0] pin_slot,
+    input  wire [PIN_WORDS*POSITION_BITS-1:0] pin_position,
+    input  wire [              SLOT_BITS-1:0] lookup_slot,
+    input  wire [          POSITION_BITS-1:0] lookup_position,
+    output wire                               lookup_written,
+    input  wire                               write_valid,
+    input  wire [              SLOT_BITS-1:0] write_slot,
+    input  wire [          POSITION_BITS-1:0] write_position,
+    input  wire [                        2:0] write_bits,
+    input  wire                               set_valid,
+    input  wire [              SLOT_BITS-1:0] set_slot,
+    input  wire [          POSITION_BITS-1:0] set_position,
+    input  wire [                        3:0] set_mask,
+    input  wire [                        2:0] set_shift
 );
 
-  localparam KINDS = 3;
   localparam SLOT_WIDTH = (SLOTS > 1) ? SLOT_BITS : 0;
   localparam ADDRESS_BITS = POSITION_BITS + SLOT_WIDTH;
   localparam WORDS = 1 << ADDRESS_BITS;
@@ -38,11 +55,14 @@ module icu_enc_search #(
   localparam SLOT_CHUNKS = 1 << SLOT_CHUNK_BITS;
   localparam CHUNKS = SLOTS * SLOT_CHUNKS;
   localparam CHUNK_INDEX_BITS = (ADDRESS_BITS > CHUNK_BITS) ? (ADDRESS_BITS - CHUNK_BITS) : 1;
-  localparam SUMMARIES = KINDS * MASKS;
-
-  // flat vectors, so that synthesis keeps them as flip-flops rather than inferring a memory
-  reg [KINDS*WORDS-1:0] map_reg;
-  reg [SUMMARIES*CHUNKS-1:0] summary_reg;
+  localparam KIND_ADDRESS_BITS = (RAM_KINDS > 2) ? 2 : 1;
+  localparam RAM_DEPTH = CHUNKS << KIND_ADDRESS_BITS;
+  localparam RAM_ADDRESS_BITS = $clog2(RAM_DEPTH);
+  localparam SUMMARIES = RAM_KINDS * MASKS;
+  localparam LINE_BITS = $clog2(LINES);
+  localparam FLAG_WORDS = FLAGS ? WORDS : 1;
+  localparam MISSES = RAM_KINDS;
+  localparam REQUESTS = 8;
 
   `include "icu_first_set.vh"
 
@@ -77,60 +97,68 @@ module icu_enc_search #(
     end
   endfunction
 
-  function automatic [CHUNK-1:0] chunk_bits;
-    input [WORDS-1:0] map;
-    input [CHUNK_INDEX_BITS-1:0] chunk;
+  function automatic [CHUNK-1:0] bit_of;
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [ADDRESS_BITS-1:0] address;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
-      chunk_bits = map[chunk*CHUNK+:CHUNK];
+      bit_of = {{(CHUNK - 1) {1'b0}}, 1'b1} << address[CHUNK_BITS-1:0];
     end
   endfunction
 
-  // current chunk from the position on, then the next chunk of this slot with work
-  wire [ADDRESS_BITS-1:0] find_address = address_of(find_slot, find_position[POSITION_BITS-1:0]);
-  wire find_end = find_position[POSITION_BITS];
-  wire [CHUNK_INDEX_BITS-1:0] find_chunk = chunk_of(find_address);
-  wire [CHUNK_BITS-1:0] find_bit = find_position[CHUNK_BITS-1:0];
-  wire [CHUNK-1:0] find_mask_bits = cfg_masks[find_mask*CHUNK+:CHUNK];
-  wire [WORDS-1:0] find_map = map_reg[find_kind*WORDS+:WORDS];
-  wire [CHUNKS-1:0] find_summary = summary_reg[(find_kind*MASKS+{30'd0, find_mask})*CHUNKS+:CHUNKS];
+  function automatic [RAM_ADDRESS_BITS-1:0] ram_address;
+    input [1:0] kind;
+    input [CHUNK_INDEX_BITS-1:0] chunk;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [31:0] index;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      index = {30'd0, kind} * CHUNKS + {{(32 - CHUNK_INDEX_BITS) {1'b0}}, chunk};
+      ram_address = index[RAM_ADDRESS_BITS-1:0];
+    end
+  endfunction
 
-  wire [CHUNK-1:0] current_hits = find_end ? {CHUNK{1'b0}} : (chunk_bits(
-      find_map, find_chunk
-  ) & find_mask_bits & ({CHUNK{1'b1}} << find_bit));
+  // second level and first-level word state
+  reg [SUMMARIES*CHUNKS-1:0] summary_reg;
+  reg [RAM_KINDS*CHUNKS-1:0] stored_reg;
 
-  wire [SLOT_CHUNKS-1:0] slot_summary = find_summary[find_slot*SLOT_CHUNKS+:SLOT_CHUNKS];
-  wire [POSITION_BITS-1:0] find_chunk_base = (find_position[POSITION_BITS-1:0] >> CHUNK_BITS) << CHUNK_BITS;
-  wire [POSITION_BITS:0] find_slot_chunk = {1'b0, find_position[POSITION_BITS-1:0]} >> CHUNK_BITS;
-  wire [SLOT_CHUNKS-1:0] after_chunk = {{(SLOT_CHUNKS - 1) {1'b1}}, 1'b0} << find_slot_chunk;
-  wire [SLOT_CHUNKS-1:0] later_chunks = find_end ? {SLOT_CHUNKS{1'b0}} : (slot_summary & after_chunk);
+  reg [FLAG_WORDS-1:0] written_reg;
 
-  wire [63:0] later_padded = {{(64 - SLOT_CHUNKS) {1'b0}}, later_chunks};
-  wire [5:0] next_slot_chunk = first_of_64(later_padded);
-  wire [POSITION_BITS-1:0] next_chunk_base = position_of(next_slot_chunk) << CHUNK_BITS;
-  wire [CHUNK-1:0] next_hits = chunk_bits(
-      find_map, chunk_of(address_of(find_slot, next_chunk_base))
-  ) & find_mask_bits;
+  // lines: first-level words held in registers
+  reg [LINES-1:0] line_used_reg;
+  reg [LINES-1:0] line_full_reg;
+  reg [LINES-1:0] line_fill_reg;
+  reg [LINES-1:0] line_dirty_reg;
+  reg [1:0] line_kind_reg[0:LINES-1];
+  reg [CHUNK_INDEX_BITS-1:0] line_chunk_reg[0:LINES-1];
+  reg [CHUNK-1:0] line_word_reg[0:LINES-1];
+  reg [CHUNK-1:0] line_clear_reg[0:LINES-1];
 
-  wire [63:0] current_padded = {{(64 - CHUNK) {1'b0}}, current_hits};
-  wire [63:0] next_padded = {{(64 - CHUNK) {1'b0}}, next_hits};
-  wire [5:0] current_first = first_of_64(current_padded);
-  wire [5:0] next_first = first_of_64(next_padded);
-  wire current_found = |current_hits;
+  wire [CHUNK-1:0] ram_read_data;
 
-  assign found = current_found || (|later_chunks);
-  wire [POSITION_BITS-1:0] current_bit = position_of(current_first);
-  wire [POSITION_BITS-1:0] next_bit = position_of(next_first);
-  assign found_position = current_found ? (find_chunk_base | current_bit) : (next_chunk_base | next_bit);
+  // flat copies of the line fields, because the formal tools do not connect unpacked array ports
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [2*LINES-1:0] line_kinds;
+  reg [CHUNK_INDEX_BITS*LINES-1:0] line_chunks;
+  reg [CHUNK*LINES-1:0] line_words;
+  reg [CHUNK*LINES-1:0] line_clears;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer f;
+  always @(*) begin
+    for (f = 0; f < LINES; f = f + 1) begin
+      line_kinds[2*f+:2] = line_kind_reg[f];
+      line_chunks[CHUNK_INDEX_BITS*f+:CHUNK_INDEX_BITS] = line_chunk_reg[f];
+      line_words[CHUNK*f+:CHUNK] = line_word_reg[f];
+      line_clears[CHUNK*f+:CHUNK] = line_clear_reg[f];
+    end
+  end
 
-  // written bit of one word
-  wire [ADDRESS_BITS-1:0] lookup_address = address_of(lookup_slot, lookup_position);
-  assign lookup_written = map_reg[2*WORDS+lookup_address];
-
-  // a chunk with this clock's write and set applied
+  // updates of this clock
   wire [ADDRESS_BITS-1:0] write_address = address_of(write_slot, write_position);
   wire [ADDRESS_BITS-1:0] set_address = address_of(set_slot, set_position);
   wire [CHUNK_INDEX_BITS-1:0] write_chunk = chunk_of(write_address);
   wire [CHUNK_INDEX_BITS-1:0] set_chunk = chunk_of(set_address);
+  wire [CHUNK-1:0] write_bit = bit_of(write_address);
   reg [ADDRESS_BITS-1:0] set_targets[0:3];
 
   integer t;
@@ -149,54 +177,475 @@ module icu_enc_search #(
     end
   end
 
-  function automatic [CHUNK-1:0] updated;
-    input [CHUNK-1:0] value;
+  // bits one kind of one chunk takes this clock
+  function automatic [2*CHUNK-1:0] change_of;
+    input [1:0] kind;
     input [CHUNK_INDEX_BITS-1:0] chunk;
-    input integer kind;
+    reg [CHUNK-1:0] bits_set;
+    reg [CHUNK-1:0] bits_clear;
     begin
-      updated = value;
-      if (write_valid && write_chunk == chunk) updated[write_address[CHUNK_BITS-1:0]] = write_bits[kind];
-      if (set_valid && kind == 1 && set_chunk == chunk) updated = updated | set_bits;
+      bits_set   = {CHUNK{1'b0}};
+      bits_clear = {CHUNK{1'b0}};
+      if (write_valid && write_chunk == chunk) begin
+        if (write_bits[kind]) bits_set = write_bit;
+        else bits_clear = write_bit;
+      end
+      if (set_valid && kind == 2'd1 && set_chunk == chunk) bits_set = bits_set | set_bits;
+      change_of = {bits_clear & ~bits_set, bits_set};
     end
   endfunction
 
-  integer c;
-  reg [CHUNK-1:0] write_chunk_next[0:KINDS-1];
+  // tag match of every line
+  function automatic [LINES-1:0] lines_of;
+    input [1:0] kind;
+    input [CHUNK_INDEX_BITS-1:0] chunk;
+    integer l;
+    begin
+      for (l = 0; l < LINES; l = l + 1)
+        lines_of[l] = line_used_reg[l] && line_kind_reg[l] == kind && line_chunk_reg[l] == chunk;
+    end
+  endfunction
+
+  function automatic [CHUNK-1:0] word_of;
+    input [LINES-1:0] select;
+    integer l;
+    begin
+      word_of = {CHUNK{1'b0}};
+      for (l = 0; l < LINES; l = l + 1) if (select[l]) word_of = word_of | line_word_reg[l];
+    end
+  endfunction
+
+  // search from the current position, then the next chunk of this slot with work
+  wire [ADDRESS_BITS-1:0] find_address = address_of(find_slot, find_position[POSITION_BITS-1:0]);
+  wire find_end = find_position[POSITION_BITS];
+  wire [CHUNK_INDEX_BITS-1:0] current_chunk = chunk_of(find_address);
+  wire [CHUNK_BITS-1:0] find_bit = find_position[CHUNK_BITS-1:0];
+  wire [CHUNK-1:0] find_mask_bits = cfg_masks[find_mask*CHUNK+:CHUNK];
+  wire [CHUNKS-1:0] find_summary = summary_reg[(find_kind*MASKS+{30'd0, find_mask})*CHUNKS+:CHUNKS];
+
+  wire [SLOT_CHUNKS-1:0] slot_summary = find_summary[find_slot*SLOT_CHUNKS+:SLOT_CHUNKS];
+  wire [POSITION_BITS-1:0] find_chunk_base = (find_position[POSITION_BITS-1:0] >> CHUNK_BITS) << CHUNK_BITS;
+  wire [POSITION_BITS:0] find_slot_chunk = {1'b0, find_position[POSITION_BITS-1:0]} >> CHUNK_BITS;
+  wire [SLOT_CHUNKS-1:0] this_chunk = {{(SLOT_CHUNKS - 1) {1'b0}}, 1'b1} << find_slot_chunk;
+  wire [SLOT_CHUNKS-1:0] after_chunk = {{(SLOT_CHUNKS - 1) {1'b1}}, 1'b0} << find_slot_chunk;
+  wire current_work = find_enable && !find_end && (|(slot_summary & this_chunk));
+  wire [SLOT_CHUNKS-1:0] later_chunks = (!find_enable || find_end) ? {SLOT_CHUNKS{1'b0}} :
+      (slot_summary & after_chunk);
+  wire later_work = |later_chunks;
+
+  wire [63:0] later_padded = {{(64 - SLOT_CHUNKS) {1'b0}}, later_chunks};
+  wire [5:0] next_slot_chunk = first_of_64(later_padded);
+  wire [POSITION_BITS-1:0] next_chunk_base = position_of(next_slot_chunk) << CHUNK_BITS;
+  wire [CHUNK_INDEX_BITS-1:0] next_chunk = chunk_of(address_of(find_slot, next_chunk_base));
+
+  wire [LINES-1:0] current_lines = lines_of(find_kind, current_chunk) & line_full_reg;
+  wire [LINES-1:0] next_lines = lines_of(find_kind, next_chunk) & line_full_reg;
+  wire current_held = |current_lines;
+  wire next_held = |next_lines;
+
+  wire [CHUNK-1:0] current_hits = current_work ?
+      (word_of(current_lines) & find_mask_bits & ({CHUNK{1'b1}} << find_bit)) : {CHUNK{1'b0}};
+  wire [CHUNK-1:0] next_hits = word_of(next_lines) & find_mask_bits;
+
+  wire [63:0] current_padded = {{(64 - CHUNK) {1'b0}}, current_hits};
+  wire [63:0] next_padded = {{(64 - CHUNK) {1'b0}}, next_hits};
+  wire [5:0] current_first = first_of_64(current_padded);
+  wire [5:0] next_first = first_of_64(next_padded);
+  wire current_found = |current_hits;
+
+  assign found = current_found || later_work;
+  wire [POSITION_BITS-1:0] current_bit = position_of(current_first);
+  wire [POSITION_BITS-1:0] next_bit = position_of(next_first);
+  assign found_position = current_found ? (find_chunk_base | current_bit) : (next_chunk_base | next_bit);
+
+  wire word_ready = (!current_work || current_held) && (current_found || !later_work || next_held);
+  wire [CHUNK_INDEX_BITS-1:0] found_chunk = current_found ? current_chunk : next_chunk;
+
+  // the other kinds a sorting word writes back
+  reg [1:0] side_kind_first;
+  reg [1:0] side_kind_second;
+  reg side_valid_first;
+  reg side_valid_second;
+  integer k;
   always @(*) begin
-    for (c = 0; c < KINDS; c = c + 1) begin
-      write_chunk_next[c] = updated(chunk_bits(map_reg[c*WORDS+:WORDS], write_chunk), write_chunk, c);
+    side_kind_first = 2'd0;
+    side_kind_second = 2'd0;
+    side_valid_first = 1'b0;
+    side_valid_second = 1'b0;
+    for (k = RAM_KINDS - 1; k >= 0; k = k - 1) begin
+      if (k[1:0] != find_kind) begin
+        side_kind_second = side_kind_first;
+        side_valid_second = side_valid_first;
+        side_kind_first = k[1:0];
+        side_valid_first = 1'b1;
+      end
     end
   end
 
-  // sets only ever reach the sorting map
-  wire [CHUNK-1:0] set_chunk_next = updated(chunk_bits(map_reg[WORDS+:WORDS], set_chunk), set_chunk, 1);
+  wire side_found_0 = !side_valid_first || (|lines_of(side_kind_first, found_chunk));
+  wire side_found_1 = !side_valid_second || (|lines_of(side_kind_second, found_chunk));
+  wire side_ready = !find_sort || !found || (side_found_0 && side_found_1);
+  assign ready = word_ready && side_ready;
 
-  // whole chunks are written back, so each map bit takes a chunk decode rather than a word decode
-  integer k;
+  wire [CHUNK_INDEX_BITS-1:0] reserve_chunk = chunk_of(address_of(reserve_slot, reserve_position));
+  assign reserve_ready = !reserve_valid || (|lines_of(2'd1, reserve_chunk));
+
+  // first chunk with work of the search that follows this one
+  wire [CHUNKS-1:0] hint_summary = summary_reg[(hint_kind*MASKS+{30'd0, hint_mask})*CHUNKS+:CHUNKS];
+  wire [SLOT_CHUNKS-1:0] hint_chunks = hint_summary[hint_slot*SLOT_CHUNKS+:SLOT_CHUNKS];
+  wire [63:0] hint_padded = {{(64 - SLOT_CHUNKS) {1'b0}}, hint_chunks};
+  wire [POSITION_BITS-1:0] hint_base = position_of(first_of_64(hint_padded)) << CHUNK_BITS;
+  wire [CHUNK_INDEX_BITS-1:0] hint_chunk = chunk_of(address_of(hint_slot, hint_base));
+
+  // lines the search needs, in order of urgency
+  reg [REQUESTS-1:0] request_valid;
+  reg [1:0] request_kind[0:REQUESTS-1];
+  reg [CHUNK_INDEX_BITS-1:0] request_chunk[0:REQUESTS-1];
+  reg [REQUESTS-1:0] request_full;
+  always @(*) begin
+    request_valid[0] = current_work;
+    request_kind[0] = find_kind;
+    request_chunk[0] = current_chunk;
+    request_full[0] = 1'b1;
+    request_valid[1] = find_sort && word_ready && found && side_valid_first;
+    request_kind[1] = side_kind_first;
+    request_chunk[1] = found_chunk;
+    request_full[1] = 1'b0;
+    request_valid[2] = find_sort && word_ready && found && side_valid_second;
+    request_kind[2] = side_kind_second;
+    request_chunk[2] = found_chunk;
+    request_full[2] = 1'b0;
+    request_valid[3] = later_work;
+    request_kind[3] = find_kind;
+    request_chunk[3] = next_chunk;
+    request_full[3] = 1'b1;
+    request_valid[4] = reserve_valid;
+    request_kind[4] = 2'd1;
+    request_chunk[4] = reserve_chunk;
+    request_full[4] = 1'b0;
+    request_valid[5] = find_sort && later_work && side_valid_first;
+    request_kind[5] = side_kind_first;
+    request_chunk[5] = next_chunk;
+    request_full[5] = 1'b0;
+    request_valid[6] = find_sort && later_work && side_valid_second;
+    request_kind[6] = side_kind_second;
+    request_chunk[6] = next_chunk;
+    request_full[6] = 1'b0;
+    request_valid[7] = hint_valid && (|hint_chunks);
+    request_kind[7] = hint_kind;
+    request_chunk[7] = hint_chunk;
+    request_full[7] = 1'b1;
+  end
+
+  // pinned lines hold chunks that words in flight will still write
+  reg [LINES-1:0] line_pinned;
+  reg [LINES-1:0] line_touched;
+  reg [2*CHUNK-1:0] line_change[0:LINES-1];
+  integer l;
+  integer p;
+  always @(*) begin
+    for (l = 0; l < LINES; l = l + 1) begin
+      line_pinned[l] = 1'b0;
+      for (p = 0; p < PIN_WORDS; p = p + 1) begin
+        if (pin_valid[p] && chunk_of(address_of(
+                pin_slot[p*SLOT_BITS+:SLOT_BITS], pin_position[p*POSITION_BITS+:POSITION_BITS]
+            )) == line_chunk_reg[l])
+          line_pinned[l] = 1'b1;
+      end
+      line_change[l] = change_of(line_kind_reg[l], line_chunk_reg[l]);
+      line_touched[l] = line_used_reg[l] &&
+          (change_of(line_kind_reg[l], line_chunk_reg[l]) != {(2 * CHUNK) {1'b0}});
+    end
+  end
+
+  // Lines of the requests, all of them and those more urgent than the first missing one. A request may take
+  // the line of a less urgent one, so the search can never wait on lines it holds for later.
+  reg [LINES-1:0] line_wanted;
+  reg [LINES-1:0] line_needed;
+  reg [LINES-1:0] request_lines;
+  reg request_missing;
+  reg [1:0] missing_kind;
+  reg [CHUNK_INDEX_BITS-1:0] missing_chunk;
+  reg missing_full;
+  reg request_fill;
+  reg [LINES-1:0] fill_line;
+  integer q;
+  always @(*) begin
+    line_wanted = {LINES{1'b0}};
+    line_needed = {LINES{1'b0}};
+    request_missing = 1'b0;
+    missing_kind = 2'd0;
+    missing_chunk = {CHUNK_INDEX_BITS{1'b0}};
+    missing_full = 1'b0;
+    request_fill = 1'b0;
+    fill_line = {LINES{1'b0}};
+    for (q = 0; q < REQUESTS; q = q + 1) begin
+      request_lines = request_valid[q] ? lines_of(request_kind[q], request_chunk[q]) : {LINES{1'b0}};
+      line_wanted = line_wanted | request_lines;
+      if (!request_missing) line_needed = line_needed | request_lines;
+      if (request_valid[q] && request_lines == {LINES{1'b0}} && !request_missing) begin
+        request_missing = 1'b1;
+        missing_kind = request_kind[q];
+        missing_chunk = request_chunk[q];
+        missing_full = request_full[q];
+      end
+      if (request_full[q] && (|(request_lines & ~line_full_reg & ~line_fill_reg)) && !request_fill) begin
+        request_fill = 1'b1;
+        fill_line = request_lines & ~line_full_reg & ~line_fill_reg;
+      end
+    end
+  end
+
+  // A line leaves only when nothing in flight or in the search still needs it, and never in a clock in which
+  // it takes an update.
+  wire [LINES-1:0] line_free = ~line_used_reg;
+  wire [LINES-1:0] line_spare = line_used_reg & ~line_fill_reg & ~fill_line & ~line_pinned & ~line_touched;
+  wire [LINES-1:0] line_clean = line_spare & ~line_wanted & ~line_dirty_reg;
+  wire [LINES-1:0] line_victim = line_spare & ~line_needed & ~line_dirty_reg;
+  wire [LINES-1:0] line_stale = line_spare & ~line_needed & line_dirty_reg & line_full_reg;
+
+  function automatic [LINES-1:0] lowest;
+    input [LINES-1:0] value;
+    begin
+      lowest = value & (~value + 1'b1);
+    end
+  endfunction
+
+  function automatic [LINE_BITS-1:0] index_of;
+    input [LINES-1:0] one_hot;
+    integer i;
+    begin
+      index_of = {LINE_BITS{1'b0}};
+      for (i = 0; i < LINES; i = i + 1) if (one_hot[i]) index_of = index_of | i[LINE_BITS-1:0];
+    end
+  endfunction
+
+  // updates that find no line take an empty or clean line
+  wire [CHUNK_INDEX_BITS-1:0] update_chunk = write_valid ? write_chunk : set_chunk;
+  reg [MISSES-1:0] miss_valid;
+  reg [LINES*MISSES-1:0] miss_lines;
+  reg [LINES-1:0] miss_taken;
+  reg [LINES-1:0] miss_pick;
   integer m;
-  integer h;
+  always @(*) begin
+    miss_taken = {LINES{1'b0}};
+    miss_lines = {(LINES * MISSES) {1'b0}};
+    for (m = 0; m < MISSES; m = m + 1) begin
+      miss_valid[m] = (change_of(m[1:0], update_chunk) != {(2 * CHUNK) {1'b0}}) &&
+          !(|lines_of(m[1:0], update_chunk));
+      miss_pick = lowest(line_free & ~miss_taken);
+      if (miss_pick == {LINES{1'b0}}) miss_pick = lowest(line_clean & ~miss_taken);
+      if (!miss_valid[m]) miss_pick = {LINES{1'b0}};
+      miss_lines[m*LINES+:LINES] = miss_pick;
+      miss_taken = miss_taken | miss_pick;
+    end
+  end
+
+  // a set to a chunk other than the written one needs a line of its own
+  wire set_apart = set_valid && write_valid && set_chunk != write_chunk;
+  wire set_miss = set_apart && !(|lines_of(2'd1, set_chunk));
+  wire [LINES-1:0] set_line_pick = lowest((line_free | line_clean) & ~miss_taken);
+  wire [LINES-1:0] set_line = set_miss ? set_line_pick : {LINES{1'b0}};
+
+  // an update that found no line to take it, which the checker flags
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg update_lost;
+  integer lost_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  always @(*) begin
+    update_lost = set_miss && (set_line_pick == {LINES{1'b0}});
+    for (lost_index = 0; lost_index < MISSES; lost_index = lost_index + 1) begin
+      if (miss_valid[lost_index] && miss_lines[lost_index*LINES+:LINES] == {LINES{1'b0}}) update_lost = 1'b1;
+    end
+  end
+
+  wire missing_stored = stored_reg[missing_kind*CHUNKS+{{(32 - CHUNK_INDEX_BITS) {1'b0}}, missing_chunk}];
+
+  // a line an update takes in this clock is not allocated twice
+  reg missing_collides;
+  integer collide_index;
+  always @(*) begin
+    missing_collides = set_miss && missing_kind == 2'd1 && missing_chunk == set_chunk;
+    for (collide_index = 0; collide_index < MISSES; collide_index = collide_index + 1)
+      if (miss_valid[collide_index] && missing_kind == collide_index[1:0] && missing_chunk == update_chunk) missing_collides = 1'b1;
+  end
+  wire [LINES-1:0] taken = miss_taken | set_line;
+  wire [LINES-1:0] allocate_free = lowest(line_free & ~taken) | ((line_free & ~taken) == {LINES{1'b0}} ?
+      lowest(line_victim & ~taken) : {LINES{1'b0}});
+  wire [LINES-1:0] allocate_stale = lowest(line_stale & ~taken);
+  wire [LINES-1:0] allocate_line = (!request_missing || missing_collides) ? {LINES{1'b0}} :
+      ((allocate_free != {LINES{1'b0}}) ? allocate_free : allocate_stale);
+  wire evict = (allocate_free == {LINES{1'b0}}) && (allocate_line != {LINES{1'b0}});
+
+  // port use: one fill read and one write back per clock
+  wire [LINES-1:0] part_lines = line_used_reg & ~line_full_reg & ~line_fill_reg & line_dirty_reg & ~taken;
+  // a line the search needs whole is read in the clock it is allocated
+  wire allocate_read = !request_fill && missing_full && missing_stored && (allocate_line != {LINES{1'b0}});
+  wire [LINES-1:0] read_line = request_fill ? fill_line : (allocate_read ? {LINES{1'b0}} : lowest(part_lines));
+  wire read_issue = (read_line != {LINES{1'b0}}) || allocate_read;
+  wire [LINES-1:0] tidy_line = lowest(line_used_reg & line_full_reg & line_dirty_reg & ~line_pinned &
+                                      ~line_touched & ~allocate_line);
+  wire [LINES-1:0] write_line = evict ? allocate_line : tidy_line;
+  wire write_issue = (write_line != {LINES{1'b0}});
+  wire [LINE_BITS-1:0] read_index = index_of(read_line);
+  wire [LINE_BITS-1:0] write_index = index_of(write_line);
+  wire [RAM_ADDRESS_BITS-1:0] read_address = allocate_read ? ram_address(missing_kind, missing_chunk) :
+      ram_address(line_kind_reg[read_index], line_chunk_reg[read_index]);
+  wire [RAM_ADDRESS_BITS-1:0] write_address_ram = ram_address(
+      line_kind_reg[write_index], line_chunk_reg[write_index]
+  );
+  wire [CHUNK-1:0] write_data = line_word_reg[write_index];
+
+  icu_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(CHUNK)
+  ) u_summary_ram (
+      .clk(clk),
+      .re(read_issue),
+      .raddr(read_address),
+      .rdata(ram_read_data),
+      .we(write_issue),
+      .waddr(write_address_ram),
+      .wdata(write_data)
+  );
+
+  // line update
+  reg [CHUNK-1:0] line_next[0:LINES-1];
+  reg [CHUNK-1:0] clear_next[0:LINES-1];
+  reg [LINES-1:0] full_next;
+  reg [LINES-1:0] used_next;
+  reg [1:0] kind_next[0:LINES-1];
+  reg [CHUNK_INDEX_BITS-1:0] chunk_next[0:LINES-1];
+  reg [2*CHUNK-1:0] change;
+  reg [CHUNK-1:0] base;
+  reg [CHUNK-1:0] clear_bits;
+  reg used;
+  reg full;
+  reg [1:0] kind;
+  reg [CHUNK_INDEX_BITS-1:0] chunk;
+  integer n;
+  integer miss_index;
+  always @(*) begin
+    for (n = 0; n < LINES; n = n + 1) begin
+      used = line_used_reg[n];
+      full = line_full_reg[n] || line_fill_reg[n];
+      kind = line_kind_reg[n];
+      chunk = line_chunk_reg[n];
+      base = line_fill_reg[n] ? ((ram_read_data & ~line_clear_reg[n]) | line_word_reg[n]) : line_word_reg[n];
+      clear_bits = line_clear_reg[n];
+      change = line_change[n];
+      for (miss_index = 0; miss_index < MISSES; miss_index = miss_index + 1) begin
+        if (miss_lines[miss_index*LINES+n]) begin
+          used = 1'b1;
+          kind = miss_index[1:0];
+          chunk = update_chunk;
+          full = !stored_reg[miss_index*CHUNKS+{{(32-CHUNK_INDEX_BITS){1'b0}}, update_chunk}];
+          base = {CHUNK{1'b0}};
+          clear_bits = {CHUNK{1'b0}};
+          change = change_of(miss_index[1:0], update_chunk);
+        end
+      end
+      if (set_line[n]) begin
+        used = 1'b1;
+        kind = 2'd1;
+        chunk = set_chunk;
+        full = !stored_reg[CHUNKS+{{(32-CHUNK_INDEX_BITS){1'b0}}, set_chunk}];
+        base = {CHUNK{1'b0}};
+        clear_bits = {CHUNK{1'b0}};
+        change = {{CHUNK{1'b0}}, set_bits};
+      end
+      if (allocate_line[n]) begin
+        used = 1'b1;
+        kind = missing_kind;
+        chunk = missing_chunk;
+        full = !missing_stored;
+        base = {CHUNK{1'b0}};
+        clear_bits = {CHUNK{1'b0}};
+        change = {(2 * CHUNK) {1'b0}};
+      end
+      used_next[n] = used;
+      full_next[n] = full;
+      kind_next[n] = kind;
+      chunk_next[n] = chunk;
+      line_next[n] = (base & ~change[2*CHUNK-1:CHUNK]) | change[CHUNK-1:0];
+      clear_next[n] = full ? clear_bits : ((clear_bits & ~change[CHUNK-1:0]) | change[2*CHUNK-1:CHUNK]);
+    end
+  end
+
+  integer i;
+  integer g;
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      map_reg <= {(KINDS * WORDS) {1'b0}};
-      summary_reg <= {(SUMMARIES * CHUNKS) {1'b0}};
+      line_used_reg  <= {LINES{1'b0}};
+      line_full_reg  <= {LINES{1'b0}};
+      line_fill_reg  <= {LINES{1'b0}};
+      line_dirty_reg <= {LINES{1'b0}};
     end else begin
-      for (h = 0; h < CHUNKS; h = h + 1) begin
-        for (k = 0; k < KINDS; k = k + 1) begin
-          if (write_valid && write_chunk == h[CHUNK_INDEX_BITS-1:0]) begin
-            map_reg[(k*CHUNKS+h)*CHUNK+:CHUNK] <= write_chunk_next[k];
-            for (m = 0; m < MASKS; m = m + 1) begin
-              summary_reg[(k*MASKS+m)*CHUNKS+h] <= |(write_chunk_next[k] & cfg_masks[m*CHUNK+:CHUNK]);
+      for (i = 0; i < LINES; i = i + 1) begin
+        line_used_reg[i] <= used_next[i];
+        line_full_reg[i] <= full_next[i];
+        line_fill_reg[i] <= read_line[i] || (allocate_read && allocate_line[i]);
+        if (allocate_line[i] || miss_taken[i] || set_line[i]) line_dirty_reg[i] <= miss_taken[i] || set_line[i];
+        else if (line_touched[i]) line_dirty_reg[i] <= 1'b1;
+        else if (write_line[i]) line_dirty_reg[i] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (g = 0; g < LINES; g = g + 1) begin
+      line_kind_reg[g]  <= kind_next[g];
+      line_chunk_reg[g] <= chunk_next[g];
+      line_word_reg[g]  <= line_next[g];
+      line_clear_reg[g] <= clear_next[g];
+    end
+  end
+
+  // second level: exact from every full line, and sets ORed in for words still in RAM
+  integer c;
+  integer j;
+  integer h;
+  integer mask_index;
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      summary_reg <= {(SUMMARIES * CHUNKS) {1'b0}};
+      stored_reg  <= {(RAM_KINDS * CHUNKS) {1'b0}};
+    end else begin
+      for (h = 0; h < LINES; h = h + 1) begin
+        for (j = 0; j < RAM_KINDS; j = j + 1) begin
+          for (c = 0; c < CHUNKS; c = c + 1) begin
+            if (used_next[h] && kind_next[h] == j[1:0] && chunk_next[h] == c[CHUNK_INDEX_BITS-1:0]) begin
+              for (mask_index = 0; mask_index < MASKS; mask_index = mask_index + 1) begin
+                if (full_next[h])
+                  summary_reg[(j*MASKS+mask_index)*CHUNKS+c] <= |(line_next[h] & cfg_masks[mask_index*CHUNK+:CHUNK]);
+                else if (|(line_next[h] & cfg_masks[mask_index*CHUNK+:CHUNK]))
+                  summary_reg[(j*MASKS+mask_index)*CHUNKS+c] <= 1'b1;
+              end
             end
-          end
-        end
-        if (set_valid && set_chunk == h[CHUNK_INDEX_BITS-1:0]) begin
-          map_reg[(CHUNKS+h)*CHUNK+:CHUNK] <= set_chunk_next;
-          for (m = 0; m < MASKS; m = m + 1) begin
-            summary_reg[(MASKS+m)*CHUNKS+h] <= |(set_chunk_next & cfg_masks[m*CHUNK+:CHUNK]);
+            if (write_line[h] && line_kind_reg[h] == j[1:0] && line_chunk_reg[h] == c[CHUNK_INDEX_BITS-1:0])
+              stored_reg[j*CHUNKS+c] <= 1'b1;
           end
         end
       end
     end
   end
+
+  // written flags of the state table
+  generate
+    if (FLAGS) begin : g_flags
+      wire [ADDRESS_BITS-1:0] lookup_address = address_of(lookup_slot, lookup_position);
+      always @(posedge clk) begin
+        if (!rst_n || clear) written_reg <= {FLAG_WORDS{1'b0}};
+        else if (write_valid && write_bits[2]) written_reg[write_address] <= 1'b1;
+      end
+      assign lookup_written = written_reg[lookup_address];
+    end else begin : g_no_flags
+      always @(posedge clk) written_reg <= {FLAG_WORDS{1'b0}};
+      assign lookup_written = 1'b0;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_flags = |{written_reg, lookup_slot, lookup_position};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
 endmodule

@@ -22,8 +22,9 @@ from icu_sim import BUILD, BUILD_PARAMS, CHECKERS, RTL, run  # noqa: E402
 ENCODER_REFILL = enc_lane.refill_clocks
 DECODER_REFILL = dec_lane.REFILL_LIMIT
 
-# Clocks allowed per change of chunk. The lanes' summary maps are flip-flops, so a change of chunk costs none.
-ENCODER_CHUNK_CLOCKS = 0
+# Clocks allowed per change of chunk: the encoder's wait for a first-level word it does not hold (specification,
+# section Encoder lane summaries), and none for the decoder, whose summary maps are flip-flops.
+ENCODER_CHUNK_CLOCKS = 3
 DECODER_CHUNK_CLOCKS = 0
 
 NARROW = (16, 32, 48, 64)

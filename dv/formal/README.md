@@ -85,6 +85,7 @@ A table word is well formed when its entries and group states keep these rules f
 | Task | Unit and parameters | Engine | Mode and depth | Statement |
 |---|---|---|---|---|
 | `icu_enc_lane.sby rules` | `icu_enc_decode` and `icu_enc_visit` fed any well-formed table and group words, any phase and level count | smtbmc bitwuzla | k-induction, depth 2 | every element visit of a well-formed word gives a well-formed word, states move forward, no significance bit is cleared, and a child word is activated only by a split |
+| `icu_enc_lane.sby summary` | `icu_enc_search` with two kinds, two chunks, two entry groups and three lines, every input free | smtbmc bitwuzla | k-induction, depth 4 | for one free first-level word, the word the search reads (its line, the sets and clears a line holds over the RAM word, the RAM word, or zero before its first write in the segment) equals the last word written there, no two lines hold one word, a clean line holds what the RAM holds, and no word is read in the clock it is written |
 | `icu_enc_lane.sby table` | whole lane, LANES 4, MAX_COLUMNS 64, SAMPLE_BITS 12 | smtbmc yices | BMC from reset, depth 16 | every word the lane reads is well formed |
 | `icu_enc_lane.sby reach` | as `table` | smtbmc yices | cover, depth 16 | a group word write-back is reached |
 | `icu_dec_lane.sby rules` | `icu_dec_decide` of a lane with LANES 4, MAX_COLUMNS 64, every input free | smtbmc bitwuzla | k-induction, depth 4 | a visit whose loaded word is well formed keeps it well formed at every clock, refinement changes no state, and a split comes only from an L decision of a `TYPE_B` set |
@@ -93,6 +94,8 @@ A table word is well formed when its entries and group states keep these rules f
 
 The `rules` proofs are unbounded and hold for any content of the state and group RAMs, so they cover every visit of every segment.
 They give the table invariants as long as every read returns the last word written to its address, which is checked only by the bounded `table` runs and by the bound checkers in simulation.
+The `summary` proof assumes what the RAM macro guarantees (a read returns the word at its address in the clock before, unless that word is written in the same clock) and what the lane guarantees through its pinned chunks (every update finds a line).
+`dv/checkers/icu_enc_search_chk.sv` checks the second in every simulation that contains the lane, together with the same word equality for every first-level word and the search's answer against a reference map in flip-flops.
 Neither bounded run reaches a re-read of a written word, and the rule across words (a child word leaves `IDLE` only after its parent's split) is checked in simulation by the bound checkers and against the reference model.
 
 ## Writing harnesses

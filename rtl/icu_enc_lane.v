@@ -290,19 +290,18 @@ module icu_enc_lane #(
   wire [RECORDS*SLOT_BITS-1:0] held_slot;
   wire [RECORDS*POSITION_BITS-1:0] held_position;
   wire [RECORDS*POSITION_BITS-1:0] held_child;
-  reg [PIN_WORDS-1:0] group_pin_valid;
-  reg [PIN_WORDS-1:0] state_pin_valid;
-  reg [PIN_WORDS*SLOT_BITS-1:0] pin_slot;
-  reg [PIN_WORDS*POSITION_BITS-1:0] group_pin_position;
-  reg [PIN_WORDS*POSITION_BITS-1:0] state_pin_position;
+  wire [PIN_WORDS-1:0] group_pin_valid;
+  wire [PIN_WORDS-1:0] state_pin_valid;
+  wire [PIN_WORDS*SLOT_BITS-1:0] pin_slot;
+  wire [PIN_WORDS*POSITION_BITS-1:0] group_pin_position;
+  wire [PIN_WORDS*POSITION_BITS-1:0] state_pin_position;
   wire unused_group_reserve_ready;
   wire clear_maps = clear_maps_reg || flush || stop;
   wire state_reserve = sort_reg && (phase_reg == PH_GROUP) && (levels_reg >= 3'd2);
 
   // the search each map serves next, so that its first word is read ahead
   wire last_level = (phase_reg == (levels_reg >= 3'd2 ? levels_reg : PH_LEVEL1));
-  wire [SLOT_BITS-1:0] hint_next_slot = (slot_reg == SUBS[SLOT_BITS-1:0] - 1'b1) ? {SLOT_BITS{1'b0}} :
-      slot_reg + 1'b1;
+  wire [SLOT_BITS-1:0] hint_next_slot = (slot_reg == SUBS[SLOT_BITS-1:0] - 1'b1) ? {SLOT_BITS{1'b0}} : slot_reg + 1'b1;
   reg [1:0] group_hint_kind;
   reg [SLOT_BITS-1:0] group_hint_slot;
   reg [1:0] state_hint_kind;
@@ -326,34 +325,35 @@ module icu_enc_lane #(
     end
   end
 
-  integer pin;
-  always @(*) begin
-    for (pin = 0; pin < RECORDS; pin = pin + 1) begin
-      group_pin_valid[pin] = held_sort[pin] && (held_phase[3*pin+:3] <= PH_GROUP);
-      state_pin_valid[pin] = held_sort[pin] && (held_phase[3*pin+:3] != PH_ROOT);
-      pin_slot[pin*SLOT_BITS+:SLOT_BITS] = held_slot[pin*SLOT_BITS+:SLOT_BITS];
-      group_pin_position[pin*POSITION_BITS+:POSITION_BITS] = held_position[pin*POSITION_BITS+:POSITION_BITS];
-      state_pin_position[pin*POSITION_BITS+:POSITION_BITS] = (held_phase[3*pin+:3] == PH_GROUP) ?
+  genvar pin;
+  generate
+    for (pin = 0; pin < RECORDS; pin = pin + 1) begin : g_pin
+      assign group_pin_valid[pin] = held_sort[pin] && (held_phase[3*pin+:3] <= PH_GROUP);
+      assign state_pin_valid[pin] = held_sort[pin] && (held_phase[3*pin+:3] != PH_ROOT);
+      assign pin_slot[pin*SLOT_BITS+:SLOT_BITS] = held_slot[pin*SLOT_BITS+:SLOT_BITS];
+      assign group_pin_position[pin*POSITION_BITS+:POSITION_BITS] = held_position[pin*POSITION_BITS+:POSITION_BITS];
+      assign state_pin_position[pin*POSITION_BITS+:POSITION_BITS] = (held_phase[3*pin+:3] == PH_GROUP) ?
           held_child[pin*POSITION_BITS+:POSITION_BITS] : held_position[pin*POSITION_BITS+:POSITION_BITS];
     end
-    group_pin_valid[RECORDS] = s1_valid_reg && s1_sort_reg && (s1_phase_reg <= PH_GROUP);
-    state_pin_valid[RECORDS] = s1_valid_reg && s1_sort_reg && (s1_phase_reg != PH_ROOT);
-    pin_slot[RECORDS*SLOT_BITS+:SLOT_BITS] = s1_slot_reg;
-    group_pin_position[RECORDS*POSITION_BITS+:POSITION_BITS] = s1_position_reg;
-    state_pin_position[RECORDS*POSITION_BITS+:POSITION_BITS] = (s1_phase_reg == PH_GROUP) ? s1_child_reg :
-        s1_position_reg;
-    group_pin_valid[RECORDS+1] = s2_valid_reg && s2_sort_reg && (s2_phase_reg <= PH_GROUP);
-    state_pin_valid[RECORDS+1] = s2_valid_reg && s2_sort_reg && (s2_phase_reg != PH_ROOT);
-    pin_slot[(RECORDS+1)*SLOT_BITS+:SLOT_BITS] = s2_slot_reg;
-    group_pin_position[(RECORDS+1)*POSITION_BITS+:POSITION_BITS] = s2_position_reg;
-    state_pin_position[(RECORDS+1)*POSITION_BITS+:POSITION_BITS] = (s2_phase_reg == PH_GROUP) ? s2_child_reg :
-        s2_position_reg;
-    group_pin_valid[RECORDS+2] = wb_group_write_reg;
-    state_pin_valid[RECORDS+2] = wb_state_write_reg;
-    pin_slot[(RECORDS+2)*SLOT_BITS+:SLOT_BITS] = wb_slot_reg;
-    group_pin_position[(RECORDS+2)*POSITION_BITS+:POSITION_BITS] = wb_position_reg;
-    state_pin_position[(RECORDS+2)*POSITION_BITS+:POSITION_BITS] = wb_position_reg;
-  end
+  endgenerate
+
+  assign group_pin_valid[RECORDS] = s1_valid_reg && s1_sort_reg && (s1_phase_reg <= PH_GROUP);
+  assign state_pin_valid[RECORDS] = s1_valid_reg && s1_sort_reg && (s1_phase_reg != PH_ROOT);
+  assign pin_slot[RECORDS*SLOT_BITS+:SLOT_BITS] = s1_slot_reg;
+  assign group_pin_position[RECORDS*POSITION_BITS+:POSITION_BITS] = s1_position_reg;
+  assign state_pin_position[RECORDS*POSITION_BITS+:POSITION_BITS] = (s1_phase_reg == PH_GROUP) ?
+      s1_child_reg : s1_position_reg;
+  assign group_pin_valid[RECORDS+1] = s2_valid_reg && s2_sort_reg && (s2_phase_reg <= PH_GROUP);
+  assign state_pin_valid[RECORDS+1] = s2_valid_reg && s2_sort_reg && (s2_phase_reg != PH_ROOT);
+  assign pin_slot[(RECORDS+1)*SLOT_BITS+:SLOT_BITS] = s2_slot_reg;
+  assign group_pin_position[(RECORDS+1)*POSITION_BITS+:POSITION_BITS] = s2_position_reg;
+  assign state_pin_position[(RECORDS+1)*POSITION_BITS+:POSITION_BITS] = (s2_phase_reg == PH_GROUP) ?
+      s2_child_reg : s2_position_reg;
+  assign group_pin_valid[RECORDS+2] = wb_group_write_reg;
+  assign state_pin_valid[RECORDS+2] = wb_state_write_reg;
+  assign pin_slot[(RECORDS+2)*SLOT_BITS+:SLOT_BITS] = wb_slot_reg;
+  assign group_pin_position[(RECORDS+2)*POSITION_BITS+:POSITION_BITS] = wb_position_reg;
+  assign state_pin_position[(RECORDS+2)*POSITION_BITS+:POSITION_BITS] = wb_position_reg;
 
   icu_enc_search #(
       .SLOTS(SUBS),
@@ -476,8 +476,7 @@ module icu_enc_lane #(
     s1_part_reg <= part_reg;
     s1_phase_reg <= phase_reg;
     s1_position_reg <= candidate;
-    s1_child_reg <= group_phase ? candidate_group_child :
-        (candidate_block_base | (candidate_u << 2));
+    s1_child_reg <= group_phase ? candidate_group_child : (candidate_block_base | (candidate_u << 2));
     s1_grandchildren_reg <= candidate_grandchildren;
     s1_group_address_reg <= table_address(slot_reg, group_phase ? candidate : candidate_group);
     s1_state_address_reg <= table_address(slot_reg, candidate);
@@ -568,8 +567,7 @@ module icu_enc_lane #(
   reg wb_root_reg;
   wire root_match = root_retire && (head_position == s2_position_reg) && (head_slot == s2_slot_reg);
   wire wb_root_match = wb_root_reg && (wb_position_reg == s2_position_reg) && (wb_slot_reg == s2_slot_reg);
-  wire [15:0] root_forward = (root_match ? visit_data[15:0] : 16'd0) |
-      (wb_root_match ? wb_data_reg[15:0] : 16'd0);
+  wire [15:0] root_forward = (root_match ? visit_data[15:0] : 16'd0) | (wb_root_match ? wb_data_reg[15:0] : 16'd0);
   wire [GROUP_WORD_BITS-1:0] s2_merged = (s2_phase_reg == PH_GROUP) ?
       {s2_data[GROUP_WORD_BITS-1:16], s2_data[15:0] | root_forward} : s2_data;
 
@@ -593,9 +591,7 @@ module icu_enc_lane #(
     if (!s2_sort_reg) s2_pending = 4'd0;
   end
 
-  wire [COEF_ADDR_BITS-1:0] s2_position_wide = {
-    {(COEF_ADDR_BITS - POSITION_BITS) {1'b0}}, s2_position_reg
-  };
+  wire [COEF_ADDR_BITS-1:0] s2_position_wide = {{(COEF_ADDR_BITS - POSITION_BITS) {1'b0}}, s2_position_reg};
   wire [COEF_ADDR_BITS-1:0] s2_group_offset = s2_position_wide << ({1'b0, quad_shift_reg} + 4'd2);
   wire [COEF_ADDR_BITS-1:0] s2_level_offset = s2_position_wide << 2;
   wire [COEF_ADDR_BITS-1:0] s2_base = s2_coef_base + ((s2_phase_reg <= PH_GROUP) ? s2_group_offset : s2_level_offset);

@@ -11,86 +11,86 @@ module icu_enc_records #(
     parameter QUEUE_COUNT_BITS = $clog2(QUEUE_DEPTH + 1),
     parameter DELAY = 4
 ) (
-    input  wire                        clk,
-    input  wire                        clear,
-    input  wire                        issue_enable,
-    input  wire [                 2:0] quad_shift,
-    input  wire                        push,
-    input  wire                        push_sort,
-    input  wire [                 2:0] push_phase,
-    input  wire [   POSITION_BITS-1:0] push_position,
-    input  wire [   POSITION_BITS-1:0] push_child,
-    input  wire                        push_grandchildren,
-    input  wire [ GROUP_WORD_BITS-1:0] push_data,
-    input  wire [                 3:0] push_elements,
-    input  wire [                 3:0] push_exists,
-    input  wire [  COEF_ADDR_BITS-1:0] push_base,
-    input  wire [                11:0] push_bands,
-    input  wire [                 3:0] push_pending,
-    input  wire                        push_marker,
-    input  wire [       SLOT_BITS-1:0] push_slot,
-    input  wire [ `ICU_PLANE_BITS-1:0] push_plane,
-    input  wire                        push_part,
-    input  wire                        scan_issue,
-    input  wire [  COEF_ADDR_BITS-1:0] scan_address,
-    input  wire                        scan_last,
-    input  wire [                 1:0] scan_element,
-    input  wire [ GROUP_WORD_BITS-1:0] visit_data,
-    input  wire                        patch_valid,
-    input  wire [       SLOT_BITS-1:0] patch_slot,
-    input  wire [   POSITION_BITS-1:0] patch_position,
-    input  wire [                15:0] patch_sig,
-    input  wire [                23:0] visit_tests,
-    input  wire                        dec_load,
-    output wire                        cr_en,
-    output wire [  COEF_ADDR_BITS-1:0] cr_addr,
-    output wire                        arrive,
-    output wire                        arrive_scan,
-    output wire                        arrive_run,
-    output wire                        arrive_last,
-    output wire                        arrive_read,
-    output wire [                 1:0] arrive_element,
-    output wire                        head_sort,
-    output wire [                 2:0] head_phase,
-    output wire [   POSITION_BITS-1:0] head_position,
-    output wire [   POSITION_BITS-1:0] head_child,
-    output wire [ GROUP_WORD_BITS-1:0] head_data,
-    output wire [                 3:0] head_exists,
-    output wire [                11:0] head_bands,
-    output wire [                23:0] head_tests,
-    output wire                        head_grandchildren,
-    output wire                        head_marker,
-    output wire                        head_part,
-    output wire [       SLOT_BITS-1:0] head_slot,
-    output wire [ `ICU_PLANE_BITS-1:0] head_plane,
-    output wire [       RECORD_BITS:0] record_count,
-    output wire [QUEUE_COUNT_BITS-1:0] credit_count,
-    output wire                        delay_busy,
-    input  wire [                 2:0] phase,
-    input  wire                        sort,
-    input  wire                        part,
-    input  wire [       SLOT_BITS-1:0] slot,
-    input  wire [   POSITION_BITS-1:0] candidate,
-    input  wire                        s1_valid,
-    input  wire                        s1_sort,
-    input  wire [                 2:0] s1_phase,
-    input  wire [   POSITION_BITS-1:0] s1_child,
-    input  wire                        s1_part,
-    input  wire [       SLOT_BITS-1:0] s1_slot,
-    input  wire                        s2_valid,
-    input  wire                        s2_sort,
-    input  wire [                 2:0] s2_phase,
-    input  wire [   POSITION_BITS-1:0] s2_child,
-    input  wire                        s2_part,
-    input  wire [       SLOT_BITS-1:0] s2_slot,
-    output reg                         search_blocked,
-    output reg                         search_waits,
-    output reg  [                 7:0] old_writes,
-    output reg  [         RECORDS-1:0] held_sort,
-    output reg  [       3*RECORDS-1:0] held_phase,
-    output reg  [RECORDS*SLOT_BITS-1:0] held_slot,
-    output reg  [RECORDS*POSITION_BITS-1:0] held_position,
-    output reg  [RECORDS*POSITION_BITS-1:0] held_child
+    input  wire                             clk,
+    input  wire                             clear,
+    input  wire                             issue_enable,
+    input  wire [                      2:0] quad_shift,
+    input  wire                             push,
+    input  wire                             push_sort,
+    input  wire [                      2:0] push_phase,
+    input  wire [        POSITION_BITS-1:0] push_position,
+    input  wire [        POSITION_BITS-1:0] push_child,
+    input  wire                             push_grandchildren,
+    input  wire [      GROUP_WORD_BITS-1:0] push_data,
+    input  wire [                      3:0] push_elements,
+    input  wire [                      3:0] push_exists,
+    input  wire [       COEF_ADDR_BITS-1:0] push_base,
+    input  wire [                     11:0] push_bands,
+    input  wire [                      3:0] push_pending,
+    input  wire                             push_marker,
+    input  wire [            SLOT_BITS-1:0] push_slot,
+    input  wire [      `ICU_PLANE_BITS-1:0] push_plane,
+    input  wire                             push_part,
+    input  wire                             scan_issue,
+    input  wire [       COEF_ADDR_BITS-1:0] scan_address,
+    input  wire                             scan_last,
+    input  wire [                      1:0] scan_element,
+    input  wire [      GROUP_WORD_BITS-1:0] visit_data,
+    input  wire                             patch_valid,
+    input  wire [            SLOT_BITS-1:0] patch_slot,
+    input  wire [        POSITION_BITS-1:0] patch_position,
+    input  wire [                     15:0] patch_sig,
+    input  wire [                     23:0] visit_tests,
+    input  wire                             dec_load,
+    output wire                             cr_en,
+    output wire [       COEF_ADDR_BITS-1:0] cr_addr,
+    output wire                             arrive,
+    output wire                             arrive_scan,
+    output wire                             arrive_run,
+    output wire                             arrive_last,
+    output wire                             arrive_read,
+    output wire [                      1:0] arrive_element,
+    output wire                             head_sort,
+    output wire [                      2:0] head_phase,
+    output wire [        POSITION_BITS-1:0] head_position,
+    output wire [        POSITION_BITS-1:0] head_child,
+    output wire [      GROUP_WORD_BITS-1:0] head_data,
+    output wire [                      3:0] head_exists,
+    output wire [                     11:0] head_bands,
+    output wire [                     23:0] head_tests,
+    output wire                             head_grandchildren,
+    output wire                             head_marker,
+    output wire                             head_part,
+    output wire [            SLOT_BITS-1:0] head_slot,
+    output wire [      `ICU_PLANE_BITS-1:0] head_plane,
+    output wire [            RECORD_BITS:0] record_count,
+    output wire [     QUEUE_COUNT_BITS-1:0] credit_count,
+    output wire                             delay_busy,
+    input  wire [                      2:0] phase,
+    input  wire                             sort,
+    input  wire                             part,
+    input  wire [            SLOT_BITS-1:0] slot,
+    input  wire [        POSITION_BITS-1:0] candidate,
+    input  wire                             s1_valid,
+    input  wire                             s1_sort,
+    input  wire [                      2:0] s1_phase,
+    input  wire [        POSITION_BITS-1:0] s1_child,
+    input  wire                             s1_part,
+    input  wire [            SLOT_BITS-1:0] s1_slot,
+    input  wire                             s2_valid,
+    input  wire                             s2_sort,
+    input  wire [                      2:0] s2_phase,
+    input  wire [        POSITION_BITS-1:0] s2_child,
+    input  wire                             s2_part,
+    input  wire [            SLOT_BITS-1:0] s2_slot,
+    output reg                              search_blocked,
+    output reg                              search_waits,
+    output reg  [                      7:0] old_writes,
+    output wire [              RECORDS-1:0] held_sort,
+    output wire [            3*RECORDS-1:0] held_phase,
+    output wire [    RECORDS*SLOT_BITS-1:0] held_slot,
+    output wire [RECORDS*POSITION_BITS-1:0] held_position,
+    output wire [RECORDS*POSITION_BITS-1:0] held_child
 );
 
   localparam [2:0] PH_ROOT = 3'd0;
@@ -189,8 +189,7 @@ module icu_enc_records #(
   always @(*) begin
     old_writes = 8'd0;
     for (w = 0; w < FLIGHT; w = w + 1) begin
-      if (flight_valid[w] && flight_sort[w] && flight_part[w] != part &&
-          flight_slot[SLOT_BITS*w+:SLOT_BITS] == slot)
+      if (flight_valid[w] && flight_sort[w] && flight_part[w] != part && flight_slot[SLOT_BITS*w+:SLOT_BITS] == slot)
         old_writes[flight_phase[3*w+:3]] = 1'b1;
     end
   end
@@ -225,8 +224,7 @@ module icu_enc_records #(
   wire [3:0] issue_pending = rec_elements_reg[rec_issue_ptr_reg] & ~issued_reg;
   wire [2:0] issue_phase = rec_phase_reg[rec_issue_ptr_reg];
   wire issue_dummy = (issue_pending == 4'd0);
-  wire [1:0] issue_element = issue_pending[0] ? 2'd0 :
-      (issue_pending[1] ? 2'd1 : (issue_pending[2] ? 2'd2 : 2'd3));
+  wire [1:0] issue_element = issue_pending[0] ? 2'd0 : (issue_pending[1] ? 2'd1 : (issue_pending[2] ? 2'd2 : 2'd3));
   wire [3:0] issue_rest = issue_pending & ~(4'd1 << issue_element);
   wire issue_last = (issue_rest == 4'd0);
   wire issue_marker = rec_marker_reg[rec_issue_ptr_reg];
@@ -263,9 +261,7 @@ module icu_enc_records #(
     delay_scan_reg <= {delay_scan_reg[DELAY-2:0], scan_issue};
     delay_last_reg <= {delay_last_reg[DELAY-2:0], scan_issue ? scan_last : issue_last};
     delay_read_reg <= {delay_read_reg[DELAY-2:0], scan_issue || !issue_dummy};
-    delay_element_reg <= {
-      delay_element_reg[2*DELAY-3:0], scan_issue ? scan_element : issue_element
-    };
+    delay_element_reg <= {delay_element_reg[2*DELAY-3:0], scan_issue ? scan_element : issue_element};
   end
 
   assign cr_en   = cr_en_reg;
@@ -357,8 +353,7 @@ module icu_enc_records #(
     if (arrive_run) begin
       rec_data_reg[head]  <= visit_data;
       rec_tests_reg[head] <= visit_tests;
-      if (head_phase >= PH_LEVEL1)
-        rec_pending_reg[head] <= rec_pending_reg[head] & ~(4'd1 << arrive_element);
+      if (head_phase >= PH_LEVEL1) rec_pending_reg[head] <= rec_pending_reg[head] & ~(4'd1 << arrive_element);
     end
     if (push) begin
       rec_sort_reg[rec_write_ptr_reg] <= push_sort;
@@ -381,18 +376,18 @@ module icu_enc_records #(
   end
 
   // sorting records still to write back, for the search maps
-  reg [RECORD_BITS-1:0] held_age;
-  integer a;
-  always @(*) begin
-    for (a = 0; a < RECORDS; a = a + 1) begin
-      held_age = a[RECORD_BITS-1:0] - rec_retire_ptr_reg;
-      held_sort[a] = ({1'b0, held_age} < rec_count_reg) && rec_sort_reg[a];
-      held_phase[3*a+:3] = rec_phase_reg[a];
-      held_slot[a*SLOT_BITS+:SLOT_BITS] = rec_slot_reg[a];
-      held_position[a*POSITION_BITS+:POSITION_BITS] = rec_position_reg[a];
-      held_child[a*POSITION_BITS+:POSITION_BITS] = rec_child_reg[a];
+  genvar held;
+  generate
+    for (held = 0; held < RECORDS; held = held + 1) begin : g_held
+      localparam [RECORD_BITS-1:0] INDEX = held;
+      wire [RECORD_BITS-1:0] age = INDEX - rec_retire_ptr_reg;
+      assign held_sort[held] = ({1'b0, age} < rec_count_reg) && rec_sort_reg[held];
+      assign held_phase[3*held+:3] = rec_phase_reg[held];
+      assign held_slot[held*SLOT_BITS+:SLOT_BITS] = rec_slot_reg[held];
+      assign held_position[held*POSITION_BITS+:POSITION_BITS] = rec_position_reg[held];
+      assign held_child[held*POSITION_BITS+:POSITION_BITS] = rec_child_reg[held];
     end
-  end
+  endgenerate
 
   assign record_count = rec_count_reg;
   assign credit_count = credit_count_reg;

@@ -138,20 +138,23 @@ module icu_enc_search #(
 
   // flat copies of the line fields, because the formal tools do not connect unpacked array ports
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [2*LINES-1:0] line_kinds;
-  reg [CHUNK_INDEX_BITS*LINES-1:0] line_chunks;
-  reg [CHUNK*LINES-1:0] line_words;
-  reg [CHUNK*LINES-1:0] line_clears;
+  wire [2*LINES-1:0] line_kinds;
+  wire [CHUNK_INDEX_BITS*LINES-1:0] line_chunks;
+  wire [CHUNK*LINES-1:0] line_words;
+  wire [CHUNK*LINES-1:0] line_clears;
   /* verilator lint_on UNUSEDSIGNAL */
-  integer f;
-  always @(*) begin
-    for (f = 0; f < LINES; f = f + 1) begin
-      line_kinds[2*f+:2] = line_kind_reg[f];
-      line_chunks[CHUNK_INDEX_BITS*f+:CHUNK_INDEX_BITS] = line_chunk_reg[f];
-      line_words[CHUNK*f+:CHUNK] = line_word_reg[f];
-      line_clears[CHUNK*f+:CHUNK] = line_clear_reg[f];
+
+  // Per-line logic is written as generate loops. Procedural loops over a module-level integer are not
+  // unrolled by the simulator when every signal is public, and ran several times a clock in the benches.
+  genvar flat;
+  generate
+    for (flat = 0; flat < LINES; flat = flat + 1) begin : g_flat
+      assign line_kinds[2*flat+:2] = line_kind_reg[flat];
+      assign line_chunks[CHUNK_INDEX_BITS*flat+:CHUNK_INDEX_BITS] = line_chunk_reg[flat];
+      assign line_words[CHUNK*flat+:CHUNK] = line_word_reg[flat];
+      assign line_clears[CHUNK*flat+:CHUNK] = line_clear_reg[flat];
     end
-  end
+  endgenerate
 
   // updates of this clock
   wire [ADDRESS_BITS-1:0] write_address = address_of(write_slot, write_position);
@@ -159,39 +162,44 @@ module icu_enc_search #(
   wire [CHUNK_INDEX_BITS-1:0] write_chunk = chunk_of(write_address);
   wire [CHUNK_INDEX_BITS-1:0] set_chunk = chunk_of(set_address);
   wire [CHUNK-1:0] write_bit = bit_of(write_address);
-  reg [ADDRESS_BITS-1:0] set_targets[0:3];
-
-  integer t;
-  always @(*) begin
-    for (t = 0; t < 4; t = t + 1) set_targets[t] = set_address + (t[ADDRESS_BITS-1:0] << set_shift);
-  end
 
   // A set marks one child word, or the first words of up to four sibling blocks. They all lie in the chunk
   // of the first target, so the set is applied as one chunk of bits.
-  reg [CHUNK-1:0] set_bits;
-  integer s;
-  always @(*) begin
-    set_bits = {CHUNK{1'b0}};
-    for (s = 0; s < 4; s = s + 1) begin
-      if (set_mask[s] && chunk_of(set_targets[s]) == set_chunk) set_bits[set_targets[s][CHUNK_BITS-1:0]] = 1'b1;
+  function automatic [CHUNK-1:0] set_bits_of;
+    input [ADDRESS_BITS-1:0] address;
+    input [3:0] mask;
+    input [2:0] shift;
+    integer i;
+    reg [ADDRESS_BITS-1:0] target;
+    begin
+      set_bits_of = {CHUNK{1'b0}};
+      for (i = 0; i < 4; i = i + 1) begin
+        target = address + (i[ADDRESS_BITS-1:0] << shift);
+        if (mask[i] && chunk_of(target) == chunk_of(address)) set_bits_of[target[CHUNK_BITS-1:0]] = 1'b1;
+      end
     end
-  end
+  endfunction
+
+  wire [CHUNK-1:0] set_bits = set_bits_of(set_address, set_mask, set_shift);
 
   // bits one kind of one chunk takes this clock
-  function automatic [2*CHUNK-1:0] change_of;
+  function automatic [CHUNK-1:0] sets_of;
     input [1:0] kind;
     input [CHUNK_INDEX_BITS-1:0] chunk;
-    reg [CHUNK-1:0] bits_set;
-    reg [CHUNK-1:0] bits_clear;
     begin
-      bits_set   = {CHUNK{1'b0}};
-      bits_clear = {CHUNK{1'b0}};
-      if (write_valid && write_chunk == chunk) begin
-        if (write_bits[kind]) bits_set = write_bit;
-        else bits_clear = write_bit;
-      end
-      if (set_valid && kind == 2'd1 && set_chunk == chunk) bits_set = bits_set | set_bits;
-      change_of = {bits_clear & ~bits_set, bits_set};
+      sets_of = {CHUNK{1'b0}};
+      if (write_valid && write_chunk == chunk && write_bits[kind]) sets_of = write_bit;
+      if (set_valid && kind == 2'd1 && set_chunk == chunk) sets_of = sets_of | set_bits;
+    end
+  endfunction
+
+  function automatic [CHUNK-1:0] clears_of;
+    input [1:0] kind;
+    input [CHUNK_INDEX_BITS-1:0] chunk;
+    begin
+      clears_of = {CHUNK{1'b0}};
+      if (write_valid && write_chunk == chunk && !write_bits[kind]) clears_of = write_bit;
+      if (set_valid && kind == 2'd1 && set_chunk == chunk) clears_of = clears_of & ~set_bits;
     end
   endfunction
 
@@ -202,7 +210,7 @@ module icu_enc_search #(
     integer l;
     begin
       for (l = 0; l < LINES; l = l + 1)
-        lines_of[l] = line_used_reg[l] && line_kind_reg[l] == kind && line_chunk_reg[l] == chunk;
+      lines_of[l] = line_used_reg[l] && line_kind_reg[l] == kind && line_chunk_reg[l] == chunk;
     end
   endfunction
 
@@ -229,8 +237,7 @@ module icu_enc_search #(
   wire [SLOT_CHUNKS-1:0] this_chunk = {{(SLOT_CHUNKS - 1) {1'b0}}, 1'b1} << find_slot_chunk;
   wire [SLOT_CHUNKS-1:0] after_chunk = {{(SLOT_CHUNKS - 1) {1'b1}}, 1'b0} << find_slot_chunk;
   wire current_work = find_enable && !find_end && (|(slot_summary & this_chunk));
-  wire [SLOT_CHUNKS-1:0] later_chunks = (!find_enable || find_end) ? {SLOT_CHUNKS{1'b0}} :
-      (slot_summary & after_chunk);
+  wire [SLOT_CHUNKS-1:0] later_chunks = (!find_enable || find_end) ? {SLOT_CHUNKS{1'b0}} : (slot_summary & after_chunk);
   wire later_work = |later_chunks;
 
   wire [63:0] later_padded = {{(64 - SLOT_CHUNKS) {1'b0}}, later_chunks};
@@ -243,8 +250,9 @@ module icu_enc_search #(
   wire current_held = |current_lines;
   wire next_held = |next_lines;
 
-  wire [CHUNK-1:0] current_hits = current_work ?
-      (word_of(current_lines) & find_mask_bits & ({CHUNK{1'b1}} << find_bit)) : {CHUNK{1'b0}};
+  wire [CHUNK-1:0] current_word = word_of(current_lines);
+  wire [CHUNK-1:0] current_hits = current_work ? (current_word & find_mask_bits & ({CHUNK{1'b1}} << find_bit)) :
+      {CHUNK{1'b0}};
   wire [CHUNK-1:0] next_hits = word_of(next_lines) & find_mask_bits;
 
   wire [63:0] current_padded = {{(64 - CHUNK) {1'b0}}, current_hits};
@@ -262,25 +270,35 @@ module icu_enc_search #(
   wire [CHUNK_INDEX_BITS-1:0] found_chunk = current_found ? current_chunk : next_chunk;
 
   // the other kinds a sorting word writes back
-  reg [1:0] side_kind_first;
-  reg [1:0] side_kind_second;
-  reg side_valid_first;
-  reg side_valid_second;
-  integer k;
-  always @(*) begin
-    side_kind_first = 2'd0;
-    side_kind_second = 2'd0;
-    side_valid_first = 1'b0;
-    side_valid_second = 1'b0;
-    for (k = RAM_KINDS - 1; k >= 0; k = k - 1) begin
-      if (k[1:0] != find_kind) begin
-        side_kind_second = side_kind_first;
-        side_valid_second = side_valid_first;
-        side_kind_first = k[1:0];
-        side_valid_first = 1'b1;
+  function automatic [5:0] sides_of;
+    input [1:0] kind;
+    integer i;
+    reg [1:0] first;
+    reg [1:0] second;
+    reg first_valid;
+    reg second_valid;
+    begin
+      first = 2'd0;
+      second = 2'd0;
+      first_valid = 1'b0;
+      second_valid = 1'b0;
+      for (i = RAM_KINDS - 1; i >= 0; i = i - 1) begin
+        if (i[1:0] != kind) begin
+          second = first;
+          second_valid = first_valid;
+          first = i[1:0];
+          first_valid = 1'b1;
+        end
       end
+      sides_of = {second_valid, second, first_valid, first};
     end
-  end
+  endfunction
+
+  wire [1:0] side_kind_first;
+  wire [1:0] side_kind_second;
+  wire side_valid_first;
+  wire side_valid_second;
+  assign {side_valid_second, side_kind_second, side_valid_first, side_kind_first} = sides_of(find_kind);
 
   wire side_found_0 = !side_valid_first || (|lines_of(side_kind_first, found_chunk));
   wire side_found_1 = !side_valid_second || (|lines_of(side_kind_second, found_chunk));
@@ -304,97 +322,114 @@ module icu_enc_search #(
   reg [REQUESTS-1:0] request_full;
   always @(*) begin
     request_valid[0] = current_work;
-    request_kind[0] = find_kind;
+    request_kind[0]  = find_kind;
     request_chunk[0] = current_chunk;
-    request_full[0] = 1'b1;
+    request_full[0]  = 1'b1;
     request_valid[1] = find_sort && word_ready && found && side_valid_first;
-    request_kind[1] = side_kind_first;
+    request_kind[1]  = side_kind_first;
     request_chunk[1] = found_chunk;
-    request_full[1] = 1'b0;
+    request_full[1]  = 1'b0;
     request_valid[2] = find_sort && word_ready && found && side_valid_second;
-    request_kind[2] = side_kind_second;
+    request_kind[2]  = side_kind_second;
     request_chunk[2] = found_chunk;
-    request_full[2] = 1'b0;
+    request_full[2]  = 1'b0;
     request_valid[3] = later_work;
-    request_kind[3] = find_kind;
+    request_kind[3]  = find_kind;
     request_chunk[3] = next_chunk;
-    request_full[3] = 1'b1;
+    request_full[3]  = 1'b1;
     request_valid[4] = reserve_valid;
-    request_kind[4] = 2'd1;
+    request_kind[4]  = 2'd1;
     request_chunk[4] = reserve_chunk;
-    request_full[4] = 1'b0;
+    request_full[4]  = 1'b0;
     request_valid[5] = find_sort && later_work && side_valid_first;
-    request_kind[5] = side_kind_first;
+    request_kind[5]  = side_kind_first;
     request_chunk[5] = next_chunk;
-    request_full[5] = 1'b0;
+    request_full[5]  = 1'b0;
     request_valid[6] = find_sort && later_work && side_valid_second;
-    request_kind[6] = side_kind_second;
+    request_kind[6]  = side_kind_second;
     request_chunk[6] = next_chunk;
-    request_full[6] = 1'b0;
+    request_full[6]  = 1'b0;
     request_valid[7] = hint_valid && (|hint_chunks);
-    request_kind[7] = hint_kind;
+    request_kind[7]  = hint_kind;
     request_chunk[7] = hint_chunk;
-    request_full[7] = 1'b1;
+    request_full[7]  = 1'b1;
   end
 
   // pinned lines hold chunks that words in flight will still write
-  reg [LINES-1:0] line_pinned;
-  reg [LINES-1:0] line_touched;
-  reg [2*CHUNK-1:0] line_change[0:LINES-1];
-  integer l;
-  integer p;
-  always @(*) begin
-    for (l = 0; l < LINES; l = l + 1) begin
-      line_pinned[l] = 1'b0;
-      for (p = 0; p < PIN_WORDS; p = p + 1) begin
-        if (pin_valid[p] && chunk_of(address_of(
-                pin_slot[p*SLOT_BITS+:SLOT_BITS], pin_position[p*POSITION_BITS+:POSITION_BITS]
-            )) == line_chunk_reg[l])
-          line_pinned[l] = 1'b1;
-      end
-      line_change[l] = change_of(line_kind_reg[l], line_chunk_reg[l]);
-      line_touched[l] = line_used_reg[l] &&
-          (change_of(line_kind_reg[l], line_chunk_reg[l]) != {(2 * CHUNK) {1'b0}});
+  wire [CHUNK_INDEX_BITS*PIN_WORDS-1:0] pin_chunks;
+  wire [LINES-1:0] line_pinned;
+  wire [LINES-1:0] line_touched;
+  wire [CHUNK-1:0] line_sets[0:LINES-1];
+  wire [CHUNK-1:0] line_clears_now[0:LINES-1];
+  genvar pin;
+  genvar line;
+  generate
+    for (pin = 0; pin < PIN_WORDS; pin = pin + 1) begin : g_pin
+      assign pin_chunks[CHUNK_INDEX_BITS*pin+:CHUNK_INDEX_BITS] = chunk_of(
+          address_of(pin_slot[pin*SLOT_BITS+:SLOT_BITS], pin_position[pin*POSITION_BITS+:POSITION_BITS])
+      );
     end
-  end
+    for (line = 0; line < LINES; line = line + 1) begin : g_touch
+      wire [PIN_WORDS-1:0] pin_match;
+      for (pin = 0; pin < PIN_WORDS; pin = pin + 1) begin : g_match
+        assign pin_match[pin] = pin_valid[pin] &&
+            pin_chunks[CHUNK_INDEX_BITS*pin+:CHUNK_INDEX_BITS] == line_chunk_reg[line];
+      end
+      assign line_pinned[line] = |pin_match;
+      assign line_sets[line] = sets_of(line_kind_reg[line], line_chunk_reg[line]);
+      assign line_clears_now[line] = clears_of(line_kind_reg[line], line_chunk_reg[line]);
+      assign line_touched[line] = line_used_reg[line] && ((line_sets[line] | line_clears_now[line]) != {CHUNK{1'b0}});
+    end
+  endgenerate
 
   // Lines of the requests, all of them and those more urgent than the first missing one. A request may take
   // the line of a less urgent one, so the search can never wait on lines it holds for later.
-  reg [LINES-1:0] line_wanted;
-  reg [LINES-1:0] line_needed;
-  reg [LINES-1:0] request_lines;
-  reg request_missing;
-  reg [1:0] missing_kind;
-  reg [CHUNK_INDEX_BITS-1:0] missing_chunk;
-  reg missing_full;
-  reg request_fill;
-  reg [LINES-1:0] fill_line;
-  integer q;
-  always @(*) begin
-    line_wanted = {LINES{1'b0}};
-    line_needed = {LINES{1'b0}};
-    request_missing = 1'b0;
-    missing_kind = 2'd0;
-    missing_chunk = {CHUNK_INDEX_BITS{1'b0}};
-    missing_full = 1'b0;
-    request_fill = 1'b0;
-    fill_line = {LINES{1'b0}};
-    for (q = 0; q < REQUESTS; q = q + 1) begin
-      request_lines = request_valid[q] ? lines_of(request_kind[q], request_chunk[q]) : {LINES{1'b0}};
-      line_wanted = line_wanted | request_lines;
-      if (!request_missing) line_needed = line_needed | request_lines;
-      if (request_valid[q] && request_lines == {LINES{1'b0}} && !request_missing) begin
-        request_missing = 1'b1;
-        missing_kind = request_kind[q];
-        missing_chunk = request_chunk[q];
-        missing_full = request_full[q];
-      end
-      if (request_full[q] && (|(request_lines & ~line_full_reg & ~line_fill_reg)) && !request_fill) begin
-        request_fill = 1'b1;
-        fill_line = request_lines & ~line_full_reg & ~line_fill_reg;
-      end
+  wire [LINES-1:0] request_lines[0:REQUESTS-1];
+  wire [LINES-1:0] request_fills[0:REQUESTS-1];
+  wire [LINES-1:0] wanted_chain[0:REQUESTS];
+  wire [LINES-1:0] needed_chain[0:REQUESTS];
+  wire [LINES-1:0] fill_chain[0:REQUESTS];
+  wire [REQUESTS:0] missing_chain;
+  wire [REQUESTS:0] fill_seen;
+  wire [REQUESTS-1:0] first_missing;
+  wire [2+CHUNK_INDEX_BITS:0] missing_chain_fields[0:REQUESTS];
+  assign wanted_chain[0] = {LINES{1'b0}};
+  assign needed_chain[0] = {LINES{1'b0}};
+  assign fill_chain[0] = {LINES{1'b0}};
+  assign missing_chain[0] = 1'b0;
+  assign fill_seen[0] = 1'b0;
+  assign missing_chain_fields[0] = {(3 + CHUNK_INDEX_BITS) {1'b0}};
+  genvar request;
+  generate
+    for (request = 0; request < REQUESTS; request = request + 1) begin : g_request
+      assign request_lines[request] = request_valid[request] ? lines_of(
+          request_kind[request], request_chunk[request]
+      ) : {LINES{1'b0}};
+      assign request_fills[request] = request_full[request] ?
+          (request_lines[request] & ~line_full_reg & ~line_fill_reg) : {LINES{1'b0}};
+      assign wanted_chain[request+1] = wanted_chain[request] | request_lines[request];
+      assign needed_chain[request+1] = needed_chain[request] |
+          (missing_chain[request] ? {LINES{1'b0}} : request_lines[request]);
+      assign first_missing[request] = request_valid[request] && request_lines[request] == {LINES{1'b0}} &&
+          !missing_chain[request];
+      assign missing_chain[request+1] = missing_chain[request] || first_missing[request];
+      assign missing_chain_fields[request+1] = first_missing[request] ?
+          {request_full[request], request_kind[request], request_chunk[request]} : missing_chain_fields[request];
+      assign fill_chain[request+1] = (!fill_seen[request] && request_fills[request] != {LINES{1'b0}}) ?
+          request_fills[request] : fill_chain[request];
+      assign fill_seen[request+1] = fill_seen[request] || (request_fills[request] != {LINES{1'b0}});
     end
-  end
+  endgenerate
+
+  wire [LINES-1:0] line_wanted = wanted_chain[REQUESTS];
+  wire [LINES-1:0] line_needed = needed_chain[REQUESTS];
+  wire request_missing = missing_chain[REQUESTS];
+  wire missing_full;
+  wire [1:0] missing_kind;
+  wire [CHUNK_INDEX_BITS-1:0] missing_chunk;
+  assign {missing_full, missing_kind, missing_chunk} = missing_chain_fields[REQUESTS];
+  wire request_fill = fill_seen[REQUESTS];
+  wire [LINES-1:0] fill_line = fill_chain[REQUESTS];
 
   // A line leaves only when nothing in flight or in the search still needs it, and never in a clock in which
   // it takes an update.
@@ -422,24 +457,33 @@ module icu_enc_search #(
 
   // updates that find no line take an empty or clean line
   wire [CHUNK_INDEX_BITS-1:0] update_chunk = write_valid ? write_chunk : set_chunk;
-  reg [MISSES-1:0] miss_valid;
-  reg [LINES*MISSES-1:0] miss_lines;
-  reg [LINES-1:0] miss_taken;
-  reg [LINES-1:0] miss_pick;
-  integer m;
-  always @(*) begin
-    miss_taken = {LINES{1'b0}};
-    miss_lines = {(LINES * MISSES) {1'b0}};
-    for (m = 0; m < MISSES; m = m + 1) begin
-      miss_valid[m] = (change_of(m[1:0], update_chunk) != {(2 * CHUNK) {1'b0}}) &&
-          !(|lines_of(m[1:0], update_chunk));
-      miss_pick = lowest(line_free & ~miss_taken);
-      if (miss_pick == {LINES{1'b0}}) miss_pick = lowest(line_clean & ~miss_taken);
-      if (!miss_valid[m]) miss_pick = {LINES{1'b0}};
-      miss_lines[m*LINES+:LINES] = miss_pick;
-      miss_taken = miss_taken | miss_pick;
+  wire [MISSES-1:0] miss_valid;
+  wire [LINES*MISSES-1:0] miss_lines;
+  wire [LINES-1:0] taken_chain[0:MISSES];
+  wire [MISSES-1:0] miss_lost;
+  wire [MISSES-1:0] miss_collides;
+  assign taken_chain[0] = {LINES{1'b0}};
+  genvar miss;
+  generate
+    for (miss = 0; miss < MISSES; miss = miss + 1) begin : g_miss
+      localparam [1:0] KIND = miss;
+      wire [LINES-1:0] free_pick = lowest(line_free & ~taken_chain[miss]);
+      wire [LINES-1:0] clean_pick = lowest(line_clean & ~taken_chain[miss]);
+      assign miss_valid[miss] = ((sets_of(
+          KIND, update_chunk
+      ) | clears_of(
+          KIND, update_chunk
+      )) != {CHUNK{1'b0}}) && !(|lines_of(
+          KIND, update_chunk
+      ));
+      assign miss_lines[miss*LINES+:LINES] = !miss_valid[miss] ? {LINES{1'b0}} :
+          ((free_pick != {LINES{1'b0}}) ? free_pick : clean_pick);
+      assign taken_chain[miss+1] = taken_chain[miss] | miss_lines[miss*LINES+:LINES];
+      assign miss_lost[miss] = miss_valid[miss] && miss_lines[miss*LINES+:LINES] == {LINES{1'b0}};
+      assign miss_collides[miss] = miss_valid[miss] && missing_kind == KIND && missing_chunk == update_chunk;
     end
-  end
+  endgenerate
+  wire [LINES-1:0] miss_taken = taken_chain[MISSES];
 
   // a set to a chunk other than the written one needs a line of its own
   wire set_apart = set_valid && write_valid && set_chunk != write_chunk;
@@ -449,29 +493,19 @@ module icu_enc_search #(
 
   // an update that found no line to take it, which the checker flags
   /* verilator lint_off UNUSEDSIGNAL */
-  reg update_lost;
-  integer lost_index;
+  wire update_lost = (set_miss && (set_line_pick == {LINES{1'b0}})) || (|miss_lost);
   /* verilator lint_on UNUSEDSIGNAL */
-  always @(*) begin
-    update_lost = set_miss && (set_line_pick == {LINES{1'b0}});
-    for (lost_index = 0; lost_index < MISSES; lost_index = lost_index + 1) begin
-      if (miss_valid[lost_index] && miss_lines[lost_index*LINES+:LINES] == {LINES{1'b0}}) update_lost = 1'b1;
-    end
-  end
 
-  wire missing_stored = stored_reg[missing_kind*CHUNKS+{{(32 - CHUNK_INDEX_BITS) {1'b0}}, missing_chunk}];
+  wire missing_stored = stored_reg[missing_kind*CHUNKS+{{(32-CHUNK_INDEX_BITS) {1'b0}}, missing_chunk}];
 
   // a line an update takes in this clock is not allocated twice
-  reg missing_collides;
-  integer collide_index;
-  always @(*) begin
-    missing_collides = set_miss && missing_kind == 2'd1 && missing_chunk == set_chunk;
-    for (collide_index = 0; collide_index < MISSES; collide_index = collide_index + 1)
-      if (miss_valid[collide_index] && missing_kind == collide_index[1:0] && missing_chunk == update_chunk) missing_collides = 1'b1;
-  end
+  wire missing_collides = (set_miss && missing_kind == 2'd1 && missing_chunk == set_chunk) || (|miss_collides);
   wire [LINES-1:0] taken = miss_taken | set_line;
-  wire [LINES-1:0] allocate_free = lowest(line_free & ~taken) | ((line_free & ~taken) == {LINES{1'b0}} ?
-      lowest(line_victim & ~taken) : {LINES{1'b0}});
+  wire [LINES-1:0] allocate_free = lowest(
+      line_free & ~taken
+  ) | ((line_free & ~taken) == {LINES{1'b0}} ? lowest(
+      line_victim & ~taken
+  ) : {LINES{1'b0}});
   wire [LINES-1:0] allocate_stale = lowest(line_stale & ~taken);
   wire [LINES-1:0] allocate_line = (!request_missing || missing_collides) ? {LINES{1'b0}} :
       ((allocate_free != {LINES{1'b0}}) ? allocate_free : allocate_stale);
@@ -483,17 +517,19 @@ module icu_enc_search #(
   wire allocate_read = !request_fill && missing_full && missing_stored && (allocate_line != {LINES{1'b0}});
   wire [LINES-1:0] read_line = request_fill ? fill_line : (allocate_read ? {LINES{1'b0}} : lowest(part_lines));
   wire read_issue = (read_line != {LINES{1'b0}}) || allocate_read;
-  wire [LINES-1:0] tidy_line = lowest(line_used_reg & line_full_reg & line_dirty_reg & ~line_pinned &
-                                      ~line_touched & ~allocate_line);
+  wire [LINES-1:0] tidy_line = lowest(
+      line_used_reg & line_full_reg & line_dirty_reg & ~line_pinned & ~line_touched & ~allocate_line
+  );
   wire [LINES-1:0] write_line = evict ? allocate_line : tidy_line;
   wire write_issue = (write_line != {LINES{1'b0}});
   wire [LINE_BITS-1:0] read_index = index_of(read_line);
   wire [LINE_BITS-1:0] write_index = index_of(write_line);
-  wire [RAM_ADDRESS_BITS-1:0] read_address = allocate_read ? ram_address(missing_kind, missing_chunk) :
-      ram_address(line_kind_reg[read_index], line_chunk_reg[read_index]);
-  wire [RAM_ADDRESS_BITS-1:0] write_address_ram = ram_address(
-      line_kind_reg[write_index], line_chunk_reg[write_index]
+  wire [RAM_ADDRESS_BITS-1:0] read_address = allocate_read ? ram_address(
+      missing_kind, missing_chunk
+  ) : ram_address(
+      line_kind_reg[read_index], line_chunk_reg[read_index]
   );
+  wire [RAM_ADDRESS_BITS-1:0] write_address_ram = ram_address(line_kind_reg[write_index], line_chunk_reg[write_index]);
   wire [CHUNK-1:0] write_data = line_word_reg[write_index];
 
   icu_ram_1r1w #(
@@ -510,67 +546,82 @@ module icu_enc_search #(
   );
 
   // line update
-  reg [CHUNK-1:0] line_next[0:LINES-1];
-  reg [CHUNK-1:0] clear_next[0:LINES-1];
-  reg [LINES-1:0] full_next;
-  reg [LINES-1:0] used_next;
-  reg [1:0] kind_next[0:LINES-1];
-  reg [CHUNK_INDEX_BITS-1:0] chunk_next[0:LINES-1];
-  reg [2*CHUNK-1:0] change;
-  reg [CHUNK-1:0] base;
-  reg [CHUNK-1:0] clear_bits;
-  reg used;
-  reg full;
-  reg [1:0] kind;
-  reg [CHUNK_INDEX_BITS-1:0] chunk;
-  integer n;
-  integer miss_index;
-  always @(*) begin
-    for (n = 0; n < LINES; n = n + 1) begin
-      used = line_used_reg[n];
-      full = line_full_reg[n] || line_fill_reg[n];
-      kind = line_kind_reg[n];
-      chunk = line_chunk_reg[n];
-      base = line_fill_reg[n] ? ((ram_read_data & ~line_clear_reg[n]) | line_word_reg[n]) : line_word_reg[n];
-      clear_bits = line_clear_reg[n];
-      change = line_change[n];
-      for (miss_index = 0; miss_index < MISSES; miss_index = miss_index + 1) begin
-        if (miss_lines[miss_index*LINES+n]) begin
+  function automatic [2:0] miss_of;
+    input [LINES*MISSES-1:0] picks;
+    input integer line_index;
+    integer i;
+    begin
+      miss_of = 3'd0;
+      for (i = 0; i < MISSES; i = i + 1) if (picks[i*LINES+line_index]) miss_of = {1'b1, i[1:0]};
+    end
+  endfunction
+
+  wire [CHUNK-1:0] line_next[0:LINES-1];
+  wire [CHUNK-1:0] clear_next[0:LINES-1];
+  wire [LINES-1:0] full_next;
+  wire [LINES-1:0] used_next;
+  wire [1:0] kind_next[0:LINES-1];
+  wire [CHUNK_INDEX_BITS-1:0] chunk_next[0:LINES-1];
+  generate
+    for (line = 0; line < LINES; line = line + 1) begin : g_line
+      wire [2:0] miss_hit = miss_of(miss_lines, line);
+      reg [CHUNK-1:0] change_set;
+      reg [CHUNK-1:0] change_clear;
+      reg [CHUNK-1:0] base;
+      reg [CHUNK-1:0] clear_bits;
+      reg used;
+      reg full;
+      reg [1:0] kind;
+      reg [CHUNK_INDEX_BITS-1:0] chunk;
+      always @(*) begin
+        used = line_used_reg[line];
+        full = line_full_reg[line] || line_fill_reg[line];
+        kind = line_kind_reg[line];
+        chunk = line_chunk_reg[line];
+        base = line_fill_reg[line] ? ((ram_read_data & ~line_clear_reg[line]) | line_word_reg[line]) :
+            line_word_reg[line];
+        clear_bits = line_clear_reg[line];
+        change_set = line_sets[line];
+        change_clear = line_clears_now[line];
+        if (miss_hit[2]) begin
           used = 1'b1;
-          kind = miss_index[1:0];
+          kind = miss_hit[1:0];
           chunk = update_chunk;
-          full = !stored_reg[miss_index*CHUNKS+{{(32-CHUNK_INDEX_BITS){1'b0}}, update_chunk}];
+          full = !stored_reg[{30'd0, miss_hit[1:0]}*CHUNKS+{{(32-CHUNK_INDEX_BITS) {1'b0}}, update_chunk}];
           base = {CHUNK{1'b0}};
           clear_bits = {CHUNK{1'b0}};
-          change = change_of(miss_index[1:0], update_chunk);
+          change_set = sets_of(miss_hit[1:0], update_chunk);
+          change_clear = clears_of(miss_hit[1:0], update_chunk);
+        end
+        if (set_line[line]) begin
+          used = 1'b1;
+          kind = 2'd1;
+          chunk = set_chunk;
+          full = !stored_reg[CHUNKS+{{(32-CHUNK_INDEX_BITS) {1'b0}}, set_chunk}];
+          base = {CHUNK{1'b0}};
+          clear_bits = {CHUNK{1'b0}};
+          change_set = set_bits;
+          change_clear = {CHUNK{1'b0}};
+        end
+        if (allocate_line[line]) begin
+          used = 1'b1;
+          kind = missing_kind;
+          chunk = missing_chunk;
+          full = !missing_stored;
+          base = {CHUNK{1'b0}};
+          clear_bits = {CHUNK{1'b0}};
+          change_set = {CHUNK{1'b0}};
+          change_clear = {CHUNK{1'b0}};
         end
       end
-      if (set_line[n]) begin
-        used = 1'b1;
-        kind = 2'd1;
-        chunk = set_chunk;
-        full = !stored_reg[CHUNKS+{{(32-CHUNK_INDEX_BITS){1'b0}}, set_chunk}];
-        base = {CHUNK{1'b0}};
-        clear_bits = {CHUNK{1'b0}};
-        change = {{CHUNK{1'b0}}, set_bits};
-      end
-      if (allocate_line[n]) begin
-        used = 1'b1;
-        kind = missing_kind;
-        chunk = missing_chunk;
-        full = !missing_stored;
-        base = {CHUNK{1'b0}};
-        clear_bits = {CHUNK{1'b0}};
-        change = {(2 * CHUNK) {1'b0}};
-      end
-      used_next[n] = used;
-      full_next[n] = full;
-      kind_next[n] = kind;
-      chunk_next[n] = chunk;
-      line_next[n] = (base & ~change[2*CHUNK-1:CHUNK]) | change[CHUNK-1:0];
-      clear_next[n] = full ? clear_bits : ((clear_bits & ~change[CHUNK-1:0]) | change[2*CHUNK-1:CHUNK]);
+      assign used_next[line]  = used;
+      assign full_next[line]  = full;
+      assign kind_next[line]  = kind;
+      assign chunk_next[line] = chunk;
+      assign line_next[line]  = (base & ~change_clear) | change_set;
+      assign clear_next[line] = full ? clear_bits : ((clear_bits & ~change_set) | change_clear);
     end
-  end
+  endgenerate
 
   integer i;
   integer g;
@@ -602,8 +653,16 @@ module icu_enc_search #(
   end
 
   // second level: exact from every full line, and sets ORed in for words still in RAM
-  integer c;
-  integer j;
+  wire [MASKS-1:0] line_work[0:LINES-1];
+  genvar mask;
+  generate
+    for (line = 0; line < LINES; line = line + 1) begin : g_work
+      for (mask = 0; mask < MASKS; mask = mask + 1) begin : g_mask
+        assign line_work[line][mask] = |(line_next[line] & cfg_masks[mask*CHUNK+:CHUNK]);
+      end
+    end
+  endgenerate
+
   integer h;
   integer mask_index;
   always @(posedge clk) begin
@@ -612,20 +671,15 @@ module icu_enc_search #(
       stored_reg  <= {(RAM_KINDS * CHUNKS) {1'b0}};
     end else begin
       for (h = 0; h < LINES; h = h + 1) begin
-        for (j = 0; j < RAM_KINDS; j = j + 1) begin
-          for (c = 0; c < CHUNKS; c = c + 1) begin
-            if (used_next[h] && kind_next[h] == j[1:0] && chunk_next[h] == c[CHUNK_INDEX_BITS-1:0]) begin
-              for (mask_index = 0; mask_index < MASKS; mask_index = mask_index + 1) begin
-                if (full_next[h])
-                  summary_reg[(j*MASKS+mask_index)*CHUNKS+c] <= |(line_next[h] & cfg_masks[mask_index*CHUNK+:CHUNK]);
-                else if (|(line_next[h] & cfg_masks[mask_index*CHUNK+:CHUNK]))
-                  summary_reg[(j*MASKS+mask_index)*CHUNKS+c] <= 1'b1;
-              end
-            end
-            if (write_line[h] && line_kind_reg[h] == j[1:0] && line_chunk_reg[h] == c[CHUNK_INDEX_BITS-1:0])
-              stored_reg[j*CHUNKS+c] <= 1'b1;
+        if (used_next[h] && kind_next[h] < RAM_KINDS) begin
+          for (mask_index = 0; mask_index < MASKS; mask_index = mask_index + 1) begin
+            if (full_next[h] || line_work[h][mask_index])
+              summary_reg[({30'd0, kind_next[h]}*MASKS+mask_index)*CHUNKS+{{(32-CHUNK_INDEX_BITS){1'b0}}, chunk_next[h]}] <=
+                  line_work[h][mask_index];
           end
         end
+        if (write_line[h] && line_kind_reg[h] < RAM_KINDS)
+          stored_reg[{30'd0, line_kind_reg[h]}*CHUNKS+{{(32-CHUNK_INDEX_BITS) {1'b0}}, line_chunk_reg[h]}] <= 1'b1;
       end
     end
   end

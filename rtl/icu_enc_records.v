@@ -85,7 +85,7 @@ module icu_enc_records #(
     input  wire [            SLOT_BITS-1:0] s2_slot,
     output reg                              search_blocked,
     output reg                              search_waits,
-    output reg  [                      7:0] old_writes,
+    output wire [                      7:0] old_writes,
     output wire [              RECORDS-1:0] held_sort,
     output wire [            3*RECORDS-1:0] held_phase,
     output wire [    RECORDS*SLOT_BITS-1:0] held_slot,
@@ -121,78 +121,96 @@ module icu_enc_records #(
   reg [RECORD_BITS:0] rec_count_reg;
 
   // words in flight, oldest first: records, S2, S1
-  reg [FLIGHT-1:0] flight_valid;
-  reg [FLIGHT-1:0] flight_sort;
-  reg [3*FLIGHT-1:0] flight_phase;
-  reg [POSITION_BITS*FLIGHT-1:0] flight_child;
-  reg [4*FLIGHT-1:0] flight_pending;
-  reg [FLIGHT-1:0] flight_part;
-  reg [SLOT_BITS*FLIGHT-1:0] flight_slot;
-  reg [RECORD_BITS-1:0] flight_index;
-  integer f;
-  always @(*) begin
-    for (f = 0; f < RECORDS; f = f + 1) begin
-      flight_index = rec_retire_ptr_reg + f[RECORD_BITS-1:0];
-      flight_valid[f] = ({1'b0, f[RECORD_BITS-1:0]} < rec_count_reg);
-      flight_sort[f] = rec_sort_reg[flight_index];
-      flight_phase[3*f+:3] = rec_phase_reg[flight_index];
-      flight_child[f*POSITION_BITS+:POSITION_BITS] = rec_child_reg[flight_index];
-      flight_pending[4*f+:4] = rec_pending_reg[flight_index];
-      flight_part[f] = rec_part_reg[flight_index];
-      flight_slot[SLOT_BITS*f+:SLOT_BITS] = rec_slot_reg[flight_index];
+  wire [FLIGHT-1:0] flight_valid;
+  wire [FLIGHT-1:0] flight_sort;
+  wire [3*FLIGHT-1:0] flight_phase;
+  wire [POSITION_BITS*FLIGHT-1:0] flight_child;
+  wire [4*FLIGHT-1:0] flight_pending;
+  wire [FLIGHT-1:0] flight_part;
+  wire [SLOT_BITS*FLIGHT-1:0] flight_slot;
+  genvar f;
+  generate
+    for (f = 0; f < RECORDS; f = f + 1) begin : g_flight
+      localparam [RECORD_BITS-1:0] AGE = f;
+      wire [RECORD_BITS-1:0] index = rec_retire_ptr_reg + AGE;
+      assign flight_valid[f] = ({1'b0, AGE} < rec_count_reg);
+      assign flight_sort[f] = rec_sort_reg[index];
+      assign flight_phase[3*f+:3] = rec_phase_reg[index];
+      assign flight_child[f*POSITION_BITS+:POSITION_BITS] = rec_child_reg[index];
+      assign flight_pending[4*f+:4] = rec_pending_reg[index];
+      assign flight_part[f] = rec_part_reg[index];
+      assign flight_slot[SLOT_BITS*f+:SLOT_BITS] = rec_slot_reg[index];
     end
-    flight_valid[FLIGHT-2+:2] = {s1_valid, s2_valid};
-    flight_sort[FLIGHT-2+:2] = {s1_sort, s2_sort};
-    flight_phase[3*(FLIGHT-2)+:6] = {s1_phase, s2_phase};
-    flight_child[POSITION_BITS*(FLIGHT-2)+:2*POSITION_BITS] = {s1_child, s2_child};
-    flight_pending[4*(FLIGHT-2)+:8] = 8'h11;
-    flight_part[FLIGHT-2+:2] = {s1_part, s2_part};
-    flight_slot[SLOT_BITS*(FLIGHT-2)+:2*SLOT_BITS] = {s1_slot, s2_slot};
-  end
+  endgenerate
+
+  assign flight_valid[FLIGHT-2+:2] = {s1_valid, s2_valid};
+  assign flight_sort[FLIGHT-2+:2] = {s1_sort, s2_sort};
+  assign flight_phase[3*(FLIGHT-2)+:6] = {s1_phase, s2_phase};
+  assign flight_child[POSITION_BITS*(FLIGHT-2)+:2*POSITION_BITS] = {s1_child, s2_child};
+  assign flight_pending[4*(FLIGHT-2)+:8] = 8'h11;
+  assign flight_part[FLIGHT-2+:2] = {s1_part, s2_part};
+  assign flight_slot[SLOT_BITS*(FLIGHT-2)+:2*SLOT_BITS] = {s1_slot, s2_slot};
 
   // Oldest split still undecided in the group phase and in the level phase before this one. S1 and S2
   // words count as splitting at their first child until their state is known. A record in write-back no
   // longer bounds the search, because its splits have set their search bits and its table write lands a
   // clock before any read the search can start.
-  reg group_pending;
-  reg [POSITION_BITS-1:0] group_child;
-  reg level_pending;
-  reg [POSITION_BITS-1:0] level_child;
-  reg [3:0] undecided;
-  integer g;
-  always @(*) begin
-    group_pending = 1'b0;
-    group_child = {POSITION_BITS{1'b0}};
-    level_pending = 1'b0;
-    level_child = {POSITION_BITS{1'b0}};
-    undecided = 4'd0;
-    for (g = FLIGHT - 1; g >= 0; g = g - 1) begin
-      undecided = flight_pending[4*g+:4];
-      if (flight_valid[g] && flight_sort[g] && flight_part[g] == part) begin
-        if (flight_phase[3*g+:3] == PH_GROUP && undecided[0]) begin
-          group_pending = 1'b1;
-          group_child   = flight_child[g*POSITION_BITS+:POSITION_BITS];
-        end
-        if (flight_phase[3*g+:3] == phase - 3'd1 && undecided != 4'd0) begin
-          level_pending = 1'b1;
-          level_child = {
-            flight_child[g*POSITION_BITS+2+:POSITION_BITS-2],
-            undecided[0] ? 2'd0 : (undecided[1] ? 2'd1 : (undecided[2] ? 2'd2 : 2'd3))
-          };
+  function automatic [2*POSITION_BITS+1:0] pending_of;
+    input [2:0] current_phase;
+    input current_part;
+    integer i;
+    reg [3:0] undecided;
+    reg group_found;
+    reg [POSITION_BITS-1:0] group_position;
+    reg level_found;
+    reg [POSITION_BITS-1:0] level_position;
+    begin
+      group_found = 1'b0;
+      group_position = {POSITION_BITS{1'b0}};
+      level_found = 1'b0;
+      level_position = {POSITION_BITS{1'b0}};
+      for (i = FLIGHT - 1; i >= 0; i = i - 1) begin
+        undecided = flight_pending[4*i+:4];
+        if (flight_valid[i] && flight_sort[i] && flight_part[i] == current_part) begin
+          if (flight_phase[3*i+:3] == PH_GROUP && undecided[0]) begin
+            group_found = 1'b1;
+            group_position = flight_child[i*POSITION_BITS+:POSITION_BITS];
+          end
+          if (flight_phase[3*i+:3] == current_phase - 3'd1 && undecided != 4'd0) begin
+            level_found = 1'b1;
+            level_position = {
+              flight_child[i*POSITION_BITS+2+:POSITION_BITS-2],
+              undecided[0] ? 2'd0 : (undecided[1] ? 2'd1 : (undecided[2] ? 2'd2 : 2'd3))
+            };
+          end
         end
       end
+      pending_of = {group_found, group_position, level_found, level_position};
     end
-  end
+  endfunction
+
+  wire group_pending;
+  wire [POSITION_BITS-1:0] group_child;
+  wire level_pending;
+  wire [POSITION_BITS-1:0] level_child;
+  assign {group_pending, group_child, level_pending, level_child} = pending_of(phase, part);
 
   // sorting words of the part before, which still write this sub-stream's tables
-  integer w;
-  always @(*) begin
-    old_writes = 8'd0;
-    for (w = 0; w < FLIGHT; w = w + 1) begin
-      if (flight_valid[w] && flight_sort[w] && flight_part[w] != part && flight_slot[SLOT_BITS*w+:SLOT_BITS] == slot)
-        old_writes[flight_phase[3*w+:3]] = 1'b1;
+  function automatic [7:0] old_writes_of;
+    input current_part;
+    input [SLOT_BITS-1:0] current_slot;
+    integer i;
+    begin
+      old_writes_of = 8'd0;
+      for (i = 0; i < FLIGHT; i = i + 1) begin
+        if (flight_valid[i] && flight_sort[i] && flight_part[i] != current_part &&
+            flight_slot[SLOT_BITS*i+:SLOT_BITS] == current_slot)
+          old_writes_of[flight_phase[3*i+:3]] = 1'b1;
+      end
     end
-  end
+  endfunction
+
+  assign old_writes = old_writes_of(part, slot);
 
   // Group-table write-back lands in the clock after its record retires, and a table read in that clock
   // would return random data.
@@ -333,17 +351,17 @@ module icu_enc_records #(
 
   // A group word read before the root phase wrote its word back gets the root results here, so its own
   // write-back does not undo them. Significance bits are only ever set, so an OR merges the two.
-  reg [RECORDS-1:0] patch_hit;
-  reg [RECORD_BITS-1:0] patch_age;
-  integer r;
-  always @(*) begin
-    for (r = 0; r < RECORDS; r = r + 1) begin
-      patch_age = r[RECORD_BITS-1:0] - rec_retire_ptr_reg;
-      patch_hit[r] = patch_valid && ({1'b0, patch_age} < rec_count_reg) && rec_sort_reg[r] &&
+  wire [RECORDS-1:0] patch_hit;
+  genvar r;
+  generate
+    for (r = 0; r < RECORDS; r = r + 1) begin : g_patch
+      localparam [RECORD_BITS-1:0] INDEX = r;
+      wire [RECORD_BITS-1:0] age = INDEX - rec_retire_ptr_reg;
+      assign patch_hit[r] = patch_valid && ({1'b0, age} < rec_count_reg) && rec_sort_reg[r] &&
           (rec_phase_reg[r] == PH_GROUP) && (rec_position_reg[r] == patch_position) &&
           (rec_slot_reg[r] == patch_slot);
     end
-  end
+  endgenerate
 
   integer h;
   always @(posedge clk) begin

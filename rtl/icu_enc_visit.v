@@ -46,23 +46,28 @@ module icu_enc_visit #(
 
 
   // coefficient tests of the arriving quad
-  reg [3:0] coef_sig;
-  reg [3:0] coef_refine;
-  reg [3:0] coef_sign;
-  reg [4:0] coef_bitlen[0:3];
-  integer c;
-  integer n;
-  always @(*) begin
-    for (c = 0; c < 4; c = c + 1) begin
-      coef_sig[c] = ((cr_quad[c*COEF_BITS+:MAG_BITS] >> plane) != {MAG_BITS{1'b0}});
-      coef_refine[c] = cr_quad[c*COEF_BITS+{27'd0, plane}];
-      coef_sign[c] = cr_quad[c*COEF_BITS+COEF_BITS-1];
-      coef_bitlen[c] = 5'd0;
-      for (n = 0; n < MAG_BITS; n = n + 1) begin
-        if (cr_quad[c*COEF_BITS+n]) coef_bitlen[c] = n[4:0] + 5'd1;
-      end
+  function automatic [4:0] bit_length_of;
+    input [MAG_BITS-1:0] magnitude;
+    integer i;
+    begin
+      bit_length_of = 5'd0;
+      for (i = 0; i < MAG_BITS; i = i + 1) if (magnitude[i]) bit_length_of = i[4:0] + 5'd1;
     end
-  end
+  endfunction
+
+  wire [3:0] coef_sig;
+  wire [3:0] coef_refine;
+  wire [3:0] coef_sign;
+  wire [4:0] coef_bitlen [0:3];
+  genvar c;
+  generate
+    for (c = 0; c < 4; c = c + 1) begin : g_coef
+      assign coef_sig[c] = ((cr_quad[c*COEF_BITS+:MAG_BITS] >> plane) != {MAG_BITS{1'b0}});
+      assign coef_refine[c] = cr_quad[c*COEF_BITS+{27'd0, plane}];
+      assign coef_sign[c] = cr_quad[c*COEF_BITS+COEF_BITS-1];
+      assign coef_bitlen[c] = bit_length_of(cr_quad[c*COEF_BITS+:MAG_BITS]);
+    end
+  endgenerate
 
 
   assign root_bitlen = {coef_bitlen[3], coef_bitlen[2], coef_bitlen[1]};

@@ -95,7 +95,9 @@ A table word is well formed when its entries and group states keep these rules f
 The `rules` proofs are unbounded and hold for any content of the state and group RAMs, so they cover every visit of every segment.
 They give the table invariants as long as every read returns the last word written to its address, which is checked only by the bounded `table` runs and by the bound checkers in simulation.
 The `summary` proof assumes what the RAM macro guarantees (a read returns the word at its address in the clock before, unless that word is written in the same clock) and what the lane guarantees through its pinned chunks (every update finds a line).
-`dv/checkers/icu_enc_search_chk.sv` checks the second in every simulation that contains the lane, together with the same word equality for every first-level word and the search's answer against a reference map in flip-flops.
+`dv/checkers/icu_enc_search_chk.sv` checks the second in every simulation that contains the lane, together with the same word equality for every first-level word, the second level against the work of every word, and the search's answer against a reference map.
+The checker keeps the map one word per chunk and kind, updated by each write and set, and compares in every clock the words held in lines and the words that the last edge can have changed (all words after a clear and whenever a word is first written to RAM).
+Its assertions fire one clock after the clock that fails, because the comparisons run in a clocked block.
 Neither bounded run reaches a re-read of a written word, and the rule across words (a child word leaves `IDLE` only after its parent's split) is checked in simulation by the bound checkers and against the reference model.
 
 ## Writing harnesses

@@ -68,6 +68,7 @@ module icu_enc_lane #(
   localparam STATE_WORD_BITS = 24;
 
   // control states
+  localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_PRESCAN = 3'd2;
   localparam [2:0] ST_RUN = 3'd4;
   localparam [2:0] ST_DRAIN = 3'd5;
@@ -113,10 +114,11 @@ module icu_enc_lane #(
   wire [GROUP_WORD_BITS-1:0] scan_word;
 
   // search
-  wire group_phase = (phase_reg == PH_ROOT) || (phase_reg == PH_GROUP);
-  wire [1:0] group_kind = (phase_reg == PH_GROUP) ? 2'd2 : {1'b0, sort_reg};
+  wire group_phase;
+  wire [1:0] group_kind;
   wire [1:0] state_kind = {1'b0, sort_reg};
-  wire [1:0] state_mask = phase_reg[1:0] - 2'd2;
+  wire [1:0] state_mask;
+  wire state_reserve;
   wire group_found;
   wire [POSITION_BITS-1:0] group_found_position;
   wire state_found;
@@ -272,6 +274,54 @@ module icu_enc_lane #(
       .done(done)
   );
 
+  // Search terms of a phase are registered with the phase, so that no phase decode lies in front of the
+  // search. They follow the control's phase sequence.
+  function automatic [5:0] search_flags;
+    input [2:0] flag_phase;
+    input flag_sort;
+    input [2:0] flag_levels;
+    reg [1:0] level_index;
+    begin
+      level_index = flag_phase[1:0] - 2'd2;
+      search_flags = {
+        flag_sort && (flag_phase == PH_GROUP) && (flag_levels >= 3'd2),
+        level_index,
+        (flag_phase == PH_GROUP) ? 2'd2 : {1'b0, flag_sort},
+        (flag_phase == PH_ROOT) || (flag_phase == PH_GROUP)
+      };
+    end
+  endfunction
+
+  wire [2:0] last_phase = (levels_reg >= 3'd2) ? levels_reg : (sort_reg ? PH_GROUP : PH_ROOT);
+  wire [2:0] next_phase = (!sort_reg && phase_reg == PH_ROOT) ? PH_LEVEL1 : (phase_reg + 3'd1);
+  reg flags_load;
+  reg [2:0] flags_phase;
+  reg flags_sort;
+  always @(*) begin
+    flags_load  = 1'b1;
+    flags_phase = PH_ROOT;
+    flags_sort  = 1'b0;
+    if (!rst_n || flush || stop || (state_reg == ST_IDLE && start)) begin
+      flags_phase = PH_ROOT;
+    end else if (state_reg == ST_RUN && !search_take && search_exhausted) begin
+      if (phase_reg != last_phase) begin
+        flags_phase = next_phase;
+        flags_sort  = sort_reg;
+      end else begin
+        flags_sort = !sort_reg;
+      end
+    end else begin
+      flags_load = 1'b0;
+    end
+  end
+
+  reg [5:0] search_flags_reg;
+  always @(posedge clk) begin
+    if (flags_load) search_flags_reg <= search_flags(flags_phase, flags_sort, levels_reg);
+  end
+
+  assign {state_reserve, state_mask, group_kind, group_phase} = search_flags_reg;
+
   // candidate geometry
   wire [POSITION_BITS-1:0] word_mask = ~({POSITION_BITS{1'b1}} << word_shift_reg);
   wire [POSITION_BITS-1:0] candidate_u = candidate & word_mask;
@@ -297,7 +347,6 @@ module icu_enc_lane #(
   wire [PIN_WORDS*POSITION_BITS-1:0] state_pin_position;
   wire unused_group_reserve_ready;
   wire clear_maps = clear_maps_reg || flush || stop;
-  wire state_reserve = sort_reg && (phase_reg == PH_GROUP) && (levels_reg >= 3'd2);
 
   // the search each map serves next, so that its first word is read ahead
   wire last_level = (phase_reg == (levels_reg >= 3'd2 ? levels_reg : PH_LEVEL1));

@@ -390,14 +390,12 @@ module icu_enc_search #(
   wire [LINES-1:0] needed_chain[0:REQUESTS];
   wire [LINES-1:0] fill_chain[0:REQUESTS];
   wire [REQUESTS:0] missing_chain;
-  wire [REQUESTS:0] fill_seen;
   wire [REQUESTS-1:0] first_missing;
   wire [2+CHUNK_INDEX_BITS:0] missing_chain_fields[0:REQUESTS];
   assign wanted_chain[0] = {LINES{1'b0}};
   assign needed_chain[0] = {LINES{1'b0}};
   assign fill_chain[0] = {LINES{1'b0}};
   assign missing_chain[0] = 1'b0;
-  assign fill_seen[0] = 1'b0;
   assign missing_chain_fields[0] = {(3 + CHUNK_INDEX_BITS) {1'b0}};
   genvar request;
   generate
@@ -415,21 +413,51 @@ module icu_enc_search #(
       assign missing_chain[request+1] = missing_chain[request] || first_missing[request];
       assign missing_chain_fields[request+1] = first_missing[request] ?
           {request_full[request], request_kind[request], request_chunk[request]} : missing_chain_fields[request];
-      assign fill_chain[request+1] = (!fill_seen[request] && request_fills[request] != {LINES{1'b0}}) ?
-          request_fills[request] : fill_chain[request];
-      assign fill_seen[request+1] = fill_seen[request] || (request_fills[request] != {LINES{1'b0}});
+      assign fill_chain[request+1] = (fill_chain[request] == {LINES{1'b0}}) ? request_fills[request] :
+          fill_chain[request];
     end
   endgenerate
 
-  wire [LINES-1:0] line_wanted = wanted_chain[REQUESTS];
-  wire [LINES-1:0] line_needed = needed_chain[REQUESTS];
-  wire request_missing = missing_chain[REQUESTS];
+  // The requests are registered, and lines are allocated, filled and evicted from the registered copy one clock
+  // later, so that the search path ends here rather than at the RAM pins and line tags. A registered request is
+  // checked against the lines as they are now: a chunk found held since is not allocated again, and only a line
+  // that is still partial is filled.
+  reg [LINES-1:0] wanted_reg;
+  reg [LINES-1:0] needed_reg;
+  reg missing_valid_reg;
+  reg [2+CHUNK_INDEX_BITS:0] missing_fields_reg;
+  reg [LINES-1:0] fill_line_reg;
+  reg [LINES-1:0] fresh_reg;
+  wire [LINES-1:0] allocate_line;
+  wire [LINES-1:0] taken;
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      wanted_reg <= {LINES{1'b0}};
+      needed_reg <= {LINES{1'b0}};
+      missing_valid_reg <= 1'b0;
+      fill_line_reg <= {LINES{1'b0}};
+      fresh_reg <= {LINES{1'b0}};
+    end else begin
+      wanted_reg <= wanted_chain[REQUESTS];
+      needed_reg <= needed_chain[REQUESTS];
+      missing_valid_reg <= missing_chain[REQUESTS];
+      fill_line_reg <= fill_chain[REQUESTS];
+      fresh_reg <= taken | allocate_line;
+    end
+  end
+
+  always @(posedge clk) missing_fields_reg <= missing_chain_fields[REQUESTS];
+
+  // lines allocated in the clock before stay until the requests have seen them
+  wire [LINES-1:0] line_wanted = wanted_reg | fresh_reg;
+  wire [LINES-1:0] line_needed = needed_reg | fresh_reg;
   wire missing_full;
   wire [1:0] missing_kind;
   wire [CHUNK_INDEX_BITS-1:0] missing_chunk;
-  assign {missing_full, missing_kind, missing_chunk} = missing_chain_fields[REQUESTS];
-  wire request_fill = fill_seen[REQUESTS];
-  wire [LINES-1:0] fill_line = fill_chain[REQUESTS];
+  assign {missing_full, missing_kind, missing_chunk} = missing_fields_reg;
+  wire request_missing = missing_valid_reg && !(|lines_of(missing_kind, missing_chunk));
+  wire [LINES-1:0] fill_line = fill_line_reg & line_used_reg & ~line_full_reg & ~line_fill_reg;
+  wire request_fill = (fill_line != {LINES{1'b0}});
 
   // A line leaves only when nothing in flight or in the search still needs it, and never in a clock in which
   // it takes an update.
@@ -500,14 +528,14 @@ module icu_enc_search #(
 
   // a line an update takes in this clock is not allocated twice
   wire missing_collides = (set_miss && missing_kind == 2'd1 && missing_chunk == set_chunk) || (|miss_collides);
-  wire [LINES-1:0] taken = miss_taken | set_line;
+  assign taken = miss_taken | set_line;
   wire [LINES-1:0] allocate_free = lowest(
       line_free & ~taken
   ) | ((line_free & ~taken) == {LINES{1'b0}} ? lowest(
       line_victim & ~taken
   ) : {LINES{1'b0}});
   wire [LINES-1:0] allocate_stale = lowest(line_stale & ~taken);
-  wire [LINES-1:0] allocate_line = (!request_missing || missing_collides) ? {LINES{1'b0}} :
+  assign allocate_line = (!request_missing || missing_collides) ? {LINES{1'b0}} :
       ((allocate_free != {LINES{1'b0}}) ? allocate_free : allocate_stale);
   wire evict = (allocate_free == {LINES{1'b0}}) && (allocate_line != {LINES{1'b0}});
 

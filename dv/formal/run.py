@@ -31,11 +31,17 @@ PROOFS = [
     ("icu_regs.sby", "cover"),
     ("icu_enc_lane.sby", "rules"),
     ("icu_enc_lane.sby", "summary"),
-    ("icu_enc_lane.sby", "table"),
     ("icu_enc_lane.sby", "reach"),
     ("icu_dec_lane.sby", "rules"),
-    ("icu_dec_lane.sby", "table"),
     ("icu_dec_lane.sby", "reach"),
+    ("icu_dec_fetch.sby", "coherence"),
+    ("icu_dec_fetch.sby", "coherence_large"),
+    ("icu_dec_fetch.sby", "coherence_small"),
+    ("icu_dec_fetch.sby", "reread"),
+    ("icu_enc_table.sby", "coherence"),
+    ("icu_enc_table.sby", "reread"),
+    ("icu_dec_summary.sby", "zero"),
+    ("icu_dec_summary.sby", "ones"),
 ]
 
 TOOLS = ["sby", "yosys", "yosys-smtbmc", "bitwuzla", "yices-smt2"]

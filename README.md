@@ -47,7 +47,7 @@ Both builds write the same stream for the same segment.
 - AXI4 128-bit write DMA with per-burst arbitration of the stream, records and decoded samples, and an output ring with a committed write pointer.
 - Forward and inverse transforms with two lifting engines each: one for level 1 at `SAMPLES_PER_CLOCK` samples per clock and one shared by levels 2 to 4 at one sample per clock. Both engines run the reversible 5/3 and the fixed-point 9/7 filter with orthonormal band scaling, and every 9/7 constant multiply is a two-stage shift-and-add tree in canonical signed digits.
 - Tree-order coefficient buffers with SECDED, built-in max-plane tables, double buffering.
-- Encoder and decoder lanes with state tables and group-set tables in 1R1W RAM, per-word search maps in flip-flops, lazy initialisation and a look-ahead that fetches the next word with work while the current one is coded.
+- Encoder and decoder lanes with state tables and group-set tables in 1R1W RAM, lazy initialisation and a look-ahead that fetches the next word with work while the current one is coded. The decoder lane finds its work through a two-level summary, the first level in 1R1W RAM and the second in flip-flops. The encoder lane keeps per-word search maps in flip-flops.
 - Group sets above the blocks (one per band and four local blocks), which a quiet band reaches in place of each block's own sets (`make psnr` prints the bits spent on them).
 - Stream format version 2: four sub-streams per pass, a width code and compact length fields per pass, a cut pass whose width depends on the room alone, exact byte budgets, CRC-32.
 - Decode-back of an encode stream from the output ring when its descriptor asks for it, decode-only jobs with header, width-code, length-field and CRC checks, and reconstruction at interval midpoints.
@@ -240,9 +240,7 @@ No top-level case of the default set is marked as known to fail. The cases that 
 - Before placement, input ports that drive RAM macro pins directly show -5.0 ps of hold slack in per-unit timing (`icu_enc_lane`), because the SDC's 45 ps minimum input delay, a flip-flop's clock-to-output into one macro pin at the fast corner (46.6 ps), is below the macro's 50 ps hold time. In the linked top those pins are driven by flip-flops of other units and hold is positive; the linked top's own arrival at those pins has not been measured.
 - Both lanes keep their search maps in flip-flops, against the rule that arrays over 4,096 bits go through the RAM wrappers: each encoder lane search keeps its three maps as one 6,144-bit vector (small build), and the decoder lane about 14,400 bits. The two-level summary in RAM that the plan now gives them is not built, and the lane cases for its review findings (R31 to R34 of the design review) run on the flip-flop maps.
 - The state-rule proofs are unbounded for the encoder's word decode and entry visit and for the decoder's decision stage. Read-after-write coherence of the tables is proved only to 16 (encoder) and 14 (decoder) clocks, which reach no re-read of a written word, and the rule that a child word leaves `IDLE` only after its parent's split is checked in simulation only.
-- `icu_recon_store_chk` can fire falsely when a lane read is in flight at reset, because its `read_pending` is not cleared by reset (seen once in a decoder lane test with a reset in mid-segment).
-- Counter saturation is proved by `make formal` (`icu_regs.sby`, k-induction with every input free). In simulation only the no-wrap and hold properties run; a property that a clearing write loads that clock's events failed in a top-level case where the proof holds, and was left out of the checker, cause not traced.
-- Mutant row 8 is waived on an argument: it differs in `icu_inv_fetch` after a flush until the next start, and an equivalence run over `icu_inv_dwt` would need invariants over the word FIFO and cache RAM contents. Row 47 survives as a test gap: its mutated loop runs 2^31 passes in every evaluation of the encoder's visit stage, so the bench makes no progress and no cycle watchdog fires before the wall-clock limit.
+- Mutant row 8 is waived on an argument: it differs in `icu_inv_fetch` after a flush until the next start, and an equivalence run over `icu_inv_dwt` would need invariants over the word FIFO and cache RAM contents.
 - The tree-map proofs at full size (`lanes4_full`, `lanes1_full`) took about 30 minutes each on a loaded machine, and CI allows each proof 90 minutes.
 - `make pnr` has laid out `icu_regs`, `icu_quality` and `icu_sample_pack` (table above). The other small units of `PNR_UNITS` were not run, the four largest units and the whole top do not fit this machine's memory, and splitting them into their largest sub-blocks was not attempted. The gate-level reset check in Icarus has not been run.
 - Both builds miss their area budget after two attempts (`make synth`): the small build has 651,430 logic cells outside the RAM macros against 300,000 (752,621 before the second attempt), and the large build 1,074,053 against 700,000 (`make synth` of 2026-12-21; 1,252,252 before the second attempt). The second attempt moved the reconstruction store's written flags into RAM (small 113,288 to 25,662 cells, large 234,699 to 78,491 in per-unit synthesis) and cut the encoder lane's search write-back (small 154,274 to 126,128), about 120,000 cells of the small build. The largest units are the decoder front end with its lanes and the encoder lane, whose two searches keep 12,288 map bits in flip-flops with wide read and write-back muxes, and the transforms. Most of the remaining `icu_recon_store` is the 64-way read mux of `icu_ram_1r1w` for 8,192-word arrays on 128-word macros.

@@ -42,6 +42,7 @@ module icu_enc_search #(
     input  wire [          POSITION_BITS-1:0] write_position,
     input  wire [                        2:0] write_bits,
     input  wire                               set_valid,
+    input  wire                               set_may,
     input  wire [              SLOT_BITS-1:0] set_slot,
     input  wire [          POSITION_BITS-1:0] set_position,
     input  wire [                        3:0] set_mask,
@@ -182,24 +183,28 @@ module icu_enc_search #(
 
   wire [CHUNK-1:0] set_bits = set_bits_of(set_address, set_mask, set_shift);
 
-  // bits one kind of one chunk takes this clock
+  // Bits one kind of one chunk takes this clock, with the set when set_on. Lines are chosen and kept for a set
+  // that may come (set_may, known from registers) rather than for the decided set, so that the choice does not
+  // wait for the decision.
   function automatic [CHUNK-1:0] sets_of;
     input [1:0] kind;
     input [CHUNK_INDEX_BITS-1:0] chunk;
+    input set_on;
     begin
       sets_of = {CHUNK{1'b0}};
       if (write_valid && write_chunk == chunk && write_bits[kind]) sets_of = write_bit;
-      if (set_valid && kind == 2'd1 && set_chunk == chunk) sets_of = sets_of | set_bits;
+      if (set_on && kind == 2'd1 && set_chunk == chunk) sets_of = sets_of | set_bits;
     end
   endfunction
 
   function automatic [CHUNK-1:0] clears_of;
     input [1:0] kind;
     input [CHUNK_INDEX_BITS-1:0] chunk;
+    input set_on;
     begin
       clears_of = {CHUNK{1'b0}};
       if (write_valid && write_chunk == chunk && !write_bits[kind]) clears_of = write_bit;
-      if (set_valid && kind == 2'd1 && set_chunk == chunk) clears_of = clears_of & ~set_bits;
+      if (set_on && kind == 2'd1 && set_chunk == chunk) clears_of = clears_of & ~set_bits;
     end
   endfunction
 
@@ -300,8 +305,13 @@ module icu_enc_search #(
   wire side_valid_second;
   assign {side_valid_second, side_kind_second, side_valid_first, side_kind_first} = sides_of(find_kind);
 
-  wire side_found_0 = !side_valid_first || (|lines_of(side_kind_first, found_chunk));
-  wire side_found_1 = !side_valid_second || (|lines_of(side_kind_second, found_chunk));
+  // both chunks are looked up before the search knows which of them it found
+  wire side_current_0 = |lines_of(side_kind_first, current_chunk);
+  wire side_current_1 = |lines_of(side_kind_second, current_chunk);
+  wire side_next_0 = |lines_of(side_kind_first, next_chunk);
+  wire side_next_1 = |lines_of(side_kind_second, next_chunk);
+  wire side_found_0 = !side_valid_first || (current_found ? side_current_0 : side_next_0);
+  wire side_found_1 = !side_valid_second || (current_found ? side_current_1 : side_next_1);
   wire side_ready = !find_sort || !found || (side_found_0 && side_found_1);
   assign ready = word_ready && side_ready;
 
@@ -359,6 +369,7 @@ module icu_enc_search #(
   wire [CHUNK_INDEX_BITS*PIN_WORDS-1:0] pin_chunks;
   wire [LINES-1:0] line_pinned;
   wire [LINES-1:0] line_touched;
+  wire [LINES-1:0] line_touchable;
   wire [CHUNK-1:0] line_sets[0:LINES-1];
   wire [CHUNK-1:0] line_clears_now[0:LINES-1];
   genvar pin;
@@ -376,9 +387,14 @@ module icu_enc_search #(
             pin_chunks[CHUNK_INDEX_BITS*pin+:CHUNK_INDEX_BITS] == line_chunk_reg[line];
       end
       assign line_pinned[line] = |pin_match;
-      assign line_sets[line] = sets_of(line_kind_reg[line], line_chunk_reg[line]);
-      assign line_clears_now[line] = clears_of(line_kind_reg[line], line_chunk_reg[line]);
+      assign line_sets[line] = sets_of(line_kind_reg[line], line_chunk_reg[line], set_valid);
+      assign line_clears_now[line] = clears_of(line_kind_reg[line], line_chunk_reg[line], set_valid);
       assign line_touched[line] = line_used_reg[line] && ((line_sets[line] | line_clears_now[line]) != {CHUNK{1'b0}});
+      assign line_touchable[line] = line_used_reg[line] && ((sets_of(
+          line_kind_reg[line], line_chunk_reg[line], set_may
+      ) | clears_of(
+          line_kind_reg[line], line_chunk_reg[line], set_may
+      )) != {CHUNK{1'b0}});
     end
   endgenerate
 
@@ -459,13 +475,12 @@ module icu_enc_search #(
   wire [LINES-1:0] fill_line = fill_line_reg & line_used_reg & ~line_full_reg & ~line_fill_reg;
   wire request_fill = (fill_line != {LINES{1'b0}});
 
-  // A line leaves only when nothing in flight or in the search still needs it, and never in a clock in which
-  // it takes an update.
+  // A line leaves only when nothing in flight or in the search still needs it, never in a clock in which it
+  // takes an update, and only once written back, so that the write port is driven from line registers alone.
   wire [LINES-1:0] line_free = ~line_used_reg;
-  wire [LINES-1:0] line_spare = line_used_reg & ~line_fill_reg & ~fill_line & ~line_pinned & ~line_touched;
+  wire [LINES-1:0] line_spare = line_used_reg & ~line_fill_reg & ~fill_line & ~line_pinned & ~line_touchable;
   wire [LINES-1:0] line_clean = line_spare & ~line_wanted & ~line_dirty_reg;
   wire [LINES-1:0] line_victim = line_spare & ~line_needed & ~line_dirty_reg;
-  wire [LINES-1:0] line_stale = line_spare & ~line_needed & line_dirty_reg & line_full_reg;
 
   function automatic [LINES-1:0] lowest;
     input [LINES-1:0] value;
@@ -486,6 +501,8 @@ module icu_enc_search #(
   // updates that find no line take an empty or clean line
   wire [CHUNK_INDEX_BITS-1:0] update_chunk = write_valid ? write_chunk : set_chunk;
   wire [MISSES-1:0] miss_valid;
+  wire [MISSES-1:0] miss_may;
+  wire [LINES*MISSES-1:0] miss_picks;
   wire [LINES*MISSES-1:0] miss_lines;
   wire [LINES-1:0] taken_chain[0:MISSES];
   wire [MISSES-1:0] miss_lost;
@@ -497,26 +514,42 @@ module icu_enc_search #(
       localparam [1:0] KIND = miss;
       wire [LINES-1:0] free_pick = lowest(line_free & ~taken_chain[miss]);
       wire [LINES-1:0] clean_pick = lowest(line_clean & ~taken_chain[miss]);
+      wire unheld = !(|lines_of(KIND, update_chunk));
       assign miss_valid[miss] = ((sets_of(
-          KIND, update_chunk
+          KIND, update_chunk, set_valid
       ) | clears_of(
-          KIND, update_chunk
-      )) != {CHUNK{1'b0}}) && !(|lines_of(
-          KIND, update_chunk
-      ));
-      assign miss_lines[miss*LINES+:LINES] = !miss_valid[miss] ? {LINES{1'b0}} :
+          KIND, update_chunk, set_valid
+      )) != {CHUNK{1'b0}}) && unheld;
+      assign miss_may[miss] = ((sets_of(
+          KIND, update_chunk, set_may
+      ) | clears_of(
+          KIND, update_chunk, set_may
+      )) != {CHUNK{1'b0}}) && unheld;
+      assign miss_picks[miss*LINES+:LINES] = !miss_may[miss] ? {LINES{1'b0}} :
           ((free_pick != {LINES{1'b0}}) ? free_pick : clean_pick);
-      assign taken_chain[miss+1] = taken_chain[miss] | miss_lines[miss*LINES+:LINES];
+      assign miss_lines[miss*LINES+:LINES] = miss_valid[miss] ? miss_picks[miss*LINES+:LINES] : {LINES{1'b0}};
+      assign taken_chain[miss+1] = taken_chain[miss] | miss_picks[miss*LINES+:LINES];
       assign miss_lost[miss] = miss_valid[miss] && miss_lines[miss*LINES+:LINES] == {LINES{1'b0}};
-      assign miss_collides[miss] = miss_valid[miss] && missing_kind == KIND && missing_chunk == update_chunk;
+      assign miss_collides[miss] = miss_may[miss] && missing_kind == KIND && missing_chunk == update_chunk;
     end
   endgenerate
-  wire [LINES-1:0] miss_taken = taken_chain[MISSES];
+  wire [LINES-1:0] miss_reserved = taken_chain[MISSES];
+  function automatic [LINES-1:0] any_line;
+    input [LINES*MISSES-1:0] picks;
+    integer i;
+    begin
+      any_line = {LINES{1'b0}};
+      for (i = 0; i < MISSES; i = i + 1) any_line = any_line | picks[i*LINES+:LINES];
+    end
+  endfunction
+
+  wire [LINES-1:0] miss_taken = any_line(miss_lines);
 
   // a set to a chunk other than the written one needs a line of its own
-  wire set_apart = set_valid && write_valid && set_chunk != write_chunk;
-  wire set_miss = set_apart && !(|lines_of(2'd1, set_chunk));
-  wire [LINES-1:0] set_line_pick = lowest((line_free | line_clean) & ~miss_taken);
+  wire set_unheld = write_valid && set_chunk != write_chunk && !(|lines_of(2'd1, set_chunk));
+  wire set_miss = set_valid && set_unheld;
+  wire set_miss_may = set_may && set_unheld;
+  wire [LINES-1:0] set_line_pick = lowest((line_free | line_clean) & ~miss_reserved);
   wire [LINES-1:0] set_line = set_miss ? set_line_pick : {LINES{1'b0}};
 
   // an update that found no line to take it, which the checker flags
@@ -527,28 +560,25 @@ module icu_enc_search #(
   wire missing_stored = stored_reg[missing_kind*CHUNKS+{{(32-CHUNK_INDEX_BITS) {1'b0}}, missing_chunk}];
 
   // a line an update takes in this clock is not allocated twice
-  wire missing_collides = (set_miss && missing_kind == 2'd1 && missing_chunk == set_chunk) || (|miss_collides);
+  wire missing_collides = (set_miss_may && missing_kind == 2'd1 && missing_chunk == set_chunk) || (|miss_collides);
   assign taken = miss_taken | set_line;
+  wire [LINES-1:0] reserved = miss_reserved | (set_miss_may ? set_line_pick : {LINES{1'b0}});
   wire [LINES-1:0] allocate_free = lowest(
-      line_free & ~taken
-  ) | ((line_free & ~taken) == {LINES{1'b0}} ? lowest(
-      line_victim & ~taken
+      line_free & ~reserved
+  ) | ((line_free & ~reserved) == {LINES{1'b0}} ? lowest(
+      line_victim & ~reserved
   ) : {LINES{1'b0}});
-  wire [LINES-1:0] allocate_stale = lowest(line_stale & ~taken);
-  assign allocate_line = (!request_missing || missing_collides) ? {LINES{1'b0}} :
-      ((allocate_free != {LINES{1'b0}}) ? allocate_free : allocate_stale);
-  wire evict = (allocate_free == {LINES{1'b0}}) && (allocate_line != {LINES{1'b0}});
+  assign allocate_line = (!request_missing || missing_collides) ? {LINES{1'b0}} : allocate_free;
 
   // port use: one fill read and one write back per clock
-  wire [LINES-1:0] part_lines = line_used_reg & ~line_full_reg & ~line_fill_reg & line_dirty_reg & ~taken;
+  wire [LINES-1:0] part_lines = line_used_reg & ~line_full_reg & ~line_fill_reg & line_dirty_reg & ~reserved;
   // a line the search needs whole is read in the clock it is allocated
   wire allocate_read = !request_fill && missing_full && missing_stored && (allocate_line != {LINES{1'b0}});
   wire [LINES-1:0] read_line = request_fill ? fill_line : (allocate_read ? {LINES{1'b0}} : lowest(part_lines));
   wire read_issue = (read_line != {LINES{1'b0}}) || allocate_read;
-  wire [LINES-1:0] tidy_line = lowest(
-      line_used_reg & line_full_reg & line_dirty_reg & ~line_pinned & ~line_touched & ~allocate_line
-  );
-  wire [LINES-1:0] write_line = evict ? allocate_line : tidy_line;
+  // A line that takes an update in the clock of its write-back stays dirty, so the write-back does not wait
+  // for the update.
+  wire [LINES-1:0] write_line = lowest(line_used_reg & line_full_reg & line_dirty_reg & ~line_pinned);
   wire write_issue = (write_line != {LINES{1'b0}});
   wire [LINE_BITS-1:0] read_index = index_of(read_line);
   wire [LINE_BITS-1:0] write_index = index_of(write_line);
@@ -618,8 +648,8 @@ module icu_enc_search #(
           full = !stored_reg[{30'd0, miss_hit[1:0]}*CHUNKS+{{(32-CHUNK_INDEX_BITS) {1'b0}}, update_chunk}];
           base = {CHUNK{1'b0}};
           clear_bits = {CHUNK{1'b0}};
-          change_set = sets_of(miss_hit[1:0], update_chunk);
-          change_clear = clears_of(miss_hit[1:0], update_chunk);
+          change_set = sets_of(miss_hit[1:0], update_chunk, set_valid);
+          change_clear = clears_of(miss_hit[1:0], update_chunk, set_valid);
         end
         if (set_line[line]) begin
           used = 1'b1;

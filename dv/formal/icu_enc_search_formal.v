@@ -35,6 +35,7 @@ module icu_enc_search_formal #(
     input wire [POSITION_BITS-1:0] write_position,
     input wire [2:0] write_bits,
     input wire set_valid,
+    input wire set_may,
     input wire [SLOT_BITS-1:0] set_slot,
     input wire [POSITION_BITS-1:0] set_position,
     input wire [3:0] set_mask,
@@ -47,8 +48,9 @@ module icu_enc_search_formal #(
   wire reserve_ready;
   wire lookup_written;
 
-  // the kinds a search uses
+  // the kinds a search uses, and a set only where the lane says one may come
   always @(*) begin
+    if (set_valid) assume (set_may);
     assume (find_kind < RAM_KINDS);
     assume (find_mask < MASKS);
     assume (hint_kind < RAM_KINDS);
@@ -97,6 +99,7 @@ module icu_enc_search_formal #(
       .write_position(write_position),
       .write_bits(write_bits),
       .set_valid(set_valid),
+      .set_may(set_may),
       .set_slot(set_slot),
       .set_position(set_position),
       .set_mask(set_mask),

@@ -146,6 +146,13 @@ module icu_enc_table_formal #(
     if (state_write) state_shadow_reg <= u_lane.wb_data_reg[STATE_WORD_BITS-1:0];
   end
 
+  // a flush or stop drops the search maps, which the next start clears in any case
+  reg maps_dropped_reg;
+  always @(posedge clk) begin
+    if (!rst_n || segment_start) maps_dropped_reg <= 1'b0;
+    else if (flush || stop) maps_dropped_reg <= 1'b1;
+  end
+
   // the word each read of the tracked word must return
   reg group_expect_valid_reg;
   reg state_expect_valid_reg;
@@ -189,7 +196,7 @@ module icu_enc_table_formal #(
       if (u_lane.wb_state_write_reg) assert (u_lane.wb_bits_reg[2]);
       if (u_lane.clear_maps_reg)
         assert (!state_written_reg);
-        else assert (u_lane.u_state_search.written_reg[tracked_reg] == state_written_reg);
+        else assert (u_lane.u_state_search.written_reg[tracked_reg] == (state_written_reg && !maps_dropped_reg));
     end
   end
 
@@ -374,6 +381,50 @@ module icu_enc_table_formal #(
 
   wire refine_bit = search_bit(2'd0);
   wire sort_bit = search_bit(2'd1);
+
+  // strengthening: the state search is empty through setup once cleared, each word is held by one line at
+  // most, a partial line lies over a stored word, and a line being filled was read in the clock before from a
+  // word not written in that clock
+  reg [LINES-1:0] read_clean_reg;
+  integer fill_line;
+  always @(posedge clk) begin
+    for (fill_line = 0; fill_line < LINES; fill_line = fill_line + 1) begin
+      read_clean_reg[fill_line] <= u_lane.u_state_search.read_issue &&
+          u_lane.u_state_search.read_address == u_lane.u_state_search.kind_next[fill_line]*SUMMARY_CHUNKS +
+          u_lane.u_state_search.chunk_next[fill_line] &&
+          !(u_lane.u_state_search.write_issue &&
+            u_lane.u_state_search.write_address_ram == u_lane.u_state_search.read_address);
+    end
+  end
+
+  integer first_line;
+  integer second_line;
+  always @(*) begin
+    if (rst_n && control_state == 3'd1 && !u_lane.clear_maps_reg) begin
+      assert (u_lane.u_state_search.line_used_reg == {LINES{1'b0}});
+      assert (u_lane.u_state_search.line_fill_reg == {LINES{1'b0}});
+      assert (u_lane.u_state_search.stored_reg == 0);
+    end
+    if (rst_n) begin
+      for (first_line = 0; first_line < LINES; first_line = first_line + 1) begin
+        if (u_lane.u_state_search.line_fill_reg[first_line]) begin
+          assert (u_lane.u_state_search.line_used_reg[first_line] && !u_lane.u_state_search.line_full_reg[first_line]);
+          assert (read_clean_reg[first_line]);
+        end
+        if (u_lane.u_state_search.line_used_reg[first_line]) begin
+          assert (u_lane.u_state_search.line_kind_reg[first_line] < 2'd2);
+          if (!u_lane.u_state_search.line_full_reg[first_line])
+            assert (u_lane.u_state_search.stored_reg[u_lane.u_state_search.line_kind_reg[first_line]*SUMMARY_CHUNKS +
+                u_lane.u_state_search.line_chunk_reg[first_line]]);
+        end
+        for (second_line = first_line + 1; second_line < LINES; second_line = second_line + 1) begin
+          if (u_lane.u_state_search.line_used_reg[first_line] && u_lane.u_state_search.line_used_reg[second_line])
+            assert (u_lane.u_state_search.line_kind_reg[first_line] != u_lane.u_state_search.line_kind_reg[second_line] ||
+                u_lane.u_state_search.line_chunk_reg[first_line] != u_lane.u_state_search.line_chunk_reg[second_line]);
+        end
+      end
+    end
+  end
 
   // strengthening: the level masks follow the word shift, and the search bits of a word below level 1
   // that was not written come from a split

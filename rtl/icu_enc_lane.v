@@ -316,8 +316,13 @@ module icu_enc_lane #(
   end
 
   reg [5:0] search_flags_reg;
+  reg [CHUNK-1:0] search_mask_reg;
+  wire [1:0] flags_level = flags_phase[1:0] - 2'd2;
   always @(posedge clk) begin
-    if (flags_load) search_flags_reg <= search_flags(flags_phase, flags_sort, levels_reg);
+    if (flags_load) begin
+      search_flags_reg <= search_flags(flags_phase, flags_sort, levels_reg);
+      search_mask_reg  <= (flags_phase >= PH_LEVEL1) ? level_masks_reg[flags_level*CHUNK+:CHUNK] : {CHUNK{1'b0}};
+    end
   end
 
   assign {state_reserve, state_mask, group_kind, group_phase} = search_flags_reg;
@@ -417,6 +422,7 @@ module icu_enc_lane #(
       .rst_n(rst_n),
       .clear(clear_maps),
       .cfg_masks({CHUNK{1'b1}}),
+      .find_bits({CHUNK{1'b1}}),
       .find_kind(group_kind),
       .find_mask(2'd0),
       .find_slot(slot_reg),
@@ -465,6 +471,7 @@ module icu_enc_lane #(
       .rst_n(rst_n),
       .clear(clear_maps),
       .cfg_masks(level_masks_reg),
+      .find_bits(search_mask_reg),
       .find_kind(state_kind),
       .find_mask(state_mask),
       .find_slot(slot_reg),

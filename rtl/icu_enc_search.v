@@ -14,6 +14,7 @@ module icu_enc_search #(
     input  wire                               rst_n,
     input  wire                               clear,
     input  wire [            MASKS*CHUNK-1:0] cfg_masks,
+    input  wire [                  CHUNK-1:0] find_bits,
     input  wire [                        1:0] find_kind,
     input  wire [                        1:0] find_mask,
     input  wire [              SLOT_BITS-1:0] find_slot,
@@ -233,7 +234,8 @@ module icu_enc_search #(
   wire find_end = find_position[POSITION_BITS];
   wire [CHUNK_INDEX_BITS-1:0] current_chunk = chunk_of(find_address);
   wire [CHUNK_BITS-1:0] find_bit = find_position[CHUNK_BITS-1:0];
-  wire [CHUNK-1:0] find_mask_bits = cfg_masks[find_mask*CHUNK+:CHUNK];
+  // the mask of find_mask, registered by the caller with its phase
+  wire [CHUNK-1:0] find_mask_bits = find_bits;
   wire [CHUNKS-1:0] find_summary = summary_reg[(find_kind*MASKS+{30'd0, find_mask})*CHUNKS+:CHUNKS];
 
   wire [SLOT_CHUNKS-1:0] slot_summary = find_summary[find_slot*SLOT_CHUNKS+:SLOT_CHUNKS];

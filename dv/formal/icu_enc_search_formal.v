@@ -71,6 +71,7 @@ module icu_enc_search_formal #(
       .rst_n(rst_n),
       .clear(clear),
       .cfg_masks(cfg_masks),
+      .find_bits(cfg_masks[find_mask*CHUNK+:CHUNK]),
       .find_kind(find_kind),
       .find_mask(find_mask),
       .find_slot(find_slot),

@@ -250,6 +250,16 @@ module icu_enc_table_formal #(
       assert (levels >= 3'd1 && levels <= 3'd4);
     end
     if (rst_n) assert (u_lane.phase_reg <= 3'd4);
+    if (rst_n)
+      assert (u_lane.search_mask_reg == ((u_lane.phase_reg >= PH_LEVEL1) ?
+          masks[(u_lane.phase_reg-3'd2)*CHUNK+:CHUNK] : {CHUNK{1'b0}}));
+    if (rst_n)
+      assert (u_lane.search_flags_reg == {
+        u_lane.sort_reg && u_lane.phase_reg == PH_GROUP && levels >= 3'd2,
+        u_lane.phase_reg[1:0] - 2'd2,
+        (u_lane.phase_reg == PH_GROUP) ? 2'd2 : {1'b0, u_lane.sort_reg},
+        u_lane.phase_reg <= PH_GROUP
+      });
     if (rst_n && !(control_state == ST_RUN))
       assert (u_lane.phase_reg == PH_ROOT && !u_lane.sort_reg);
     if (rst_n && coding)
@@ -404,6 +414,9 @@ module icu_enc_table_formal #(
       assert (u_lane.u_state_search.line_used_reg == {LINES{1'b0}});
       assert (u_lane.u_state_search.line_fill_reg == {LINES{1'b0}});
       assert (u_lane.u_state_search.stored_reg == 0);
+      assert (u_lane.u_state_search.summary_reg == 0);
+      assert (!u_lane.u_state_search.missing_valid_reg);
+      assert (u_lane.u_state_search.fill_line_reg == {LINES{1'b0}});
     end
     if (rst_n) begin
       for (first_line = 0; first_line < LINES; first_line = first_line + 1) begin
@@ -413,6 +426,7 @@ module icu_enc_table_formal #(
         end
         if (u_lane.u_state_search.line_used_reg[first_line]) begin
           assert (u_lane.u_state_search.line_kind_reg[first_line] < 2'd2);
+          assert (u_lane.u_state_search.line_chunk_reg[first_line] < SUMMARY_CHUNKS);
           if (!u_lane.u_state_search.line_full_reg[first_line])
             assert (u_lane.u_state_search.stored_reg[u_lane.u_state_search.line_kind_reg[first_line]*SUMMARY_CHUNKS +
                 u_lane.u_state_search.line_chunk_reg[first_line]]);

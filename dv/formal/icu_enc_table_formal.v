@@ -194,6 +194,7 @@ module icu_enc_table_formal #(
       if (group_written_reg) assert (u_lane.u_group_ram.mem_reg[tracked_reg] == group_shadow_reg);
       if (state_written_reg) assert (u_lane.u_state_ram.mem_reg[tracked_reg] == state_shadow_reg);
       if (u_lane.wb_state_write_reg) assert (u_lane.wb_bits_reg[2]);
+      if (maps_dropped_reg) assert (u_lane.state_reg == 3'd0);
       if (u_lane.clear_maps_reg)
         assert (!state_written_reg);
         else assert (u_lane.u_state_search.written_reg[tracked_reg] == (state_written_reg && !maps_dropped_reg));

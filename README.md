@@ -47,7 +47,7 @@ Both builds write the same stream for the same segment.
 - AXI4 128-bit write DMA with per-burst arbitration of the stream, records and decoded samples, and an output ring with a committed write pointer.
 - Forward and inverse transforms with two lifting engines each: one for level 1 at `SAMPLES_PER_CLOCK` samples per clock and one shared by levels 2 to 4 at one sample per clock. Both engines run the reversible 5/3 and the fixed-point 9/7 filter with orthonormal band scaling, and every 9/7 constant multiply is a two-stage shift-and-add tree in canonical signed digits.
 - Tree-order coefficient buffers with SECDED, built-in max-plane tables, double buffering.
-- Encoder and decoder lanes with state tables and group-set tables in 1R1W RAM, lazy initialisation and a look-ahead that fetches the next word with work while the current one is coded. The decoder lane finds its work through a two-level summary, the first level in 1R1W RAM and the second in flip-flops. The encoder lane keeps per-word search maps in flip-flops.
+- Encoder and decoder lanes with state tables and group-set tables in 1R1W RAM, lazy initialisation and a look-ahead that fetches the next word with work while the current one is coded. Both lanes find their work through a two-level summary, the first level in 1R1W RAM and the second in flip-flops.
 - Group sets above the blocks (one per band and four local blocks), which a quiet band reaches in place of each block's own sets (`make psnr` prints the bits spent on them).
 - Stream format version 2: four sub-streams per pass, a width code and compact length fields per pass, a cut pass whose width depends on the room alone, exact byte budgets, CRC-32.
 - Decode-back of an encode stream from the output ring when its descriptor asks for it, decode-only jobs with header, width-code, length-field and CRC checks, and reconstruction at interval midpoints.
@@ -232,13 +232,12 @@ No top-level case of the default set is marked as known to fail. The cases that 
 - The scan-order target of 0.3 dB against classic SPIHT is met at 32 by 2048 and missed at 32 by 128 (1.25, 0.80 and 0.43 dB at 12 bits, 1.35, 0.39 and 0.49 dB at 16 bits, table above). Width codes and length fields cause 0.16 to 0.88 dB of it. In the model, a four-way tree of sets above the groups of four blocks measured 0.15 dB better at 16 bits and 0.03 dB at 12 bits (`make psnr`); it is not built.
 - On sparse segments at L = 3 and 4 the encoder lane's level phase still waits for undecided entries of the phase before, about 9 clocks per part (one coefficient at 16 columns and L = 3: 88 clocks without a decision over 9 parts, where a refill of 10 clocks per segment and 2L + 2 per part would give 82). The rate tests allow 10 + 2L + 1 clocks per part and pass. Lanes 1 to 3 of the large build run in the top-level tests; their own unit cases are marked slow.
 - The decoder lane loses clocks beyond its refill: on the small build behind a one-decision member word after a group split, because the member words after the first need a table read (3 clocks at 32 by 16 and L = 2, 1 at L = 3, 2 at 32 by 128 and L = 4), and on both builds at 32 by 16 and L = 3 and 4 because its search waits a clock at the start of each sorting level phase and level-1 words pass a pick stage (3 and 6 clocks on the large build); `test_dec_lane_rate[large]` and `[small]`, strict xfail. On the large build one part of the noise case at 8 bits per sample and L = 2 to 4 loses clocks, cause not traced (`test_dec_lane_rate_full[large]`, strict xfail, `make test-slow`).
-- Three lane rate cases of `make test-slow` are known to fail (strict xfail): the encoder loses 7-clock runs between one-decision group words in a sparse group phase (`encoder_rates_queue`, 32 by 2048 and L = 3: 184 clocks beyond the refill on the large build, 11 on the small), the decoder needs 9 and 11 clocks to refill the parts of a chunk whose every word splits in one plane (`decoder_rates_dense`, L = 3 and 4), and it loses one clock inside 20 of the 24 parts of the queue-full segment (`decoder_rates_queue`).
+- Two lane rate cases of `make test-slow` are known to fail (strict xfail): the decoder needs 9 and 11 clocks to refill the parts of a chunk whose every word splits in one plane (`decoder_rates_dense`, L = 3 and 4), and it loses one clock inside 20 of the 24 parts of the queue-full segment (`decoder_rates_queue`). The encoder's queue-full case (`encoder_rates_queue`) passes only within the specification's 3 clocks per first-level word not held: at 32 by 2048 and L = 3 it loses 229 clocks beyond the refill over 181 chunk changes on the large build and 115 over 340 on the small build.
 - On the large build decoder lanes 2 and 3 spend 95 and 457 clocks without a decision on the last segment of the throughput runs (periodic64, seed 3), where their three parts allow 24, so `top_throughput` and `top_throughput_periodic` are strict xfails (`make test-slow`, cause not traced). The xfail also hides a miss of their samples-per-clock target, which they met at 1.278 and 1.226.
 - The forward transform holds its input while a coarse beat waits for the output port, so that level 1 stays within the tree writer's child table. At L = 4 and full rate this holds the input for 5,477 of 49,221 cycles at 2048 columns (large) and 5,482 of 46,532 at 1024 (small), and a segment at L = 4 takes 7.7% to 18% more cycles than without the hold (`test_fwd_keeps_up`, strict xfail). The forward 5/3 path runs the 9/7 pass schedule, and the shared engine switches level a row at a time rather than a row pair.
 - The inverse level-1 engine starts only after the shared engine has produced the first LL rows through every coarser level, so the inverse transform gives 1.573 samples per clock at 2048 columns and L = 4 against 1.879 at L = 1 (large build).
 - The decoder lane misses 480 MHz on the small build after its second attempt: its search misses by 76.6 ps at a logic depth of 62, from the search phase to the search position (`make synth`, small build, 112.2 ps in the linked top from the header's level count). The large build's `icu_dec_front` meets 480 MHz (+85.1 ps) and its linked top +40.4 ps (`make synth`, large build, 2026-12-21).
 - Before placement, input ports that drive RAM macro pins directly show -5.0 ps of hold slack in per-unit timing (`icu_enc_lane`), because the SDC's 45 ps minimum input delay, a flip-flop's clock-to-output into one macro pin at the fast corner (46.6 ps), is below the macro's 50 ps hold time. In the linked top those pins are driven by flip-flops of other units and hold is positive; the linked top's own arrival at those pins has not been measured.
-- Both lanes keep their search maps in flip-flops, against the rule that arrays over 4,096 bits go through the RAM wrappers: each encoder lane search keeps its three maps as one 6,144-bit vector (small build), and the decoder lane about 14,400 bits. The two-level summary in RAM that the plan now gives them is not built, and the lane cases for its review findings (R31 to R34 of the design review) run on the flip-flop maps.
 - The state-rule proofs are unbounded for the encoder's word decode and entry visit and for the decoder's decision stage. Read-after-write coherence of the tables is proved only to 16 (encoder) and 14 (decoder) clocks, which reach no re-read of a written word, and the rule that a child word leaves `IDLE` only after its parent's split is checked in simulation only.
 - Mutant row 8 is waived on an argument: it differs in `icu_inv_fetch` after a flush until the next start, and an equivalence run over `icu_inv_dwt` would need invariants over the word FIFO and cache RAM contents.
 - The tree-map proofs at full size (`lanes4_full`, `lanes1_full`) took about 30 minutes each on a loaded machine, and CI allows each proof 90 minutes.

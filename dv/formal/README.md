@@ -160,21 +160,23 @@ The induction is strengthened by facts on the lane's own registers, each an asse
 
 | Fact | Registers |
 |---|---|
-| the tracked word sits in each RAM, and its written bit in the state search is the written flag of the segment | RAM models, `u_state_search` |
+| the tracked word sits in each RAM, and its written bit in the state search is the written flag of the segment until a flush or stop drops the maps | RAM models, `u_state_search` |
 | the sorting bit of a word below level 1 that was not written comes from a split | `u_state_search` |
+| the state search is empty through setup once cleared, holds each first-level word in one line at most and only for chunks that exist, keeps a partial line only over a stored word, and fills a line only from a read of the clock before that no write met | `u_state_search` |
+| the search flags and the level mask that the lane registers with the phase agree with the phase | lane |
 | the record queue's pointers and counts agree, and every record fully issued has its last element in the delay line | `u_records` |
 | the delay line holds prescan reads only outside coding and coding reads only while coding | `u_records`, control |
 | the level masks follow the word shift and are disjoint, and every level word in flight lies in its phase's mask | control |
 | a sorting word still to be written back lies behind the search in the current part, or belongs to the part before while the search has not passed a phase that waits for it | records, S1, S2, write-back, control |
 
-The written and sorting bits of `icu_enc_search` are the only facts taken from a summary map's internals, and they are named in two assertions.
+The harness reads the tracked word's search bits as the state search reads them: from the line that holds its chunk, with the sets and clears a partial line keeps over the RAM word, or from the summary RAM once the word was stored, and zero before that.
 
 | Task | Parameters | Engine | Mode and depth |
 |---|---|---|---|
 | `icu_enc_table.sby coherence` | LANES 4, MAX_COLUMNS 64, SAMPLE_BITS 12 | smtbmc yices | k-induction, depth 3 |
 | `icu_enc_table.sby reread` | as `coherence`, one segment of width 16, L = 4 and three planes without stalls | smtbmc yices | cover, depth 30 |
 
-With the facts above every property relates one clock to the next, so induction closes at depth 3 (it also closes at depth 6).
+With the facts above every property relates one clock to the next, so induction closes at depth 3.
 The cover task reaches a re-read of a written group word at step 23.
 A re-read of a written state word needs a second pass, about 80 clocks from reset, which is beyond what a cover run on the whole lane reaches in minutes, so for the state table the re-read is reached only in simulation, where the lane unit tests code passes whose refinement reads the words written in the pass before and `state_read_coherent` of the lane checker checks each of them.
 

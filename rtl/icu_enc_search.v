@@ -573,9 +573,11 @@ module icu_enc_search #(
   assign allocate_line = (!request_missing || missing_collides) ? {LINES{1'b0}} : allocate_free;
 
   // port use: one fill read and one write back per clock
-  wire [LINES-1:0] part_lines = line_used_reg & ~line_full_reg & ~line_fill_reg & line_dirty_reg & ~reserved;
+  wire [LINES-1:0] part_lines = line_used_reg & ~line_full_reg & ~line_fill_reg & line_dirty_reg;
   // a line the search needs whole is read in the clock it is allocated
-  wire allocate_read = !request_fill && missing_full && missing_stored && (allocate_line != {LINES{1'b0}});
+  // The read goes out from the registered request, and is not used when no line can be allocated for it. The
+  // chunk is held by no line, so no write-back meets it.
+  wire allocate_read = !request_fill && request_missing && missing_full && missing_stored;
   wire [LINES-1:0] read_line = request_fill ? fill_line : (allocate_read ? {LINES{1'b0}} : lowest(part_lines));
   wire read_issue = (read_line != {LINES{1'b0}}) || allocate_read;
   // A line that takes an update in the clock of its write-back stays dirty, so the write-back does not wait
@@ -723,21 +725,37 @@ module icu_enc_search #(
     end
   endgenerate
 
+  // A summary bit takes the work of the line that holds its chunk. A chunk is held by one line at most, so the
+  // lines are ORed rather than chained.
+  wire [SUMMARIES*CHUNKS-1:0] summary_hit;
+  wire [SUMMARIES*CHUNKS-1:0] summary_work;
+  genvar summary_index;
+  generate
+    for (summary_index = 0; summary_index < SUMMARIES * CHUNKS; summary_index = summary_index + 1) begin : g_summary
+      localparam integer KIND_INDEX = summary_index / (MASKS * CHUNKS);
+      localparam integer MASK_INDEX = (summary_index / CHUNKS) % MASKS;
+      localparam integer CHUNK_INDEX = summary_index % CHUNKS;
+      wire [LINES-1:0] hit;
+      wire [LINES-1:0] work;
+      for (line = 0; line < LINES; line = line + 1) begin : g_hit
+        assign hit[line] = used_next[line] && kind_next[line] == KIND_INDEX[1:0] &&
+            chunk_next[line] == CHUNK_INDEX[CHUNK_INDEX_BITS-1:0] &&
+            (full_next[line] || line_work[line][MASK_INDEX]);
+        assign work[line] = hit[line] && line_work[line][MASK_INDEX];
+      end
+      assign summary_hit[summary_index]  = |hit;
+      assign summary_work[summary_index] = |work;
+    end
+  endgenerate
+
   integer h;
-  integer mask_index;
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       summary_reg <= {(SUMMARIES * CHUNKS) {1'b0}};
       stored_reg  <= {(RAM_KINDS * CHUNKS) {1'b0}};
     end else begin
+      summary_reg <= (summary_reg & ~summary_hit) | summary_work;
       for (h = 0; h < LINES; h = h + 1) begin
-        if (used_next[h] && kind_next[h] < RAM_KINDS) begin
-          for (mask_index = 0; mask_index < MASKS; mask_index = mask_index + 1) begin
-            if (full_next[h] || line_work[h][mask_index])
-              summary_reg[({30'd0, kind_next[h]}*MASKS+mask_index)*CHUNKS+{{(32-CHUNK_INDEX_BITS){1'b0}}, chunk_next[h]}] <=
-                  line_work[h][mask_index];
-          end
-        end
         if (write_line[h] && line_kind_reg[h] < RAM_KINDS)
           stored_reg[{30'd0, line_kind_reg[h]}*CHUNKS+{{(32-CHUNK_INDEX_BITS) {1'b0}}, line_chunk_reg[h]}] <= 1'b1;
       end

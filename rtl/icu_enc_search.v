@@ -575,9 +575,7 @@ module icu_enc_search #(
   // port use: one fill read and one write back per clock
   wire [LINES-1:0] part_lines = line_used_reg & ~line_full_reg & ~line_fill_reg & line_dirty_reg;
   // a line the search needs whole is read in the clock it is allocated
-  // The read goes out from the registered request, and is not used when no line can be allocated for it. The
-  // chunk is held by no line, so no write-back meets it.
-  wire allocate_read = !request_fill && request_missing && missing_full && missing_stored;
+  wire allocate_read = !request_fill && missing_full && missing_stored && (allocate_line != {LINES{1'b0}});
   wire [LINES-1:0] read_line = request_fill ? fill_line : (allocate_read ? {LINES{1'b0}} : lowest(part_lines));
   wire read_issue = (read_line != {LINES{1'b0}}) || allocate_read;
   // A line that takes an update in the clock of its write-back stays dirty, so the write-back does not wait

@@ -113,7 +113,7 @@ Unit rates, from the unit tests' own reports (`make test`, rates at full width f
 
 | Unit | Measured |
 |---|---|
-| encoder lane | decisions per clock of pass time on texture coded to plane 0, lane 0: 0.977 to 0.990 at 16 columns, 0.997 to 0.9987 at 128, 0.9995 to 0.9999 at full width (L = 1 to 4, both builds); the prescan adds 4 clocks per block at L = 2 to 4 and 1 at L = 1 |
+| encoder lane | decisions per clock of pass time on texture coded to plane 0, lane 0: 0.975 to 0.989 at 16 columns and 0.997 to 0.9986 at 128 (L = 1 to 4, both builds, with the summary in RAM); 0.9995 to 0.9999 at full width with the earlier flip-flop maps, not measured again; the prescan adds 4 clocks per block at L = 2 to 4 and 1 at L = 1 |
 | decoder lane | decisions per clock in parts, texture at 2 bits per sample: 0.871 to 0.958 at 16 columns and 0.981 to 0.992 at 128 (L = 1 to 4, both builds), with a refill of 5 to 8 clocks per part |
 | forward transform | input samples per clock at full rate: large build 1.99 (L = 1) and 1.60 (L = 4) at 16 columns, 1.999 and 1.609 at 128, 2.000 and 1.714 at 2048, counted up to the last input beat (49,221 cycles per segment at L = 4 up to the last output beat, about 1.33 samples per clock); small build 0.998 to 1.000 at L = 1 and 0.81 to 0.86 at L = 4 |
 | inverse transform | large build 1.039 to 1.575 at 16 columns, 1.516 to 1.838 at 128, 1.573 to 1.879 at 2048; small build 0.669 to 0.855 at 16 columns, 0.855 to 0.940 at 1024 (both filters alike) |
@@ -236,6 +236,8 @@ No top-level case of the default set is marked as known to fail. The cases that 
 - On the large build decoder lanes 2 and 3 spend 95 and 457 clocks without a decision on the last segment of the throughput runs (periodic64, seed 3), where their three parts allow 24, so `top_throughput` and `top_throughput_periodic` are strict xfails (`make test-slow`, cause not traced). The xfail also hides a miss of their samples-per-clock target, which they met at 1.278 and 1.226.
 - The forward transform holds its input while a coarse beat waits for the output port, so that level 1 stays within the tree writer's child table. At L = 4 and full rate this holds the input for 5,477 of 49,221 cycles at 2048 columns (large) and 5,482 of 46,532 at 1024 (small), and a segment at L = 4 takes 7.7% to 18% more cycles than without the hold (`test_fwd_keeps_up`, strict xfail). The forward 5/3 path runs the 9/7 pass schedule, and the shared engine switches level a row at a time rather than a row pair.
 - The inverse level-1 engine starts only after the shared engine has produced the first LL rows through every coarser level, so the inverse transform gives 1.573 samples per clock at 2048 columns and L = 4 against 1.879 at L = 1 (large build).
+- The encoder lane misses 480 MHz with its summary in RAM after two attempts. Per-unit synthesis of the small build (`syn/run.sh synth icu_enc_lane small`) gives 91,569 cells, 7,877 flip-flops and 50 macros (405,504 bits), with WC setup -267.8 ps (total -88,761.5 ps) at a logic depth of 65, from a register of the decision stage through the state search's choice of lines to its second-level bits, and hold +24.0 ps at both corners. The first attempt gave 84,657 cells and -1255.9 ps from the phase register through the line allocation to the summary RAM's write data. With the earlier flip-flop maps the lane had 126,128 cells and +316.0 ps. The large build's lane has not been synthesized with the summary in RAM.
+- With its summary in RAM the encoder lane codes texture at 16 columns, L = 3, at 0.975 decisions per clock on the large build (`test_enc_lane[large0]`), below the 0.977 it reached with flip-flop maps (1,635 decisions in 1,677 clocks). The lost clocks have not been traced; a first-level word that the lane does not hold costs it up to 3 clocks, where the flip-flop maps cost none.
 - The decoder lane misses 480 MHz on the small build after its second attempt: its search misses by 76.6 ps at a logic depth of 62, from the search phase to the search position (`make synth`, small build, 112.2 ps in the linked top from the header's level count). The large build's `icu_dec_front` meets 480 MHz (+85.1 ps) and its linked top +40.4 ps (`make synth`, large build, 2026-12-21).
 - Before placement, input ports that drive RAM macro pins directly show -5.0 ps of hold slack in per-unit timing (`icu_enc_lane`), because the SDC's 45 ps minimum input delay, a flip-flop's clock-to-output into one macro pin at the fast corner (46.6 ps), is below the macro's 50 ps hold time. In the linked top those pins are driven by flip-flops of other units and hold is positive; the linked top's own arrival at those pins has not been measured.
 - The state-rule proofs are unbounded for the encoder's word decode and entry visit and for the decoder's decision stage. Read-after-write coherence of the tables is proved only to 16 (encoder) and 14 (decoder) clocks, which reach no re-read of a written word, and the rule that a child word leaves `IDLE` only after its parent's split is checked in simulation only.

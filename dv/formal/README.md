@@ -1,8 +1,10 @@
 # Formal proofs
 
 SymbiYosys proves the tree address map, and the state-table rules and table coherence of the coder lanes at small sizes, and the saturation of the register counters at full size.
-`make formal` (or `python3 dv/formal/run.py`) runs every proof in parallel and prints one line per proof with its result, its mode and its depth as the `.sby` file sets them, for example `bounded, BMC to depth 24`.
+`make formal` (or `python3 dv/formal/run.py`) runs every proof in parallel and prints one line per proof with its result, its mode and its depth as the `.sby` file sets them (for example `bounded, BMC to depth 24`), its wall-clock time and the processor time of the proof and its solvers.
 The run fails when any proof ends in anything but PASS (FAIL, UNKNOWN, TIMEOUT after `--timeout` seconds, or ERROR), when `sby`, `yosys`, `yosys-smtbmc`, `bitwuzla` or `yices-smt2` is missing, and when a proof's mode or depth cannot be read.
+A proof that reaches the time-out is stopped with its solvers and counts as TIMEOUT.
+The log of each proof is written beside its folder.
 CI runs `make formal` on every change.
 Proof folders go under `$ICU_BUILD_DIR/formal` (or `$ICU_FORMAL_DIR`), never into the repository.
 `-k text` runs only the proofs whose file or task contains the text.
@@ -47,11 +49,13 @@ An injective map between sets of equal size is a bijection.
 | `lanes4` | 4 | 80 | 16, 32, 48, 64, 80 | 1 to 4 | smtbmc bitwuzla | k-induction, depth 4 |
 | `lanes2` | 2 | 80 | 16, 32, 48, 64, 80 | 1 to 4 | smtbmc bitwuzla | k-induction, depth 4 |
 | `lanes1` | 1 | 80 | 16, 32, 48, 64, 80 | 1 to 4 | smtbmc bitwuzla | k-induction, depth 4 |
-| `lanes4_full` | 4 | 2048 | every multiple of 16 to 2048 | 1 to 4 | smtbmc bitwuzla | k-induction, depth 4 |
-| `lanes1_full` | 1 | 1024 | every multiple of 16 to 1024 | 1 to 4 | smtbmc bitwuzla | k-induction, depth 4 |
+| `lanes4_full_l1` to `lanes4_full_l4` | 4 | 2048 | every multiple of 16 to 2048 | 1, 2, 3 and 4, one per task | smtbmc bitwuzla | k-induction, depth 4 |
+| `lanes1_full_l1` to `lanes1_full_l4` | 1 | 1024 | every multiple of 16 to 1024 | 1, 2, 3 and 4, one per task | smtbmc bitwuzla | k-induction, depth 4 |
 | `lanes4_cover`, `lanes1_cover` | 4, 1 | 80 | as above | 1 to 4 | smtbmc bitwuzla | cover, depth 4 |
 
 The map is two registered stages, so an induction depth of 4 makes the proofs unbounded.
+The full-size builds are proved in one task per level count (`LEVELS_LOW` and `LEVELS_HIGH` of the harness), which together take every geometry that one task would, because the solver is far faster once the shifts by the level count are constants.
+The reference computes in 16 bits, which hold every value it forms up to 2,048 columns, and the harness fails if `WIDTH_LIMIT` is set above 2048.
 The cover tasks show that two positions sharing one quad word, the last word of a bank and level 1 at L = 3 are reachable, so the assumptions are not vacuous.
 
 ## Counters
@@ -62,17 +66,17 @@ They are proved on `icu_regs` alone with every input free, `rst_n` included, and
 
 | Property | Statement |
 |---|---|
-| no wrap | without a clearing write, a counter never becomes smaller |
-| sum | without a clearing write, a counter becomes its value plus the events of the clock, limited to 2^32 - 1 |
-| hold | a counter at 2^32 - 1 stays there until it is cleared |
+| no wrap | in a clock without reset or clearing write, a counter never becomes smaller |
+| sum | in a clock without reset or clearing write, a counter becomes its value plus the events of the clock, limited to 2^32 - 1 |
+| hold | a counter at 2^32 - 1 stays there until it is cleared or reset |
 | clear | a clearing write loads the events of its own clock |
 | reset | a clock with `rst_n` low leaves the counter at 0 |
 
 | Task | Parameters | Engine | Mode and depth |
 |---|---|---|---|
-| `large` | large build | smtbmc bitwuzla | k-induction, depth 2 |
-| `small` | small build | smtbmc bitwuzla | k-induction, depth 2 |
-| `cover` | module defaults | smtbmc bitwuzla | cover, depth 2 |
+| `large` | large build | smtbmc yices | k-induction, depth 2 |
+| `small` | small build | smtbmc yices | k-induction, depth 2 |
+| `cover` | module defaults | smtbmc yices | cover, depth 2 |
 
 Every property relates one clock to the next, so induction at depth 2 proves it in every state, including the counts near 2^32 - 1 that no simulation reaches.
 The build parameters change only the `BUILD` register, and both builds are proved as they are built.
@@ -93,8 +97,8 @@ A table word is well formed when its entries and group states keep these rules f
 | `icu_enc_lane.sby reach` | whole lane, LANES 4, MAX_COLUMNS 64, SAMPLE_BITS 12 | smtbmc yices | cover, depth 16 | a group word write-back is reached |
 | `icu_dec_lane.sby rules` | `icu_dec_decide` of a lane with LANES 4, MAX_COLUMNS 64, every input free | smtbmc bitwuzla | k-induction, depth 4 | a visit whose loaded word is well formed keeps it well formed at every clock, refinement changes no state, and a split comes only from an L decision of a `TYPE_B` set |
 | `icu_dec_lane.sby reach` | whole lane, as `rules` | smtbmc yices | cover, depth 24 | a load, a write-back and a split are reached |
-| `icu_dec_summary.sby zero` | `icu_dec_summary_kind` with 4 chunks of 4 bits, a queue of 4 entries, initial word all zeros, every input free | smtbmc yices | k-induction, depth 6 | the held word of a chunk equals the word last written to that chunk in the segment, or the initial word before any write, and the second-level bit of a chunk with work is set |
-| `icu_dec_summary.sby ones` | as `zero`, initial word all ones | smtbmc yices | k-induction, depth 6 | as `zero` |
+| `icu_dec_summary.sby zero` | `icu_dec_summary_kind` with 4 chunks of 4 bits, a queue of 4 entries, initial word all zeros, every input free | smtbmc bitwuzla | k-induction, depth 6 | the held word of a chunk equals the word last written to that chunk in the segment, or the initial word before any write, and the second-level bit of a chunk with work is set |
+| `icu_dec_summary.sby ones` | as `zero`, initial word all ones | smtbmc bitwuzla | k-induction, depth 6 | as `zero` |
 
 The `rules` proofs are unbounded and hold for any content of the state and group RAMs, so they cover every visit of every segment.
 They give the table invariants in every segment once every read returns the last word written to its address, or the initial word before the first write, which the table coherence proofs below show.

@@ -5,7 +5,7 @@ The plan of Chimes-ICU was reviewed before design work by reviewers who had only
 They worked concrete cases through it, recomputed its budgets and reported the faults they could show, and the plan was fixed.
 A second reading of the plan against the requirements added R16 to R20.
 The later change to group sets and compact length fields was reviewed in the same way, which gave R21 to R26, and its written coder rules were reviewed once more before the RTL was written, which gave R27 to R30.
-The move of the lanes' summary maps from flip-flops into RAM behind a two-level search was reviewed against the requirements, the plan and the specification, which gave R31 to R34. Both lanes search their summaries in RAM as these rows describe.
+The move of the lanes' summary maps from flip-flops into RAM behind a two-level search was reviewed against the requirements, the plan and the specification, which gave R31 to R34. The decoder lane searches its summary in RAM as these rows describe. The encoder lane still keeps its summary maps in flip-flops, so for it the rows give the fix the plan carries, and its tests run on the lane as it is.
 
 Each row gives the failing case, its severity, the fix and the tests or runs that cover it.
 A test named here is in the default ``make test`` set unless the row names another target (``make test-slow``, ``make formal``, ``make psnr`` or ``make synth``).
@@ -202,23 +202,23 @@ A row that says part of a fix has no test, or that its test is known to fail, be
    * - R31
      - The summary RAM kept the previous segment's bits. A 32 by 2048 segment at L = 4 cut in its third pass left words across chunk 0 of lane 0, and a 32 by 16 segment at L = 4 in the same lane then read them, visited table words that it does not have and coded tests from stale maxima. After reset the words hold power-up values.
      - serious
-     - The plan gives each first-level word a valid bit in flip-flops, cleared at segment start, so that a word not written in the segment reads as its kind's initial word, and discards held words and pending sets at segment start, abort and reset. Built in both lanes. The encoder lane holds its first-level words in a few line registers over the RAM, keeps a stored bit per word in flip-flops, and drops its lines and stored bits at segment start, abort and reset.
+     - The plan gives each first-level word a valid bit in flip-flops, cleared at segment start, so that a word not written in the segment reads as its kind's initial word, and discards held words and pending sets at segment start, abort and reset. Built in the decoder lane. The encoder lane's maps are still flip-flops cleared at segment start.
      - ``encoder_stale_tables`` and ``decoder_stale_tables`` of ``test_lane_cases`` (a full-width segment cut in its third pass, then 32 by 16 at L = 4, with and without a reset between, both builds), ``test_encoder_first_segment`` and ``test_decoder_first_segment`` (the first segment after power-up, with the RAM models holding the random words of the simulator's initial state), and ``top_lanes_cut_then_narrow`` on both builds.
    * - R32
      - A read-ahead copy of the held chunk lost a split. At 32 by 128 and L = 4 each table is one chunk per kind, a split in level phase 2 set its child word in the held word, and level phase 3 read the same chunk from RAM before the held word's write-back landed, so the copy lacked the bit and its later write-back erased it.
      - serious
-     - The plan applies a set to a word held in a register there, reads nothing when the next chunk with work is held, lets a read of a word whose write-back has not landed take the write-back's data, and issues no read to a word in the clock it is written. Built in both lanes. The encoder lane holds a first-level word in one line at most and applies every set and clear there, and a line leaves only once it is written back, so a later read of its word returns the written data.
+     - The plan applies a set to a word held in a register there, reads nothing when the next chunk with work is held, lets a read of a word whose write-back has not landed take the write-back's data, and issues no read to a word in the clock it is written. Built in the decoder lane, as for R31.
      - ``encoder_phase_ends`` and ``decoder_phase_ends`` of ``test_lane_cases`` (a split in one level phase that makes the only work of the next, at 32 by 16 and 32 by 128 and L = 3 and 4, and the small build's widths 16 to 64 where sub-streams share a chunk), against the model on both builds, and ``test_encoder_phase_ends_all`` and ``test_decoder_phase_ends_all`` in ``make test-slow``.
    * - R33
      - A queued set raced the read of its chunk. The last sorting decision of plane n found a node significant and queued a set for the refinement chunk that plane n - 1 starts with, and a read of that chunk could land before the queued write, so the refinement bit was never sent.
      - serious
-     - The plan keeps a queued set pending and merges it into every read of its word until its write lands, and applies sets to held words in their registers. Built in both lanes. The encoder lane takes a set to a word it does not hold into a partial line, which keeps the sets and clears over the RAM word until the word is read. Its search waits at a word of a later chunk only once the chunk it searches is known to hold no more work, because a load landing late could otherwise let a later word pass an earlier one.
+     - The plan keeps a queued set pending and merges it into every read of its word until its write lands, and applies sets to held words in their registers. Built in the decoder lane, as for R31. Its search waits at a word of a later chunk only once the chunk it searches is known to hold no more work, because a load landing late could otherwise let a later word pass an earlier one.
      - The ``last_sort_first_refine`` and ``group_split_last`` segments of ``encoder_phase_ends`` and ``decoder_phase_ends`` on both builds, and ``top_lanes_phase_ends`` on both builds.
        ``tables_across_chunks`` of ``test_dec_lane`` (sub-stream tables that cross a chunk boundary at L = 3 and 4 with gaps in the feed, both builds), with ``icu_dec_visit_chk`` asserting that the search waits only when no earlier word can still be issued.
        ``icu_dec_summary.sby`` proves the held word, the queue of pending sets and the reads that meet a write coherent by k-induction (``make formal``).
    * - R34
      - A change of chunk costs clocks on sparse sweeps. With one decision per chunk, each decision needs a read of the next chunk and a write-back of the current one, which takes about three clocks per decision.
      - lesser
-     - The plan reads more than one chunk ahead and counts any fixed cost per chunk change in the rate allowance, which the specification must then state. The specification allows the decoder lane 3 clocks per first-level word it does not hold. It allows the encoder lane the same 3 clocks.
+     - The plan reads more than one chunk ahead and counts any fixed cost per chunk change in the rate allowance, which the specification must then state. The specification allows the decoder lane 3 clocks per first-level word it does not hold. The encoder's flip-flop maps cost no clock per chunk change, and its rate cases allow none.
      - The sparse rate cases (``encoder_rates_sparse``, ``decoder_rates_sparse``, one word of work per chunk across the tables at full width, L = 3 and 4, both builds) report decisions per clock and fail beyond the allowance.
-       The dense and queue-full rate cases run in ``make test-slow``. Two of them, both of the decoder, are known to fail and are listed in the README's known issues.
+       The dense and queue-full rate cases run in ``make test-slow``. Three of them are known to fail and are listed in the README's known issues.

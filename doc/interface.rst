@@ -963,24 +963,6 @@ A lane can leave entries 1 to 3 stored as ``IDLE`` when their group set splits, 
 A group split then writes only the group word, because entries 0 to 3 of a block share one table word.
 The state described in this section is the state read this way.
 
-Encoder lane summaries
-~~~~~~~~~~~~~~~~~~~~~~
-
-An encoder lane finds the next table word with work through a two-level summary of each table.
-The first level holds one bit per table word and kind of work: refinement and sorting for the state table, and root refinement, root sorting and group sorting for the group table.
-It is stored in 64-bit words, one per chunk of 64 table words and kind, in a 1R1W RAM beside each table.
-The second level holds one bit per chunk, kind and entry group in flip-flops, and is set whenever the chunk holds work of that kind in that group.
-The written flag of each state-table word also sits in flip-flops.
-
-A first-level word not yet written in the segment reads as zero, whatever the RAM holds, so nothing left from an earlier segment or from power-up is taken as work.
-The lane holds the first-level words it works through in a few registers, applies every set and clear to the copy it holds, and writes a word back only when no word in flight and no step of the search still needs it.
-The summaries change neither the order of visits nor any stream bit.
-
-The search reads a first-level word that it does not hold and waits up to three clocks for it.
-This happens at a change to a chunk whose word is not held and at the start of a phase whose first chunk is not held.
-The word of the next chunk with work, and the first word of the phase that follows, are read ahead, so the wait shows only where a chunk holds fewer decisions than the read takes.
-A rate check allows three clocks for each such read on top of the refill of ``10 + 2L + 1`` clocks per part.
-
 Decoder lane summaries
 ~~~~~~~~~~~~~~~~~~~~~~
 

@@ -94,17 +94,17 @@ module icu_enc_control #(
   wire [2:0] levels_now = (quad_shift >> 1) + 3'd1;
   wire [2:0] word_shift_now = (quad_shift >= 3'd2) ? (quad_shift - 3'd2) : 3'd0;
 
-  wire [3*CHUNK-1:0] level_masks_now;
-  genvar p;
-  generate
-    for (p = 0; p < CHUNK; p = p + 1) begin : g_mask
-      assign level_masks_now[p] = ((p & ((1 << word_shift_now) - 1)) == 0);
-      assign level_masks_now[CHUNK+p] = ((p & ((1 << word_shift_now) - 1)) >= 1) &&
+  reg [3*CHUNK-1:0] level_masks_now;
+  integer p;
+  always @(*) begin
+    for (p = 0; p < CHUNK; p = p + 1) begin
+      level_masks_now[p] = ((p & ((1 << word_shift_now) - 1)) == 0);
+      level_masks_now[CHUNK+p] = ((p & ((1 << word_shift_now) - 1)) >= 1) &&
           ((p & ((1 << word_shift_now) - 1)) < 4);
-      assign level_masks_now[2*CHUNK+p] = ((p & ((1 << word_shift_now) - 1)) >= 4) &&
+      level_masks_now[2*CHUNK+p] = ((p & ((1 << word_shift_now) - 1)) >= 4) &&
           ((p & ((1 << word_shift_now) - 1)) < 16);
     end
-  endgenerate
+  end
 
   // control registers
   reg [2:0] state_reg;

@@ -45,16 +45,14 @@ module icu_enc_geometry #(
   wire [2:0] shift_q = {levels_below, 1'b0};
 
   // the blocks of the partial group have digit sums ds, ds+1, ds+2 (mod 4)
-  function automatic [1:0] digit_sum_of;
-    input [BLOCK_BITS-1:0] value;
-    integer i;
-    begin
-      digit_sum_of = 2'd0;
-      for (i = 0; i < BLOCK_BITS / 2; i = i + 1) digit_sum_of = digit_sum_of + value[2*i+:2];
+  reg [1:0] digit_sum;
+  integer d;
+  always @(*) begin
+    digit_sum = 2'd0;
+    for (d = 0; d < BLOCK_BITS / 2; d = d + 1) begin
+      digit_sum = digit_sum + full_groups[2*d+:2];
     end
-  endfunction
-
-  wire [1:0] digit_sum = digit_sum_of(full_groups);
+  end
 
   reg [4*ENTRY_COUNT_BITS-1:0] entry_limit_reg;
   reg [ENTRY_COUNT_BITS-1:0] stride_entries_reg;
@@ -135,16 +133,14 @@ module icu_enc_geometry #(
   end
 
   // field bound w, a cycle after the largest part
-  function automatic [FIELD_WIDTH_BITS-1:0] bit_length_of;
-    input [PART_BITS-1:0] value;
-    integer i;
-    begin
-      bit_length_of = {FIELD_WIDTH_BITS{1'b0}};
-      for (i = 0; i < PART_BITS; i = i + 1) if (value[i]) bit_length_of = i[FIELD_WIDTH_BITS-1:0] + 1'b1;
+  reg [FIELD_WIDTH_BITS-1:0] bit_length;
+  integer b;
+  always @(*) begin
+    bit_length = {FIELD_WIDTH_BITS{1'b0}};
+    for (b = 0; b < PART_BITS; b = b + 1) begin
+      if (part_max_reg[b]) bit_length = b[FIELD_WIDTH_BITS-1:0] + 1'b1;
     end
-  endfunction
-
-  wire [FIELD_WIDTH_BITS-1:0] bit_length = bit_length_of(part_max_reg);
+  end
 
   always @(posedge clk) begin
     if (!rst_n) field_width_reg <= {FIELD_WIDTH_BITS{1'b0}};

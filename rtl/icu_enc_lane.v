@@ -60,7 +60,6 @@ module icu_enc_lane #(
   localparam DELAY = CR_LATENCY + 1;
   localparam RECORDS = 8;
   localparam RECORD_BITS = 3;
-  localparam PIN_WORDS = RECORDS + 3;
   localparam QUEUE_DEPTH = 8;
   localparam QUEUE_COUNT_BITS = $clog2(QUEUE_DEPTH + 1);
   localparam SLOTS = 18;
@@ -68,7 +67,6 @@ module icu_enc_lane #(
   localparam STATE_WORD_BITS = 24;
 
   // control states
-  localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_PRESCAN = 3'd2;
   localparam [2:0] ST_RUN = 3'd4;
   localparam [2:0] ST_DRAIN = 3'd5;
@@ -98,7 +96,6 @@ module icu_enc_lane #(
   wire scan_finished;
   wire search_take;
   wire search_exhausted;
-  wire search_ready;
   wire [POSITION_BITS-1:0] candidate;
 
   wire clear_pipeline = !rst_n || flush || stop || start;
@@ -114,11 +111,10 @@ module icu_enc_lane #(
   wire [GROUP_WORD_BITS-1:0] scan_word;
 
   // search
-  wire group_phase;
-  wire [1:0] group_kind;
+  wire group_phase = (phase_reg == PH_ROOT) || (phase_reg == PH_GROUP);
+  wire [1:0] group_kind = (phase_reg == PH_GROUP) ? 2'd2 : {1'b0, sort_reg};
   wire [1:0] state_kind = {1'b0, sort_reg};
-  wire [1:0] state_mask;
-  wire state_reserve;
+  wire [1:0] state_mask = phase_reg[1:0] - 2'd2;
   wire group_found;
   wire [POSITION_BITS-1:0] group_found_position;
   wire state_found;
@@ -128,9 +124,6 @@ module icu_enc_lane #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_group_written;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire group_ready;
-  wire state_ready;
-  wire state_reserve_ready;
   wire candidate_found = group_phase ? group_found : state_found;
   assign candidate = group_phase ? group_found_position : state_found_position;
 
@@ -226,9 +219,8 @@ module icu_enc_lane #(
       {{RECORD_BITS{1'b0}}, s2_valid_reg};
   wire search_room = (occupancy < RECORDS);
   wire search_active = (state_reg == ST_RUN) && search_room;
-  assign search_ready = group_phase ? (group_ready && state_reserve_ready) : state_ready;
-  assign search_take = search_active && !search_hold && search_ready && candidate_found && !search_blocked;
-  assign search_exhausted = search_active && !search_hold && search_ready && !candidate_found && !search_waits;
+  assign search_take = search_active && !search_hold && candidate_found && !search_blocked;
+  assign search_exhausted = search_active && !search_hold && !candidate_found && !search_waits;
 
   icu_enc_control #(
       .LANES(LANES),
@@ -274,175 +266,25 @@ module icu_enc_lane #(
       .done(done)
   );
 
-  // Search terms of a phase are registered with the phase, so that no phase decode lies in front of the
-  // search. They follow the control's phase sequence.
-  function automatic [5:0] search_flags;
-    input [2:0] flag_phase;
-    input flag_sort;
-    input [2:0] flag_levels;
-    reg [1:0] level_index;
-    begin
-      level_index = flag_phase[1:0] - 2'd2;
-      search_flags = {
-        flag_sort && (flag_phase == PH_GROUP) && (flag_levels >= 3'd2),
-        level_index,
-        (flag_phase == PH_GROUP) ? 2'd2 : {1'b0, flag_sort},
-        (flag_phase == PH_ROOT) || (flag_phase == PH_GROUP)
-      };
-    end
-  endfunction
-
-  wire [2:0] last_phase = (levels_reg >= 3'd2) ? levels_reg : (sort_reg ? PH_GROUP : PH_ROOT);
-  wire [2:0] next_phase = (!sort_reg && phase_reg == PH_ROOT) ? PH_LEVEL1 : (phase_reg + 3'd1);
-  reg flags_load;
-  reg [2:0] flags_phase;
-  reg flags_sort;
-  always @(*) begin
-    flags_load  = 1'b1;
-    flags_phase = PH_ROOT;
-    flags_sort  = 1'b0;
-    if (!rst_n || flush || stop || (state_reg == ST_IDLE && start)) begin
-      flags_phase = PH_ROOT;
-    end else if (state_reg == ST_RUN && !search_take && search_exhausted) begin
-      if (phase_reg != last_phase) begin
-        flags_phase = next_phase;
-        flags_sort  = sort_reg;
-      end else begin
-        flags_sort = !sort_reg;
-      end
-    end else begin
-      flags_load = 1'b0;
-    end
-  end
-
-  reg [5:0] search_flags_reg;
-  reg [CHUNK-1:0] search_mask_reg;
-  wire [1:0] flags_level = flags_phase[1:0] - 2'd2;
-  always @(posedge clk) begin
-    if (flags_load) begin
-      search_flags_reg <= search_flags(flags_phase, flags_sort, levels_reg);
-      search_mask_reg  <= (flags_phase >= PH_LEVEL1) ? level_masks_reg[flags_level*CHUNK+:CHUNK] : {CHUNK{1'b0}};
-    end
-  end
-
-  assign {state_reserve, state_mask, group_kind, group_phase} = search_flags_reg;
-
-  // candidate geometry
-  wire [POSITION_BITS-1:0] word_mask = ~({POSITION_BITS{1'b1}} << word_shift_reg);
-  wire [POSITION_BITS-1:0] candidate_u = candidate & word_mask;
-  wire [POSITION_BITS-1:0] candidate_block_base = candidate & ~word_mask;
-  wire [POSITION_BITS-1:0] candidate_group_child = candidate << (word_shift_reg + 3'd2);
-  wire [POSITION_BITS-1:0] candidate_group = (candidate >> word_shift_reg) >> 2;
-  wire candidate_grandchildren = (levels_reg >= 3'd3) && ((candidate_u >> (word_shift_reg - 3'd2)) == 0);
-
   // search maps: group words (root refinement, root sorting, group sorting) and state words
   // (refinement, sorting, written)
-
-  // Chunks that sorting words in flight will still write. A group-phase word pins the state chunk of the
-  // first words of its blocks, which its band splits set.
-  wire [RECORDS-1:0] held_sort;
-  wire [3*RECORDS-1:0] held_phase;
-  wire [RECORDS*SLOT_BITS-1:0] held_slot;
-  wire [RECORDS*POSITION_BITS-1:0] held_position;
-  wire [RECORDS*POSITION_BITS-1:0] held_child;
-  wire [PIN_WORDS-1:0] group_pin_valid;
-  wire [PIN_WORDS-1:0] state_pin_valid;
-  wire [PIN_WORDS*SLOT_BITS-1:0] pin_slot;
-  wire [PIN_WORDS*POSITION_BITS-1:0] group_pin_position;
-  wire [PIN_WORDS*POSITION_BITS-1:0] state_pin_position;
-  wire unused_group_reserve_ready;
-  wire clear_maps = clear_maps_reg || flush || stop;
-
-  // the search each map serves next, so that its first word is read ahead
-  wire last_level = (phase_reg == (levels_reg >= 3'd2 ? levels_reg : PH_LEVEL1));
-  wire [SLOT_BITS-1:0] hint_next_slot = (slot_reg == SUBS[SLOT_BITS-1:0] - 1'b1) ? {SLOT_BITS{1'b0}} : slot_reg + 1'b1;
-  reg [1:0] group_hint_kind;
-  reg [SLOT_BITS-1:0] group_hint_slot;
-  reg [1:0] state_hint_kind;
-  reg [1:0] state_hint_mask;
-  reg [SLOT_BITS-1:0] state_hint_slot;
-  always @(*) begin
-    group_hint_kind = 2'd1;
-    group_hint_slot = slot_reg;
-    if (sort_reg && phase_reg == PH_ROOT) group_hint_kind = 2'd2;
-    if (sort_reg && phase_reg >= PH_GROUP) begin
-      group_hint_kind = 2'd0;
-      group_hint_slot = hint_next_slot;
-    end
-    state_hint_kind = {1'b0, sort_reg};
-    state_hint_mask = (phase_reg >= PH_LEVEL1) ? state_mask + 2'd1 : 2'd0;
-    state_hint_slot = slot_reg;
-    if (phase_reg >= PH_LEVEL1 && (last_level || levels_reg < 3'd2)) begin
-      state_hint_kind = {1'b0, !sort_reg};
-      state_hint_mask = 2'd0;
-      state_hint_slot = sort_reg ? hint_next_slot : slot_reg;
-    end
-  end
-
-  genvar pin;
-  generate
-    for (pin = 0; pin < RECORDS; pin = pin + 1) begin : g_pin
-      assign group_pin_valid[pin] = held_sort[pin] && (held_phase[3*pin+:3] <= PH_GROUP);
-      assign state_pin_valid[pin] = held_sort[pin] && (held_phase[3*pin+:3] != PH_ROOT);
-      assign pin_slot[pin*SLOT_BITS+:SLOT_BITS] = held_slot[pin*SLOT_BITS+:SLOT_BITS];
-      assign group_pin_position[pin*POSITION_BITS+:POSITION_BITS] = held_position[pin*POSITION_BITS+:POSITION_BITS];
-      assign state_pin_position[pin*POSITION_BITS+:POSITION_BITS] = (held_phase[3*pin+:3] == PH_GROUP) ?
-          held_child[pin*POSITION_BITS+:POSITION_BITS] : held_position[pin*POSITION_BITS+:POSITION_BITS];
-    end
-  endgenerate
-
-  assign group_pin_valid[RECORDS] = s1_valid_reg && s1_sort_reg && (s1_phase_reg <= PH_GROUP);
-  assign state_pin_valid[RECORDS] = s1_valid_reg && s1_sort_reg && (s1_phase_reg != PH_ROOT);
-  assign pin_slot[RECORDS*SLOT_BITS+:SLOT_BITS] = s1_slot_reg;
-  assign group_pin_position[RECORDS*POSITION_BITS+:POSITION_BITS] = s1_position_reg;
-  assign state_pin_position[RECORDS*POSITION_BITS+:POSITION_BITS] = (s1_phase_reg == PH_GROUP) ?
-      s1_child_reg : s1_position_reg;
-  assign group_pin_valid[RECORDS+1] = s2_valid_reg && s2_sort_reg && (s2_phase_reg <= PH_GROUP);
-  assign state_pin_valid[RECORDS+1] = s2_valid_reg && s2_sort_reg && (s2_phase_reg != PH_ROOT);
-  assign pin_slot[(RECORDS+1)*SLOT_BITS+:SLOT_BITS] = s2_slot_reg;
-  assign group_pin_position[(RECORDS+1)*POSITION_BITS+:POSITION_BITS] = s2_position_reg;
-  assign state_pin_position[(RECORDS+1)*POSITION_BITS+:POSITION_BITS] = (s2_phase_reg == PH_GROUP) ?
-      s2_child_reg : s2_position_reg;
-  assign group_pin_valid[RECORDS+2] = wb_group_write_reg;
-  assign state_pin_valid[RECORDS+2] = wb_state_write_reg;
-  assign pin_slot[(RECORDS+2)*SLOT_BITS+:SLOT_BITS] = wb_slot_reg;
-  assign group_pin_position[(RECORDS+2)*POSITION_BITS+:POSITION_BITS] = wb_position_reg;
-  assign state_pin_position[(RECORDS+2)*POSITION_BITS+:POSITION_BITS] = wb_position_reg;
 
   icu_enc_search #(
       .SLOTS(SUBS),
       .SLOT_BITS(SLOT_BITS),
       .POSITION_BITS(POSITION_BITS),
-      .MASKS(1),
-      .RAM_KINDS(3),
-      .FLAGS(0),
-      .PIN_WORDS(PIN_WORDS)
+      .MASKS(1)
   ) u_group_search (
       .clk(clk),
       .rst_n(rst_n),
-      .clear(clear_maps),
+      .clear(clear_maps_reg),
       .cfg_masks({CHUNK{1'b1}}),
-      .find_bits({CHUNK{1'b1}}),
       .find_kind(group_kind),
       .find_mask(2'd0),
       .find_slot(slot_reg),
       .find_position(position_reg),
-      .find_enable(group_phase),
-      .find_sort(sort_reg),
       .found(group_found),
       .found_position(group_found_position),
-      .ready(group_ready),
-      .reserve_valid(1'b0),
-      .reserve_slot(slot_reg),
-      .reserve_position({POSITION_BITS{1'b0}}),
-      .reserve_ready(unused_group_reserve_ready),
-      .hint_valid(state_reg == ST_RUN),
-      .hint_kind(group_hint_kind),
-      .hint_mask(2'd0),
-      .hint_slot(group_hint_slot),
-      .pin_valid(group_pin_valid),
-      .pin_slot(pin_slot),
-      .pin_position(group_pin_position),
       .lookup_slot(s1_slot_reg),
       .lookup_position(s1_position_reg),
       .lookup_written(unused_group_written),
@@ -451,7 +293,6 @@ module icu_enc_lane #(
       .write_position(wb_position_reg),
       .write_bits(wb_bits_reg),
       .set_valid(1'b0),
-      .set_may(1'b0),
       .set_slot(head_slot),
       .set_position({POSITION_BITS{1'b0}}),
       .set_mask(4'd0),
@@ -462,36 +303,18 @@ module icu_enc_lane #(
       .SLOTS(SUBS),
       .SLOT_BITS(SLOT_BITS),
       .POSITION_BITS(POSITION_BITS),
-      .MASKS(3),
-      .RAM_KINDS(2),
-      .FLAGS(1),
-      .PIN_WORDS(PIN_WORDS)
+      .MASKS(3)
   ) u_state_search (
       .clk(clk),
       .rst_n(rst_n),
-      .clear(clear_maps),
+      .clear(clear_maps_reg),
       .cfg_masks(level_masks_reg),
-      .find_bits(search_mask_reg),
       .find_kind(state_kind),
       .find_mask(state_mask),
       .find_slot(slot_reg),
       .find_position(position_reg),
-      .find_enable(!group_phase),
-      .find_sort(sort_reg),
       .found(state_found),
       .found_position(state_found_position),
-      .ready(state_ready),
-      .reserve_valid(state_reserve),
-      .reserve_slot(slot_reg),
-      .reserve_position(candidate_group_child),
-      .reserve_ready(state_reserve_ready),
-      .hint_valid(state_reg == ST_RUN && levels_reg >= 3'd2),
-      .hint_kind(state_hint_kind),
-      .hint_mask(state_hint_mask),
-      .hint_slot(state_hint_slot),
-      .pin_valid(state_pin_valid),
-      .pin_slot(pin_slot),
-      .pin_position(state_pin_position),
       .lookup_slot(s1_slot_reg),
       .lookup_position(s1_position_reg),
       .lookup_written(state_written),
@@ -500,7 +323,6 @@ module icu_enc_lane #(
       .write_position(wb_position_reg),
       .write_bits(wb_bits_reg),
       .set_valid(set_valid),
-      .set_may(arrive_run && head_sort),
       .set_slot(head_slot),
       .set_position(set_position),
       .set_mask(set_mask),
@@ -508,6 +330,13 @@ module icu_enc_lane #(
   );
 
   // stage S1
+  wire [POSITION_BITS-1:0] word_mask = ~({POSITION_BITS{1'b1}} << word_shift_reg);
+  wire [POSITION_BITS-1:0] candidate_u = candidate & word_mask;
+  wire [POSITION_BITS-1:0] candidate_block_base = candidate & ~word_mask;
+  wire [POSITION_BITS-1:0] candidate_group_child = candidate << (word_shift_reg + 3'd2);
+  wire [POSITION_BITS-1:0] candidate_group = (candidate >> word_shift_reg) >> 2;
+  wire candidate_grandchildren = (levels_reg >= 3'd3) && ((candidate_u >> (word_shift_reg - 3'd2)) == 0);
+
   function [TABLE_BITS-1:0] table_address;
     input [SLOT_BITS-1:0] slot;
     input [POSITION_BITS-1:0] position;
@@ -534,7 +363,8 @@ module icu_enc_lane #(
     s1_part_reg <= part_reg;
     s1_phase_reg <= phase_reg;
     s1_position_reg <= candidate;
-    s1_child_reg <= group_phase ? candidate_group_child : (candidate_block_base | (candidate_u << 2));
+    s1_child_reg <= group_phase ? candidate_group_child :
+        (candidate_block_base | (candidate_u << 2));
     s1_grandchildren_reg <= candidate_grandchildren;
     s1_group_address_reg <= table_address(slot_reg, group_phase ? candidate : candidate_group);
     s1_state_address_reg <= table_address(slot_reg, candidate);
@@ -625,7 +455,8 @@ module icu_enc_lane #(
   reg wb_root_reg;
   wire root_match = root_retire && (head_position == s2_position_reg) && (head_slot == s2_slot_reg);
   wire wb_root_match = wb_root_reg && (wb_position_reg == s2_position_reg) && (wb_slot_reg == s2_slot_reg);
-  wire [15:0] root_forward = (root_match ? visit_data[15:0] : 16'd0) | (wb_root_match ? wb_data_reg[15:0] : 16'd0);
+  wire [15:0] root_forward = (root_match ? visit_data[15:0] : 16'd0) |
+      (wb_root_match ? wb_data_reg[15:0] : 16'd0);
   wire [GROUP_WORD_BITS-1:0] s2_merged = (s2_phase_reg == PH_GROUP) ?
       {s2_data[GROUP_WORD_BITS-1:16], s2_data[15:0] | root_forward} : s2_data;
 
@@ -649,7 +480,9 @@ module icu_enc_lane #(
     if (!s2_sort_reg) s2_pending = 4'd0;
   end
 
-  wire [COEF_ADDR_BITS-1:0] s2_position_wide = {{(COEF_ADDR_BITS - POSITION_BITS) {1'b0}}, s2_position_reg};
+  wire [COEF_ADDR_BITS-1:0] s2_position_wide = {
+    {(COEF_ADDR_BITS - POSITION_BITS) {1'b0}}, s2_position_reg
+  };
   wire [COEF_ADDR_BITS-1:0] s2_group_offset = s2_position_wide << ({1'b0, quad_shift_reg} + 4'd2);
   wire [COEF_ADDR_BITS-1:0] s2_level_offset = s2_position_wide << 2;
   wire [COEF_ADDR_BITS-1:0] s2_base = s2_coef_base + ((s2_phase_reg <= PH_GROUP) ? s2_group_offset : s2_level_offset);
@@ -775,12 +608,7 @@ module icu_enc_lane #(
       .s2_slot(s2_slot_reg),
       .search_blocked(search_blocked),
       .search_waits(search_waits),
-      .old_writes(old_writes),
-      .held_sort(held_sort),
-      .held_phase(held_phase),
-      .held_slot(held_slot),
-      .held_position(held_position),
-      .held_child(held_child)
+      .old_writes(old_writes)
   );
 
   // ecc reports

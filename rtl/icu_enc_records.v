@@ -11,86 +11,81 @@ module icu_enc_records #(
     parameter QUEUE_COUNT_BITS = $clog2(QUEUE_DEPTH + 1),
     parameter DELAY = 4
 ) (
-    input  wire                             clk,
-    input  wire                             clear,
-    input  wire                             issue_enable,
-    input  wire [                      2:0] quad_shift,
-    input  wire                             push,
-    input  wire                             push_sort,
-    input  wire [                      2:0] push_phase,
-    input  wire [        POSITION_BITS-1:0] push_position,
-    input  wire [        POSITION_BITS-1:0] push_child,
-    input  wire                             push_grandchildren,
-    input  wire [      GROUP_WORD_BITS-1:0] push_data,
-    input  wire [                      3:0] push_elements,
-    input  wire [                      3:0] push_exists,
-    input  wire [       COEF_ADDR_BITS-1:0] push_base,
-    input  wire [                     11:0] push_bands,
-    input  wire [                      3:0] push_pending,
-    input  wire                             push_marker,
-    input  wire [            SLOT_BITS-1:0] push_slot,
-    input  wire [      `ICU_PLANE_BITS-1:0] push_plane,
-    input  wire                             push_part,
-    input  wire                             scan_issue,
-    input  wire [       COEF_ADDR_BITS-1:0] scan_address,
-    input  wire                             scan_last,
-    input  wire [                      1:0] scan_element,
-    input  wire [      GROUP_WORD_BITS-1:0] visit_data,
-    input  wire                             patch_valid,
-    input  wire [            SLOT_BITS-1:0] patch_slot,
-    input  wire [        POSITION_BITS-1:0] patch_position,
-    input  wire [                     15:0] patch_sig,
-    input  wire [                     23:0] visit_tests,
-    input  wire                             dec_load,
-    output wire                             cr_en,
-    output wire [       COEF_ADDR_BITS-1:0] cr_addr,
-    output wire                             arrive,
-    output wire                             arrive_scan,
-    output wire                             arrive_run,
-    output wire                             arrive_last,
-    output wire                             arrive_read,
-    output wire [                      1:0] arrive_element,
-    output wire                             head_sort,
-    output wire [                      2:0] head_phase,
-    output wire [        POSITION_BITS-1:0] head_position,
-    output wire [        POSITION_BITS-1:0] head_child,
-    output wire [      GROUP_WORD_BITS-1:0] head_data,
-    output wire [                      3:0] head_exists,
-    output wire [                     11:0] head_bands,
-    output wire [                     23:0] head_tests,
-    output wire                             head_grandchildren,
-    output wire                             head_marker,
-    output wire                             head_part,
-    output wire [            SLOT_BITS-1:0] head_slot,
-    output wire [      `ICU_PLANE_BITS-1:0] head_plane,
-    output wire [            RECORD_BITS:0] record_count,
-    output wire [     QUEUE_COUNT_BITS-1:0] credit_count,
-    output wire                             delay_busy,
-    input  wire [                      2:0] phase,
-    input  wire                             sort,
-    input  wire                             part,
-    input  wire [            SLOT_BITS-1:0] slot,
-    input  wire [        POSITION_BITS-1:0] candidate,
-    input  wire                             s1_valid,
-    input  wire                             s1_sort,
-    input  wire [                      2:0] s1_phase,
-    input  wire [        POSITION_BITS-1:0] s1_child,
-    input  wire                             s1_part,
-    input  wire [            SLOT_BITS-1:0] s1_slot,
-    input  wire                             s2_valid,
-    input  wire                             s2_sort,
-    input  wire [                      2:0] s2_phase,
-    input  wire [        POSITION_BITS-1:0] s2_child,
-    input  wire                             s2_part,
-    input  wire [            SLOT_BITS-1:0] s2_slot,
-    output reg                              search_blocked,
-    output reg                              search_waits,
-    output wire [                      7:0] old_writes,
-    output wire [              RECORDS-1:0] held_sort,
-    output wire [            3*RECORDS-1:0] held_phase,
-    output wire [    RECORDS*SLOT_BITS-1:0] held_slot,
-    output wire [RECORDS*POSITION_BITS-1:0] held_position,
-    output wire [RECORDS*POSITION_BITS-1:0] held_child
+    input  wire                        clk,
+    input  wire                        clear,
+    input  wire                        issue_enable,
+    input  wire [                 2:0] quad_shift,
+    input  wire                        push,
+    input  wire                        push_sort,
+    input  wire [                 2:0] push_phase,
+    input  wire [   POSITION_BITS-1:0] push_position,
+    input  wire [   POSITION_BITS-1:0] push_child,
+    input  wire                        push_grandchildren,
+    input  wire [ GROUP_WORD_BITS-1:0] push_data,
+    input  wire [                 3:0] push_elements,
+    input  wire [                 3:0] push_exists,
+    input  wire [  COEF_ADDR_BITS-1:0] push_base,
+    input  wire [                11:0] push_bands,
+    input  wire [                 3:0] push_pending,
+    input  wire                        push_marker,
+    input  wire [       SLOT_BITS-1:0] push_slot,
+    input  wire [ `ICU_PLANE_BITS-1:0] push_plane,
+    input  wire                        push_part,
+    input  wire                        scan_issue,
+    input  wire [  COEF_ADDR_BITS-1:0] scan_address,
+    input  wire                        scan_last,
+    input  wire [                 1:0] scan_element,
+    input  wire [ GROUP_WORD_BITS-1:0] visit_data,
+    input  wire                        patch_valid,
+    input  wire [       SLOT_BITS-1:0] patch_slot,
+    input  wire [   POSITION_BITS-1:0] patch_position,
+    input  wire [                15:0] patch_sig,
+    input  wire [                23:0] visit_tests,
+    input  wire                        dec_load,
+    output wire                        cr_en,
+    output wire [  COEF_ADDR_BITS-1:0] cr_addr,
+    output wire                        arrive,
+    output wire                        arrive_scan,
+    output wire                        arrive_run,
+    output wire                        arrive_last,
+    output wire                        arrive_read,
+    output wire [                 1:0] arrive_element,
+    output wire                        head_sort,
+    output wire [                 2:0] head_phase,
+    output wire [   POSITION_BITS-1:0] head_position,
+    output wire [   POSITION_BITS-1:0] head_child,
+    output wire [ GROUP_WORD_BITS-1:0] head_data,
+    output wire [                 3:0] head_exists,
+    output wire [                11:0] head_bands,
+    output wire [                23:0] head_tests,
+    output wire                        head_grandchildren,
+    output wire                        head_marker,
+    output wire                        head_part,
+    output wire [       SLOT_BITS-1:0] head_slot,
+    output wire [ `ICU_PLANE_BITS-1:0] head_plane,
+    output wire [       RECORD_BITS:0] record_count,
+    output wire [QUEUE_COUNT_BITS-1:0] credit_count,
+    output wire                        delay_busy,
+    input  wire [                 2:0] phase,
+    input  wire                        sort,
+    input  wire                        part,
+    input  wire [       SLOT_BITS-1:0] slot,
+    input  wire [   POSITION_BITS-1:0] candidate,
+    input  wire                        s1_valid,
+    input  wire                        s1_sort,
+    input  wire [                 2:0] s1_phase,
+    input  wire [   POSITION_BITS-1:0] s1_child,
+    input  wire                        s1_part,
+    input  wire [       SLOT_BITS-1:0] s1_slot,
+    input  wire                        s2_valid,
+    input  wire                        s2_sort,
+    input  wire [                 2:0] s2_phase,
+    input  wire [   POSITION_BITS-1:0] s2_child,
+    input  wire                        s2_part,
+    input  wire [       SLOT_BITS-1:0] s2_slot,
+    output reg                         search_blocked,
+    output reg                         search_waits,
+    output reg  [                 7:0] old_writes
 );
 
   localparam [2:0] PH_ROOT = 3'd0;
@@ -121,96 +116,79 @@ module icu_enc_records #(
   reg [RECORD_BITS:0] rec_count_reg;
 
   // words in flight, oldest first: records, S2, S1
-  wire [FLIGHT-1:0] flight_valid;
-  wire [FLIGHT-1:0] flight_sort;
-  wire [3*FLIGHT-1:0] flight_phase;
-  wire [POSITION_BITS*FLIGHT-1:0] flight_child;
-  wire [4*FLIGHT-1:0] flight_pending;
-  wire [FLIGHT-1:0] flight_part;
-  wire [SLOT_BITS*FLIGHT-1:0] flight_slot;
-  genvar f;
-  generate
-    for (f = 0; f < RECORDS; f = f + 1) begin : g_flight
-      localparam [RECORD_BITS-1:0] AGE = f;
-      wire [RECORD_BITS-1:0] index = rec_retire_ptr_reg + AGE;
-      assign flight_valid[f] = ({1'b0, AGE} < rec_count_reg);
-      assign flight_sort[f] = rec_sort_reg[index];
-      assign flight_phase[3*f+:3] = rec_phase_reg[index];
-      assign flight_child[f*POSITION_BITS+:POSITION_BITS] = rec_child_reg[index];
-      assign flight_pending[4*f+:4] = rec_pending_reg[index];
-      assign flight_part[f] = rec_part_reg[index];
-      assign flight_slot[SLOT_BITS*f+:SLOT_BITS] = rec_slot_reg[index];
+  reg [FLIGHT-1:0] flight_valid;
+  reg [FLIGHT-1:0] flight_sort;
+  reg [3*FLIGHT-1:0] flight_phase;
+  reg [POSITION_BITS*FLIGHT-1:0] flight_child;
+  reg [4*FLIGHT-1:0] flight_pending;
+  reg [FLIGHT-1:0] flight_part;
+  reg [SLOT_BITS*FLIGHT-1:0] flight_slot;
+  reg [RECORD_BITS-1:0] flight_index;
+  integer f;
+  always @(*) begin
+    for (f = 0; f < RECORDS; f = f + 1) begin
+      flight_index = rec_retire_ptr_reg + f[RECORD_BITS-1:0];
+      flight_valid[f] = ({1'b0, f[RECORD_BITS-1:0]} < rec_count_reg);
+      flight_sort[f] = rec_sort_reg[flight_index];
+      flight_phase[3*f+:3] = rec_phase_reg[flight_index];
+      flight_child[f*POSITION_BITS+:POSITION_BITS] = rec_child_reg[flight_index];
+      flight_pending[4*f+:4] = rec_pending_reg[flight_index];
+      flight_part[f] = rec_part_reg[flight_index];
+      flight_slot[SLOT_BITS*f+:SLOT_BITS] = rec_slot_reg[flight_index];
     end
-  endgenerate
-
-  assign flight_valid[FLIGHT-2+:2] = {s1_valid, s2_valid};
-  assign flight_sort[FLIGHT-2+:2] = {s1_sort, s2_sort};
-  assign flight_phase[3*(FLIGHT-2)+:6] = {s1_phase, s2_phase};
-  assign flight_child[POSITION_BITS*(FLIGHT-2)+:2*POSITION_BITS] = {s1_child, s2_child};
-  assign flight_pending[4*(FLIGHT-2)+:8] = 8'h11;
-  assign flight_part[FLIGHT-2+:2] = {s1_part, s2_part};
-  assign flight_slot[SLOT_BITS*(FLIGHT-2)+:2*SLOT_BITS] = {s1_slot, s2_slot};
+    flight_valid[FLIGHT-2+:2] = {s1_valid, s2_valid};
+    flight_sort[FLIGHT-2+:2] = {s1_sort, s2_sort};
+    flight_phase[3*(FLIGHT-2)+:6] = {s1_phase, s2_phase};
+    flight_child[POSITION_BITS*(FLIGHT-2)+:2*POSITION_BITS] = {s1_child, s2_child};
+    flight_pending[4*(FLIGHT-2)+:8] = 8'h11;
+    flight_part[FLIGHT-2+:2] = {s1_part, s2_part};
+    flight_slot[SLOT_BITS*(FLIGHT-2)+:2*SLOT_BITS] = {s1_slot, s2_slot};
+  end
 
   // Oldest split still undecided in the group phase and in the level phase before this one. S1 and S2
   // words count as splitting at their first child until their state is known. A record in write-back no
   // longer bounds the search, because its splits have set their search bits and its table write lands a
   // clock before any read the search can start.
-  function automatic [2*POSITION_BITS+1:0] pending_of;
-    input [2:0] current_phase;
-    input current_part;
-    integer i;
-    reg [3:0] undecided;
-    reg group_found;
-    reg [POSITION_BITS-1:0] group_position;
-    reg level_found;
-    reg [POSITION_BITS-1:0] level_position;
-    begin
-      group_found = 1'b0;
-      group_position = {POSITION_BITS{1'b0}};
-      level_found = 1'b0;
-      level_position = {POSITION_BITS{1'b0}};
-      for (i = FLIGHT - 1; i >= 0; i = i - 1) begin
-        undecided = flight_pending[4*i+:4];
-        if (flight_valid[i] && flight_sort[i] && flight_part[i] == current_part) begin
-          if (flight_phase[3*i+:3] == PH_GROUP && undecided[0]) begin
-            group_found = 1'b1;
-            group_position = flight_child[i*POSITION_BITS+:POSITION_BITS];
-          end
-          if (flight_phase[3*i+:3] == current_phase - 3'd1 && undecided != 4'd0) begin
-            level_found = 1'b1;
-            level_position = {
-              flight_child[i*POSITION_BITS+2+:POSITION_BITS-2],
-              undecided[0] ? 2'd0 : (undecided[1] ? 2'd1 : (undecided[2] ? 2'd2 : 2'd3))
-            };
-          end
+  reg group_pending;
+  reg [POSITION_BITS-1:0] group_child;
+  reg level_pending;
+  reg [POSITION_BITS-1:0] level_child;
+  reg [3:0] undecided;
+  integer g;
+  always @(*) begin
+    group_pending = 1'b0;
+    group_child = {POSITION_BITS{1'b0}};
+    level_pending = 1'b0;
+    level_child = {POSITION_BITS{1'b0}};
+    undecided = 4'd0;
+    for (g = FLIGHT - 1; g >= 0; g = g - 1) begin
+      undecided = flight_pending[4*g+:4];
+      if (flight_valid[g] && flight_sort[g] && flight_part[g] == part) begin
+        if (flight_phase[3*g+:3] == PH_GROUP && undecided[0]) begin
+          group_pending = 1'b1;
+          group_child   = flight_child[g*POSITION_BITS+:POSITION_BITS];
+        end
+        if (flight_phase[3*g+:3] == phase - 3'd1 && undecided != 4'd0) begin
+          level_pending = 1'b1;
+          level_child = {
+            flight_child[g*POSITION_BITS+2+:POSITION_BITS-2],
+            undecided[0] ? 2'd0 : (undecided[1] ? 2'd1 : (undecided[2] ? 2'd2 : 2'd3))
+          };
         end
       end
-      pending_of = {group_found, group_position, level_found, level_position};
     end
-  endfunction
-
-  wire group_pending;
-  wire [POSITION_BITS-1:0] group_child;
-  wire level_pending;
-  wire [POSITION_BITS-1:0] level_child;
-  assign {group_pending, group_child, level_pending, level_child} = pending_of(phase, part);
+  end
 
   // sorting words of the part before, which still write this sub-stream's tables
-  function automatic [7:0] old_writes_of;
-    input current_part;
-    input [SLOT_BITS-1:0] current_slot;
-    integer i;
-    begin
-      old_writes_of = 8'd0;
-      for (i = 0; i < FLIGHT; i = i + 1) begin
-        if (flight_valid[i] && flight_sort[i] && flight_part[i] != current_part &&
-            flight_slot[SLOT_BITS*i+:SLOT_BITS] == current_slot)
-          old_writes_of[flight_phase[3*i+:3]] = 1'b1;
-      end
+  integer w;
+  always @(*) begin
+    old_writes = 8'd0;
+    for (w = 0; w < FLIGHT; w = w + 1) begin
+      if (flight_valid[w] && flight_sort[w] && flight_part[w] != part &&
+          flight_slot[SLOT_BITS*w+:SLOT_BITS] == slot)
+        old_writes[flight_phase[3*w+:3]] = 1'b1;
     end
-  endfunction
-
-  assign old_writes = old_writes_of(part, slot);
+  end
 
   // Group-table write-back lands in the clock after its record retires, and a table read in that clock
   // would return random data.
@@ -242,7 +220,8 @@ module icu_enc_records #(
   wire [3:0] issue_pending = rec_elements_reg[rec_issue_ptr_reg] & ~issued_reg;
   wire [2:0] issue_phase = rec_phase_reg[rec_issue_ptr_reg];
   wire issue_dummy = (issue_pending == 4'd0);
-  wire [1:0] issue_element = issue_pending[0] ? 2'd0 : (issue_pending[1] ? 2'd1 : (issue_pending[2] ? 2'd2 : 2'd3));
+  wire [1:0] issue_element = issue_pending[0] ? 2'd0 :
+      (issue_pending[1] ? 2'd1 : (issue_pending[2] ? 2'd2 : 2'd3));
   wire [3:0] issue_rest = issue_pending & ~(4'd1 << issue_element);
   wire issue_last = (issue_rest == 4'd0);
   wire issue_marker = rec_marker_reg[rec_issue_ptr_reg];
@@ -279,7 +258,9 @@ module icu_enc_records #(
     delay_scan_reg <= {delay_scan_reg[DELAY-2:0], scan_issue};
     delay_last_reg <= {delay_last_reg[DELAY-2:0], scan_issue ? scan_last : issue_last};
     delay_read_reg <= {delay_read_reg[DELAY-2:0], scan_issue || !issue_dummy};
-    delay_element_reg <= {delay_element_reg[2*DELAY-3:0], scan_issue ? scan_element : issue_element};
+    delay_element_reg <= {
+      delay_element_reg[2*DELAY-3:0], scan_issue ? scan_element : issue_element
+    };
   end
 
   assign cr_en   = cr_en_reg;
@@ -351,17 +332,17 @@ module icu_enc_records #(
 
   // A group word read before the root phase wrote its word back gets the root results here, so its own
   // write-back does not undo them. Significance bits are only ever set, so an OR merges the two.
-  wire [RECORDS-1:0] patch_hit;
-  genvar r;
-  generate
-    for (r = 0; r < RECORDS; r = r + 1) begin : g_patch
-      localparam [RECORD_BITS-1:0] INDEX = r;
-      wire [RECORD_BITS-1:0] age = INDEX - rec_retire_ptr_reg;
-      assign patch_hit[r] = patch_valid && ({1'b0, age} < rec_count_reg) && rec_sort_reg[r] &&
+  reg [RECORDS-1:0] patch_hit;
+  reg [RECORD_BITS-1:0] patch_age;
+  integer r;
+  always @(*) begin
+    for (r = 0; r < RECORDS; r = r + 1) begin
+      patch_age = r[RECORD_BITS-1:0] - rec_retire_ptr_reg;
+      patch_hit[r] = patch_valid && ({1'b0, patch_age} < rec_count_reg) && rec_sort_reg[r] &&
           (rec_phase_reg[r] == PH_GROUP) && (rec_position_reg[r] == patch_position) &&
           (rec_slot_reg[r] == patch_slot);
     end
-  endgenerate
+  end
 
   integer h;
   always @(posedge clk) begin
@@ -371,7 +352,8 @@ module icu_enc_records #(
     if (arrive_run) begin
       rec_data_reg[head]  <= visit_data;
       rec_tests_reg[head] <= visit_tests;
-      if (head_phase >= PH_LEVEL1) rec_pending_reg[head] <= rec_pending_reg[head] & ~(4'd1 << arrive_element);
+      if (head_phase >= PH_LEVEL1)
+        rec_pending_reg[head] <= rec_pending_reg[head] & ~(4'd1 << arrive_element);
     end
     if (push) begin
       rec_sort_reg[rec_write_ptr_reg] <= push_sort;
@@ -392,20 +374,6 @@ module icu_enc_records #(
       rec_part_reg[rec_write_ptr_reg] <= push_part;
     end
   end
-
-  // sorting records still to write back, for the search maps
-  genvar held;
-  generate
-    for (held = 0; held < RECORDS; held = held + 1) begin : g_held
-      localparam [RECORD_BITS-1:0] INDEX = held;
-      wire [RECORD_BITS-1:0] age = INDEX - rec_retire_ptr_reg;
-      assign held_sort[held] = ({1'b0, age} < rec_count_reg) && rec_sort_reg[held];
-      assign held_phase[3*held+:3] = rec_phase_reg[held];
-      assign held_slot[held*SLOT_BITS+:SLOT_BITS] = rec_slot_reg[held];
-      assign held_position[held*POSITION_BITS+:POSITION_BITS] = rec_position_reg[held];
-      assign held_child[held*POSITION_BITS+:POSITION_BITS] = rec_child_reg[held];
-    end
-  endgenerate
 
   assign record_count = rec_count_reg;
   assign credit_count = credit_count_reg;

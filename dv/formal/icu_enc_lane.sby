@@ -1,43 +1,22 @@
 [tasks]
 rules
-summary
 reach
 
 [options]
 rules: mode prove
 rules: depth 2
-summary: mode prove
-summary: depth 4
 reach: mode cover
 reach: depth 16
 
 [engines]
 rules: smtbmc bitwuzla
-summary: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]
 rules: read_slang -I. --top icu_enc_rules_formal icu_enc_rules_formal.v icu_enc_decode.v icu_enc_visit.v icu_state_rules_prop.v
 rules: prep -top icu_enc_rules_formal
-summary: read_slang -I. --top icu_enc_search_formal icu_enc_search_formal.v icu_enc_search.v icu_ram_1r1w.v icu_enc_search_prop.v summary_bind.sv
-summary: prep -top icu_enc_search_formal
-summary: memory_map
-summary: opt_clean
 reach: read_slang -I. --top icu_enc_lane_formal icu_enc_lane_formal.v icu_enc_lane.v icu_enc_geometry.v icu_enc_search.v icu_enc_decode.v icu_enc_visit.v icu_enc_emit.v icu_enc_prescan.v icu_enc_records.v icu_enc_control.v icu_ram_1r1w.v icu_fifo.v icu_bit_packer.v icu_lane_buffer.v icu_state_rules_prop.v icu_enc_lane_prop.v bind.sv
 reach: prep -top icu_enc_lane_formal
-reach: memory_map
-reach: opt_clean
-
-[file summary_bind.sv]
-bind icu_enc_search icu_enc_search_prop #(
-    .RAM_KINDS(RAM_KINDS),
-    .LINES(LINES),
-    .ADDRESS_BITS(ADDRESS_BITS),
-    .CHUNK_BITS(CHUNK_BITS),
-    .CHUNK_INDEX_BITS(CHUNK_INDEX_BITS),
-    .CHUNKS(CHUNKS),
-    .RAM_ADDRESS_BITS(RAM_ADDRESS_BITS)
-) u_prop (.*);
 
 [file bind.sv]
 bind icu_enc_lane icu_enc_lane_prop u_prop (.*);
@@ -62,5 +41,3 @@ icu_state_rules_prop.v
 icu_enc_lane_prop.v
 icu_enc_lane_formal.v
 icu_enc_rules_formal.v
-icu_enc_search_formal.v
-icu_enc_search_prop.v

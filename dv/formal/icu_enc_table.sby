@@ -15,8 +15,6 @@ smtbmc yices
 coherence: read_slang -I. --top icu_enc_table_formal icu_enc_table_formal.v icu_enc_lane.v icu_enc_geometry.v icu_enc_search.v icu_enc_decode.v icu_enc_visit.v icu_enc_emit.v icu_enc_prescan.v icu_enc_records.v icu_enc_control.v icu_ram_1r1w_free.v icu_fifo.v icu_bit_packer.v icu_lane_buffer.v
 reread: read_slang -I. -G SHORT_SEGMENT=1 --top icu_enc_table_formal icu_enc_table_formal.v icu_enc_lane.v icu_enc_geometry.v icu_enc_search.v icu_enc_decode.v icu_enc_visit.v icu_enc_emit.v icu_enc_prescan.v icu_enc_records.v icu_enc_control.v icu_ram_1r1w_free.v icu_fifo.v icu_bit_packer.v icu_lane_buffer.v
 prep -top icu_enc_table_formal
-memory_map
-opt_clean
 
 [files]
 ../../rtl/icu_defs.vh

@@ -146,13 +146,6 @@ module icu_enc_table_formal #(
     if (state_write) state_shadow_reg <= u_lane.wb_data_reg[STATE_WORD_BITS-1:0];
   end
 
-  // a flush or stop drops the search maps, which the next start clears in any case
-  reg maps_dropped_reg;
-  always @(posedge clk) begin
-    if (!rst_n || segment_start) maps_dropped_reg <= 1'b0;
-    else if (flush || stop) maps_dropped_reg <= 1'b1;
-  end
-
   // the word each read of the tracked word must return
   reg group_expect_valid_reg;
   reg state_expect_valid_reg;
@@ -194,10 +187,9 @@ module icu_enc_table_formal #(
       if (group_written_reg) assert (u_lane.u_group_ram.mem_reg[tracked_reg] == group_shadow_reg);
       if (state_written_reg) assert (u_lane.u_state_ram.mem_reg[tracked_reg] == state_shadow_reg);
       if (u_lane.wb_state_write_reg) assert (u_lane.wb_bits_reg[2]);
-      if (maps_dropped_reg) assert (u_lane.state_reg == 3'd0);
       if (u_lane.clear_maps_reg)
         assert (!state_written_reg);
-        else assert (u_lane.u_state_search.written_reg[tracked_reg] == (state_written_reg && !maps_dropped_reg));
+        else assert (u_lane.u_state_search.map_reg[2*WORDS+tracked_reg] == state_written_reg);
     end
   end
 
@@ -251,16 +243,6 @@ module icu_enc_table_formal #(
       assert (levels >= 3'd1 && levels <= 3'd4);
     end
     if (rst_n) assert (u_lane.phase_reg <= 3'd4);
-    if (rst_n)
-      assert (u_lane.search_mask_reg == ((u_lane.phase_reg >= PH_LEVEL1) ?
-          masks[(u_lane.phase_reg-3'd2)*CHUNK+:CHUNK] : {CHUNK{1'b0}}));
-    if (rst_n)
-      assert (u_lane.search_flags_reg == {
-        u_lane.sort_reg && u_lane.phase_reg == PH_GROUP && levels >= 3'd2,
-        u_lane.phase_reg[1:0] - 2'd2,
-        (u_lane.phase_reg == PH_GROUP) ? 2'd2 : {1'b0, u_lane.sort_reg},
-        u_lane.phase_reg <= PH_GROUP
-      });
     if (rst_n && !(control_state == ST_RUN))
       assert (u_lane.phase_reg == PH_ROOT && !u_lane.sort_reg);
     if (rst_n && coding)
@@ -355,92 +337,6 @@ module icu_enc_table_formal #(
       assert (state_expect_activated_reg);
   end
 
-  // Search bits of the tracked word as the state search reads them: from the line that holds its chunk, with
-  // the sets and clears a partial line keeps over the RAM word, or from the RAM once the word was stored
-  localparam LINES = 8;
-  localparam SUMMARY_CHUNKS = WORDS / CHUNK;
-  wire [CHUNK_BITS-1:0] tracked_bit = tracked_reg[CHUNK_BITS-1:0];
-  /* verilator lint_off WIDTHTRUNC */
-  wire [TABLE_BITS-1:0] tracked_chunk = tracked_reg >> CHUNK_BITS;
-  /* verilator lint_on WIDTHTRUNC */
-
-  function automatic search_bit;
-    input [1:0] kind;
-    integer l;
-    reg [CHUNK-1:0] stored_word;
-    reg value;
-    begin
-      stored_word = u_lane.u_state_search.stored_reg[kind*SUMMARY_CHUNKS+tracked_chunk] ?
-          u_lane.u_state_search.u_summary_ram.mem_reg[kind*SUMMARY_CHUNKS+tracked_chunk] : {CHUNK{1'b0}};
-      value = stored_word[tracked_bit];
-      for (l = 0; l < LINES; l = l + 1) begin
-        if (u_lane.u_state_search.line_used_reg[l] && u_lane.u_state_search.line_kind_reg[l] == kind &&
-            u_lane.u_state_search.line_chunk_reg[l] == tracked_chunk) begin
-          if (u_lane.u_state_search.line_full_reg[l]) value = u_lane.u_state_search.line_word_reg[l][tracked_bit];
-          else if (u_lane.u_state_search.line_fill_reg[l])
-            value = (u_lane.u_state_search.ram_read_data[tracked_bit] &&
-                     !u_lane.u_state_search.line_clear_reg[l][tracked_bit]) ||
-                u_lane.u_state_search.line_word_reg[l][tracked_bit];
-          else
-            value = (stored_word[tracked_bit] && !u_lane.u_state_search.line_clear_reg[l][tracked_bit]) ||
-                u_lane.u_state_search.line_word_reg[l][tracked_bit];
-        end
-      end
-      search_bit = value;
-    end
-  endfunction
-
-  wire refine_bit = search_bit(2'd0);
-  wire sort_bit = search_bit(2'd1);
-
-  // strengthening: the state search is empty through setup once cleared, each word is held by one line at
-  // most, a partial line lies over a stored word, and a line being filled was read in the clock before from a
-  // word not written in that clock
-  reg [LINES-1:0] read_clean_reg;
-  integer fill_line;
-  always @(posedge clk) begin
-    for (fill_line = 0; fill_line < LINES; fill_line = fill_line + 1) begin
-      read_clean_reg[fill_line] <= u_lane.u_state_search.read_issue &&
-          u_lane.u_state_search.read_address == u_lane.u_state_search.kind_next[fill_line]*SUMMARY_CHUNKS +
-          u_lane.u_state_search.chunk_next[fill_line] &&
-          !(u_lane.u_state_search.write_issue &&
-            u_lane.u_state_search.write_address_ram == u_lane.u_state_search.read_address);
-    end
-  end
-
-  integer first_line;
-  integer second_line;
-  always @(*) begin
-    if (rst_n && control_state == 3'd1 && !u_lane.clear_maps_reg) begin
-      assert (u_lane.u_state_search.line_used_reg == {LINES{1'b0}});
-      assert (u_lane.u_state_search.line_fill_reg == {LINES{1'b0}});
-      assert (u_lane.u_state_search.stored_reg == 0);
-      assert (u_lane.u_state_search.summary_reg == 0);
-      assert (!u_lane.u_state_search.missing_valid_reg);
-      assert (u_lane.u_state_search.fill_line_reg == {LINES{1'b0}});
-    end
-    if (rst_n) begin
-      for (first_line = 0; first_line < LINES; first_line = first_line + 1) begin
-        if (u_lane.u_state_search.line_fill_reg[first_line]) begin
-          assert (u_lane.u_state_search.line_used_reg[first_line] && !u_lane.u_state_search.line_full_reg[first_line]);
-          assert (read_clean_reg[first_line]);
-        end
-        if (u_lane.u_state_search.line_used_reg[first_line]) begin
-          assert (u_lane.u_state_search.line_kind_reg[first_line] < 2'd2);
-          assert (u_lane.u_state_search.line_chunk_reg[first_line] < SUMMARY_CHUNKS);
-          if (!u_lane.u_state_search.line_full_reg[first_line])
-            assert (u_lane.u_state_search.stored_reg[u_lane.u_state_search.line_kind_reg[first_line]*SUMMARY_CHUNKS +
-                u_lane.u_state_search.line_chunk_reg[first_line]]);
-        end
-        for (second_line = first_line + 1; second_line < LINES; second_line = second_line + 1) begin
-          if (u_lane.u_state_search.line_used_reg[first_line] && u_lane.u_state_search.line_used_reg[second_line])
-            assert (u_lane.u_state_search.line_kind_reg[first_line] != u_lane.u_state_search.line_kind_reg[second_line] ||
-                u_lane.u_state_search.line_chunk_reg[first_line] != u_lane.u_state_search.line_chunk_reg[second_line]);
-        end
-      end
-    end
-  end
-
   // strengthening: the level masks follow the word shift, and the search bits of a word below level 1
   // that was not written come from a split
   wire [2:0] word_shift = u_lane.word_shift_reg;
@@ -455,12 +351,12 @@ module icu_enc_table_formal #(
       end
     end
     if (rst_n && !u_lane.clear_maps_reg && !state_written_reg) begin
-      assert (!refine_bit);
-      if (below_level1 && sort_bit) assert (activated_reg);
+      assert (!u_lane.u_state_search.map_reg[tracked_reg]);
+      if (below_level1 && u_lane.u_state_search.map_reg[WORDS+tracked_reg]) assert (activated_reg);
     end
     if (rst_n && u_lane.clear_maps_reg) assert (!activated_reg);
     if (rst_n && control_state == 3'd1 && !u_lane.clear_maps_reg)
-      assert (!sort_bit && !activated_reg);
+      assert (!u_lane.u_state_search.map_reg[WORDS+tracked_reg] && !activated_reg);
     if (rst_n && coding && u_lane.s1_valid_reg && u_lane.state_read && u_lane.s1_state_address_reg == tracked_reg &&
         u_lane.s1_phase_reg > PH_LEVEL1 && !state_written_reg)
       assert (activated_reg);

@@ -38,7 +38,6 @@ PROOFS = [
     ("icu_regs.sby", "small"),
     ("icu_regs.sby", "cover"),
     ("icu_enc_lane.sby", "rules"),
-    ("icu_enc_lane.sby", "summary"),
     ("icu_enc_lane.sby", "reach"),
     ("icu_dec_lane.sby", "rules"),
     ("icu_dec_lane.sby", "reach"),

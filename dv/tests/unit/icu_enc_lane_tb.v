@@ -118,20 +118,13 @@ module icu_enc_lane_tb #(
     end
   end
 
-  wire [QUAD_BITS-1:0] noise_quad;
-  genvar k;
-  generate
-    for (k = 0; k < QUAD_BITS; k = k + 1) begin : g_noise
-      assign noise_quad[k] = noise_reg[k%32] ^ noise_reg[(k+7)%32];
-    end
-  endgenerate
-
+  integer k;
   always @(*) begin
     if (read_valid_reg[CR_LATENCY-1]) begin
       cr_quad = coef_quad_mem[return_address];
       {cr_dmax, cr_gmax} = coef_planes_mem[return_address];
     end else begin
-      cr_quad = noise_quad;
+      for (k = 0; k < QUAD_BITS; k = k + 1) cr_quad[k] = noise_reg[k%32] ^ noise_reg[(k+7)%32];
       {cr_dmax, cr_gmax} = noise_reg[9:0];
     end
   end

@@ -21,6 +21,7 @@ from icu_model.spec import SET_DONE, SET_IDLE, SET_TYPE_A  # noqa: E402
 from tests.cases import cases, coder_cases  # noqa: E402
 
 CLOCK_NS = 2
+SEARCH_KINDS = 3
 WORD_BITS = 64
 WIDTHS = (16, 48, 80, 128)
 # the default run codes these cases; the slow run codes every case generator
@@ -38,8 +39,7 @@ def refill_clocks(levels):
 LANE_SOURCES = ["icu_fifo.v", "icu_ram_1r1w.v", "icu_enc_geometry.v", "icu_enc_search.v", "icu_enc_decode.v",
                 "icu_enc_visit.v", "icu_enc_emit.v", "icu_enc_prescan.v", "icu_enc_records.v", "icu_enc_control.v",
                 "icu_bit_packer.v", "icu_lane_buffer.v", "icu_enc_lane.v"]
-LANE_CHECKERS = ["icu_fifo_chk.sv", "icu_formal_rules_chk.sv", "icu_enc_lane_chk.sv", "icu_enc_emit_chk.sv",
-                 "icu_enc_search_chk.sv"]
+LANE_CHECKERS = ["icu_fifo_chk.sv", "icu_formal_rules_chk.sv", "icu_enc_lane_chk.sv", "icu_enc_emit_chk.sv"]
 
 GROUP_STATE = 16
 
@@ -122,10 +122,11 @@ def read_state_tables(dut, build, lane, geo):
     lane_dut = dut.u_lane
     group_ram = lane_dut.u_group_ram.mem_reg
     state_ram = lane_dut.u_state_ram.mem_reg
-    # Written flags sit in flip-flops. A word activated by a split is visited and written later in the same
-    # pass, so no unwritten word is active once a segment ends.
-    written = int(lane_dut.u_state_search.written_reg.value)
-    active = 0
+    # one map of WORDS bits per kind, kind 1 active and kind 2 written
+    maps = int(lane_dut.u_state_search.map_reg.value)
+    words_per_map = len(lane_dut.u_state_search.map_reg) // SEARCH_KINDS
+    written = (maps >> (2 * words_per_map)) & ((1 << words_per_map) - 1)
+    active = (maps >> words_per_map) & ((1 << words_per_map) - 1)
     tables = {}
     for slot in range(build.subs):
         v = lane + build.lanes * slot

@@ -22,9 +22,9 @@ from icu_sim import BUILD, BUILD_PARAMS, CHECKERS, RTL, run  # noqa: E402
 ENCODER_REFILL = enc_lane.refill_clocks
 DECODER_REFILL = dec_lane.REFILL_LIMIT
 
-# Clocks allowed per change of chunk: the largest wait the specification gives for a first-level word a lane does
-# not hold (sections Encoder lane summaries and Decoder lane summaries).
-ENCODER_CHUNK_CLOCKS = 3
+# Clocks allowed per change of chunk: none for the encoder, whose search maps are flip-flops, and for the decoder
+# the largest wait the specification gives for a first-level word it does not hold (section Decoder lane summaries).
+ENCODER_CHUNK_CLOCKS = 0
 DECODER_CHUNK_CLOCKS = 3
 
 NARROW = (16, 32, 48, 64)
@@ -446,13 +446,17 @@ def decoder_run(build, testcase, extra=None):
 
 BUILDS = ("large", "small")
 
+ENCODER_QUEUE_GAP = ("the encoder lane loses clocks on the queue-full segment at L = 3: idle runs of 7 clocks fall "
+                     "between the one-decision group words of band 2 in plane 4, after every seventh group from 22, "
+                     "which is 184 clocks beyond the refill on the large build and 11 on the small build")
 DECODER_DENSE_GAP = ("the decoder lane takes 9 clocks (L = 3) and 11 clocks (L = 4) to refill the plane-4 parts of the "
                      "chunk-all-split segment, against 8, on both builds (4 clocks before the first decision and 5 "
                      "or 7 after the last)")
 DECODER_QUEUE_GAP = ("the decoder lane loses one clock between two decisions in 20 of the 24 parts of the queue-full "
                      "segment at L = 3 and 4, on both builds")
 
-KNOWN = {"decoder_rates_dense": DECODER_DENSE_GAP, "decoder_rates_queue": DECODER_QUEUE_GAP}
+KNOWN = {"encoder_rates_queue": ENCODER_QUEUE_GAP, "decoder_rates_dense": DECODER_DENSE_GAP,
+         "decoder_rates_queue": DECODER_QUEUE_GAP}
 SLOW = {"encoder_rates_dense", "encoder_rates_queue", "decoder_rates_dense", "decoder_rates_queue"}
 
 

@@ -47,7 +47,7 @@ Both builds write the same stream for the same segment.
 - AXI4 128-bit write DMA with per-burst arbitration of the stream, records and decoded samples, and an output ring with a committed write pointer.
 - Forward and inverse transforms with two lifting engines each: one for level 1 at `SAMPLES_PER_CLOCK` samples per clock and one shared by levels 2 to 4 at one sample per clock. Both engines run the reversible 5/3 and the fixed-point 9/7 filter with orthonormal band scaling, and every 9/7 constant multiply is a two-stage shift-and-add tree in canonical signed digits.
 - Tree-order coefficient buffers with SECDED, built-in max-plane tables, double buffering.
-- Encoder and decoder lanes with state tables and group-set tables in 1R1W RAM, lazy initialisation and a look-ahead that fetches the next word with work while the current one is coded. Both lanes find their work through a two-level summary, the first level in 1R1W RAM and the second in flip-flops.
+- Encoder and decoder lanes with state tables and group-set tables in 1R1W RAM, lazy initialisation and a look-ahead that fetches the next word with work while the current one is coded. The decoder lane finds its work through a two-level summary, the first level in 1R1W RAM and the second in flip-flops. The encoder lane keeps per-word search maps in flip-flops.
 - Group sets above the blocks (one per band and four local blocks), which a quiet band reaches in place of each block's own sets (`make psnr` prints the bits spent on them).
 - Stream format version 2: four sub-streams per pass, a width code and compact length fields per pass, a cut pass whose width depends on the room alone, exact byte budgets, CRC-32.
 - Decode-back of an encode stream from the output ring when its descriptor asks for it, decode-only jobs with header, width-code, length-field and CRC checks, and reconstruction at interval midpoints.
@@ -113,7 +113,7 @@ Unit rates, from the unit tests' own reports (`make test`, rates at full width f
 
 | Unit | Measured |
 |---|---|
-| encoder lane | decisions per clock of pass time on texture coded to plane 0, lane 0: 0.975 to 0.989 at 16 columns and 0.997 to 0.9986 at 128 (L = 1 to 4, both builds, with the summary in RAM); 0.9995 to 0.9999 at full width with the earlier flip-flop maps, not measured again; the prescan adds 4 clocks per block at L = 2 to 4 and 1 at L = 1 |
+| encoder lane | decisions per clock of pass time on texture coded to plane 0, lane 0: 0.977 to 0.990 at 16 columns, 0.997 to 0.9987 at 128, 0.9995 to 0.9999 at full width (L = 1 to 4, both builds); the prescan adds 4 clocks per block at L = 2 to 4 and 1 at L = 1 |
 | decoder lane | decisions per clock in parts, texture at 2 bits per sample: 0.871 to 0.958 at 16 columns and 0.981 to 0.992 at 128 (L = 1 to 4, both builds), with a refill of 5 to 8 clocks per part |
 | forward transform | input samples per clock at full rate: large build 1.99 (L = 1) and 1.60 (L = 4) at 16 columns, 1.999 and 1.609 at 128, 2.000 and 1.714 at 2048, counted up to the last input beat (49,221 cycles per segment at L = 4 up to the last output beat, about 1.33 samples per clock); small build 0.998 to 1.000 at L = 1 and 0.81 to 0.86 at L = 4 |
 | inverse transform | large build 1.039 to 1.575 at 16 columns, 1.516 to 1.838 at 128, 1.573 to 1.879 at 2048; small build 0.669 to 0.855 at 16 columns, 0.855 to 0.940 at 1024 (both filters alike) |
@@ -232,14 +232,13 @@ No top-level case of the default set is marked as known to fail. The cases that 
 - The scan-order target of 0.3 dB against classic SPIHT is met at 32 by 2048 and missed at 32 by 128 (1.25, 0.80 and 0.43 dB at 12 bits, 1.35, 0.39 and 0.49 dB at 16 bits, table above). Width codes and length fields cause 0.16 to 0.88 dB of it. In the model, a four-way tree of sets above the groups of four blocks measured 0.15 dB better at 16 bits and 0.03 dB at 12 bits (`make psnr`); it is not built.
 - On sparse segments at L = 3 and 4 the encoder lane's level phase still waits for undecided entries of the phase before, about 9 clocks per part (one coefficient at 16 columns and L = 3: 88 clocks without a decision over 9 parts, where a refill of 10 clocks per segment and 2L + 2 per part would give 82). The rate tests allow 10 + 2L + 1 clocks per part and pass. Lanes 1 to 3 of the large build run in the top-level tests; their own unit cases are marked slow.
 - The decoder lane loses clocks beyond its refill: on the small build behind a one-decision member word after a group split, because the member words after the first need a table read (3 clocks at 32 by 16 and L = 2, 1 at L = 3, 2 at 32 by 128 and L = 4), and on both builds at 32 by 16 and L = 3 and 4 because its search waits a clock at the start of each sorting level phase and level-1 words pass a pick stage (3 and 6 clocks on the large build); `test_dec_lane_rate[large]` and `[small]`, strict xfail. On the large build one part of the noise case at 8 bits per sample and L = 2 to 4 loses clocks, cause not traced (`test_dec_lane_rate_full[large]`, strict xfail, `make test-slow`).
-- Two lane rate cases of `make test-slow` are known to fail (strict xfail): the decoder needs 9 and 11 clocks to refill the parts of a chunk whose every word splits in one plane (`decoder_rates_dense`, L = 3 and 4), and it loses one clock inside 20 of the 24 parts of the queue-full segment (`decoder_rates_queue`). The encoder's queue-full case (`encoder_rates_queue`) passes only within the specification's 3 clocks per first-level word not held: at 32 by 2048 and L = 3 it loses 229 clocks beyond the refill over 181 chunk changes on the large build and 115 over 340 on the small build.
+- Three lane rate cases of `make test-slow` are known to fail (strict xfail): the encoder loses 7-clock runs between one-decision group words in a sparse group phase (`encoder_rates_queue`, 32 by 2048 and L = 3: 184 clocks beyond the refill on the large build, 11 on the small), the decoder needs 9 and 11 clocks to refill the parts of a chunk whose every word splits in one plane (`decoder_rates_dense`, L = 3 and 4), and it loses one clock inside 20 of the 24 parts of the queue-full segment (`decoder_rates_queue`).
 - On the large build decoder lanes 2 and 3 spend 95 and 457 clocks without a decision on the last segment of the throughput runs (periodic64, seed 3), where their three parts allow 24, so `top_throughput` and `top_throughput_periodic` are strict xfails (`make test-slow`, cause not traced). The xfail also hides a miss of their samples-per-clock target, which they met at 1.278 and 1.226.
 - The forward transform holds its input while a coarse beat waits for the output port, so that level 1 stays within the tree writer's child table. At L = 4 and full rate this holds the input for 5,477 of 49,221 cycles at 2048 columns (large) and 5,482 of 46,532 at 1024 (small), and a segment at L = 4 takes 7.7% to 18% more cycles than without the hold (`test_fwd_keeps_up`, strict xfail). The forward 5/3 path runs the 9/7 pass schedule, and the shared engine switches level a row at a time rather than a row pair.
 - The inverse level-1 engine starts only after the shared engine has produced the first LL rows through every coarser level, so the inverse transform gives 1.573 samples per clock at 2048 columns and L = 4 against 1.879 at L = 1 (large build).
-- The encoder lane misses 480 MHz with its summary in RAM after two attempts. Per-unit synthesis of the small build (`syn/run.sh synth icu_enc_lane small`) gives 91,569 cells, 7,877 flip-flops and 50 macros (405,504 bits), with WC setup -267.8 ps (total -88,761.5 ps) at a logic depth of 65, from a register of the decision stage through the state search's choice of lines to its second-level bits, and hold +24.0 ps at both corners. The first attempt gave 84,657 cells and -1255.9 ps from the phase register through the line allocation to the summary RAM's write data. With the earlier flip-flop maps the lane had 126,128 cells and +316.0 ps. The large build's lane has not been synthesized with the summary in RAM.
-- With its summary in RAM the encoder lane codes texture at 16 columns, L = 3, at 0.975 decisions per clock on the large build (`test_enc_lane[large0]`), below the 0.977 it reached with flip-flop maps (1,635 decisions in 1,677 clocks). The lost clocks have not been traced; a first-level word that the lane does not hold costs it up to 3 clocks, where the flip-flop maps cost none.
 - The decoder lane misses 480 MHz on the small build after its second attempt: its search misses by 76.6 ps at a logic depth of 62, from the search phase to the search position (`make synth`, small build, 112.2 ps in the linked top from the header's level count). The large build's `icu_dec_front` meets 480 MHz (+85.1 ps) and its linked top +40.4 ps (`make synth`, large build, 2026-12-21).
 - Before placement, input ports that drive RAM macro pins directly show -5.0 ps of hold slack in per-unit timing (`icu_enc_lane`), because the SDC's 45 ps minimum input delay, a flip-flop's clock-to-output into one macro pin at the fast corner (46.6 ps), is below the macro's 50 ps hold time. In the linked top those pins are driven by flip-flops of other units and hold is positive; the linked top's own arrival at those pins has not been measured.
+- Both lanes keep their search maps in flip-flops, against the rule that arrays over 4,096 bits go through the RAM wrappers: each encoder lane search keeps its three maps as one 6,144-bit vector (small build), and the decoder lane about 14,400 bits. The two-level summary in RAM that the plan now gives them is not built, and the lane cases for its review findings (R31 to R34 of the design review) run on the flip-flop maps.
 - No cover task reaches the encoder's re-read of a written state word (about 80 clocks from reset), which is shown only in simulation (`state_read_coherent` of the lane checker), and no cover task shows the encoder reading a child word that was activated but never written. The proofs themselves are unbounded (`make formal`).
 - `make pnr` has laid out `icu_regs`, `icu_quality` and `icu_sample_pack` (table above). The other small units of `PNR_UNITS` were not run, the four largest units and the whole top do not fit this machine's memory, and splitting them into their largest sub-blocks was not attempted. The gate-level reset check in Icarus has not been run.
 - Both builds miss their area budget after two attempts (`make synth`): the small build has 651,430 logic cells outside the RAM macros against 300,000 (752,621 before the second attempt), and the large build 1,074,053 against 700,000 (`make synth` of 2026-12-21; 1,252,252 before the second attempt). The second attempt moved the reconstruction store's written flags into RAM (small 113,288 to 25,662 cells, large 234,699 to 78,491 in per-unit synthesis) and cut the encoder lane's search write-back (small 154,274 to 126,128), about 120,000 cells of the small build. The largest units are the decoder front end with its lanes and the encoder lane, whose two searches keep 12,288 map bits in flip-flops with wide read and write-back muxes, and the transforms. Most of the remaining `icu_recon_store` is the 64-way read mux of `icu_ram_1r1w` for 8,192-word arrays on 128-word macros.

@@ -93,7 +93,6 @@ A table word is well formed when its entries and group states keep these rules f
 | Task | Unit and parameters | Engine | Mode and depth | Statement |
 |---|---|---|---|---|
 | `icu_enc_lane.sby rules` | `icu_enc_decode` and `icu_enc_visit` fed any well-formed table and group words, any phase and level count | smtbmc bitwuzla | k-induction, depth 2 | every element visit of a well-formed word gives a well-formed word, states move forward, no significance bit is cleared, and a child word is activated only by a split |
-| `icu_enc_lane.sby summary` | `icu_enc_search` with two kinds, two chunks, two entry groups and three lines, every input free | smtbmc bitwuzla | k-induction, depth 4 | for one free first-level word, the word the search reads (its line, the sets and clears a line holds over the RAM word, the RAM word, or zero before its first write in the segment) equals the last word written there, no two lines hold one word, a clean line holds what the RAM holds, and no word is read in the clock it is written |
 | `icu_enc_lane.sby reach` | whole lane, LANES 4, MAX_COLUMNS 64, SAMPLE_BITS 12 | smtbmc yices | cover, depth 16 | a group word write-back is reached |
 | `icu_dec_lane.sby rules` | `icu_dec_decide` of a lane with LANES 4, MAX_COLUMNS 64, every input free | smtbmc bitwuzla | k-induction, depth 4 | a visit whose loaded word is well formed keeps it well formed at every clock, refinement changes no state, and a split comes only from an L decision of a `TYPE_B` set |
 | `icu_dec_lane.sby reach` | whole lane, as `rules` | smtbmc yices | cover, depth 24 | a load, a write-back and a split are reached |
@@ -106,11 +105,6 @@ For the decoder's summary RAM this is proved without a bound by the `icu_dec_sum
 The harness watches one free chunk and keeps the word last written to it, and the proof holds through the held word, its eviction, the queue of pending sets and clears with its read-modify-write, and reads that meet a write.
 It takes the RAM to return, one clock after a read that no write meets, the word last written to it, which is the contract of the `icu_ram_1r1w` model, and the lane never to fill the queue, which `room` and the bound checker hold in simulation.
 The harness keeps the clear masks (`CLEARS` 1). The refinement kinds of the lane, which never clear, are the same logic with every clear mask held at zero.
-For the encoder's summary RAM the `icu_enc_lane.sby summary` task gives the same without a bound, on `icu_enc_search` alone.
-The `summary` proof assumes what the RAM macro guarantees (a read returns the word at its address in the clock before, unless that word is written in the same clock) and what the lane guarantees through its pinned chunks (every update finds a line).
-`dv/checkers/icu_enc_search_chk.sv` checks the second in every simulation that contains the lane, together with the same word equality for every first-level word, the second level against the work of every word, and the search's answer against a reference map.
-The checker keeps the map one word per chunk and kind, updated by each write and set, and compares in every clock the words held in lines and the words that the last edge can have changed (all words after a clear and whenever a word is first written to RAM).
-Its assertions fire one clock after the clock that fails, because the comparisons run in a clocked block.
 The rule across words, that a child word leaves `IDLE` only after its parent's split, is proved with the table coherence of each lane below.
 
 ## Table coherence
@@ -164,23 +158,21 @@ The induction is strengthened by facts on the lane's own registers, each an asse
 
 | Fact | Registers |
 |---|---|
-| the tracked word sits in each RAM, and its written bit in the state search is the written flag of the segment until a flush or stop drops the maps | RAM models, `u_state_search` |
+| the tracked word sits in each RAM, and its written bit in the state search is the written flag of the segment | RAM models, `u_state_search` |
 | the sorting bit of a word below level 1 that was not written comes from a split | `u_state_search` |
-| the state search is empty through setup once cleared, holds each first-level word in one line at most and only for chunks that exist, keeps a partial line only over a stored word, and fills a line only from a read of the clock before that no write met | `u_state_search` |
-| the search flags and the level mask that the lane registers with the phase agree with the phase | lane |
 | the record queue's pointers and counts agree, and every record fully issued has its last element in the delay line | `u_records` |
 | the delay line holds prescan reads only outside coding and coding reads only while coding | `u_records`, control |
 | the level masks follow the word shift and are disjoint, and every level word in flight lies in its phase's mask | control |
 | a sorting word still to be written back lies behind the search in the current part, or belongs to the part before while the search has not passed a phase that waits for it | records, S1, S2, write-back, control |
 
-The harness reads the tracked word's search bits as the state search reads them: from the line that holds its chunk, with the sets and clears a partial line keeps over the RAM word, or from the summary RAM once the word was stored, and zero before that.
+The written and sorting bits of `icu_enc_search` are the only facts taken from a summary map's internals, and they are named in two assertions.
 
 | Task | Parameters | Engine | Mode and depth |
 |---|---|---|---|
 | `icu_enc_table.sby coherence` | LANES 4, MAX_COLUMNS 64, SAMPLE_BITS 12 | smtbmc yices | k-induction, depth 3 |
 | `icu_enc_table.sby reread` | as `coherence`, one segment of width 16, L = 4 and three planes without stalls | smtbmc yices | cover, depth 30 |
 
-With the facts above every property relates one clock to the next, so induction closes at depth 3.
+With the facts above every property relates one clock to the next, so induction closes at depth 3 (it also closes at depth 6).
 The cover task reaches a re-read of a written group word at step 23.
 A re-read of a written state word needs a second pass, about 80 clocks from reset, which is beyond what a cover run on the whole lane reaches in minutes, so for the state table the re-read is reached only in simulation, where the lane unit tests code passes whose refinement reads the words written in the pass before and `state_read_coherent` of the lane checker checks each of them.
 

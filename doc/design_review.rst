@@ -5,7 +5,7 @@ The plan of Chimes-ICU was reviewed before design work by reviewers who had only
 They worked concrete cases through it, recomputed its budgets and reported the faults they could show, and the plan was fixed.
 A second reading of the plan against the requirements added R16 to R20.
 The later change to group sets and compact length fields was reviewed in the same way, which gave R21 to R26, and its written coder rules were reviewed once more before the RTL was written, which gave R27 to R30.
-The move of the lanes' summary maps from flip-flops into RAM behind a two-level search was reviewed against the requirements, the plan and the specification, which gave R31 to R34. The decoder lane searches its summary in RAM as these rows describe. The encoder lane keeps its summary maps in flip-flops, where the faults of these rows cannot arise because every map bit is read and written in the clock of its decision. An encoder lane built with the summary in RAM passed the cases of these rows but missed 480 MHz, and the README's known issues give its figures. The encoder's cases below run on the lane with its flip-flop maps.
+The move of the lanes' summary maps from flip-flops into RAM behind a two-level search was reviewed against the requirements, the plan and the specification, which gave R31 to R34. The decoder lane searches its summary in RAM as these rows describe. The encoder lane keeps its summary maps in flip-flops, where the faults of these rows, which concern summary words in RAM and the registers beside it, do not arise in that form. An encoder lane built with the summary in RAM passed the cases of these rows but missed 480 MHz, and the README's known issues give its figures. The encoder's cases below run on the lane with its flip-flop maps.
 
 Each row gives the failing case, its severity, the fix and the tests or runs that cover it.
 A test named here is in the default ``make test`` set unless the row names another target (``make test-slow``, ``make formal``, ``make psnr`` or ``make synth``).

@@ -288,16 +288,14 @@ module icu_dec_visit #(
 
   function automatic [WORD_BITS:0] pattern_next;
     input [WORD_BITS:0] from;
-    input [2:0] levels;
-    input [2:0] searched_phase;
     reg [WORD_BITS:0] block4;
     reg [WORD_BITS:0] block16;
     begin
       block4 = {from[WORD_BITS:2], 2'b00};
       block16 = {from[WORD_BITS:4], 4'b0000};
       pattern_next = from;
-      if (levels == 3'd4) begin
-        case (searched_phase)
+      if (cfg_levels == 3'd4) begin
+        case (phase_reg)
           3'd2: if (from[3:0] != 4'd0) pattern_next = block16 + STEP16;
           3'd3: begin
             if (from[3:0] == 4'd0) pattern_next = from + STEP1;
@@ -305,8 +303,8 @@ module icu_dec_visit #(
           end
           default: if (from[3:2] == 2'b00) pattern_next = block16 + STEP4;
         endcase
-      end else if (levels == 3'd3) begin
-        if (searched_phase == 3'd2) begin
+      end else if (cfg_levels == 3'd3) begin
+        if (phase_reg == 3'd2) begin
           if (from[1:0] != 2'd0) pattern_next = block4 + STEP4;
         end else if (from[1:0] == 2'd0) begin
           pattern_next = from + STEP1;
@@ -318,19 +316,17 @@ module icu_dec_visit #(
   // next word of the level phase after a word of the phase
   function automatic [WORD_BITS:0] pattern_after;
     input [WORD_BITS:0] word;
-    input [2:0] levels;
-    input [2:0] searched_phase;
     reg [4:0] distance;
     begin
       distance = 5'd1;
-      if (levels == 3'd4) begin
-        case (searched_phase)
+      if (cfg_levels == 3'd4) begin
+        case (phase_reg)
           3'd2: distance = 5'd16;
           3'd3: if (word[1:0] == 2'd3) distance = 5'd14;
           default: if (word[3:0] == 4'd15) distance = 5'd5;
         endcase
-      end else if (levels == 3'd3) begin
-        if (searched_phase == 3'd2) distance = 5'd4;
+      end else if (cfg_levels == 3'd3) begin
+        if (phase_reg == 3'd2) distance = 5'd4;
         else if (word[1:0] == 2'd3) distance = 5'd2;
       end
       pattern_after = word + {{(WORD_BITS - 4) {1'b0}}, distance};
@@ -342,10 +338,8 @@ module icu_dec_visit #(
   // is the next one of the phase after both the last word issued and the limit. Each candidate looks up
   // its own summary bit so that the lookup does not wait for the comparison.
   wire held = step_reg && level_phase && limit_valid;
-  wire [WORD_BITS:0] pos_after = pattern_after(pos_reg, cfg_levels, phase_reg);
-  wire [WORD_BITS:0] pos_next = pattern_next(pos_reg, cfg_levels, phase_reg);
-  wire [WORD_BITS:0] next_from_pos = after_reg ? pos_after : pos_next;
-  wire [WORD_BITS:0] next_from_limit = pattern_next(limit, cfg_levels, phase_reg);
+  wire [WORD_BITS:0] next_from_pos = after_reg ? pattern_after(pos_reg) : pattern_next(pos_reg);
+  wire [WORD_BITS:0] next_from_limit = pattern_next(limit);
   wire limit_ahead = (next_from_limit > next_from_pos);
   wire [WORD_BITS:0] next_pos = limit_ahead ? next_from_limit : next_from_pos;
   wire [ROW_INDEX_BITS-1:0] next_row = next_pos[WORD_BITS:COL_BITS];
@@ -377,7 +371,6 @@ module icu_dec_visit #(
   // phase sequence: refinement root and levels, then sorting root, groups and levels
   function automatic [3:0] successor;
     input [3:0] current;
-    input [2:0] levels;
     reg step;
     reg [2:0] which;
     reg level;
@@ -387,13 +380,13 @@ module icu_dec_visit #(
       level = (which >= PHASE_LEVEL1) && (which != PHASE_END);
       successor = {step, PHASE_END};
       if (!step) begin
-        if (which == PHASE_ROOT && levels >= 3'd2) successor = {1'b0, PHASE_LEVEL1};
-        else if (level && which < levels) successor = {1'b0, which + 3'd1};
+        if (which == PHASE_ROOT && cfg_levels >= 3'd2) successor = {1'b0, PHASE_LEVEL1};
+        else if (level && which < cfg_levels) successor = {1'b0, which + 3'd1};
         else successor = {1'b1, PHASE_ROOT};
       end else begin
         if (which == PHASE_ROOT) successor = {1'b1, PHASE_GROUP};
-        else if (which == PHASE_GROUP && levels >= 3'd2) successor = {1'b1, PHASE_LEVEL1};
-        else if (level && which < levels) successor = {1'b1, which + 3'd1};
+        else if (which == PHASE_GROUP && cfg_levels >= 3'd2) successor = {1'b1, PHASE_LEVEL1};
+        else if (level && which < cfg_levels) successor = {1'b1, which + 3'd1};
       end
     end
   endfunction
@@ -402,15 +395,13 @@ module icu_dec_visit #(
   function automatic empty_phase;
     input [3:0] candidate;
     input parent_pending;
-    input [3:0] refine;
-    input [3:0] sorted;
     reg [2:0] which;
     begin
       which = candidate[2:0];
       if (!candidate[3]) begin
-        empty_phase = !refine[phase_slot(which)];
+        empty_phase = !refine_work[phase_slot(which)];
       end else if ((which >= PHASE_LEVEL1) && (which != PHASE_END)) begin
-        empty_phase = !sorted[phase_slot(which)] && !parent_pending;
+        empty_phase = !sort_seen[phase_slot(which)] && !parent_pending;
       end else begin
         empty_phase = 1'b0;
       end
@@ -420,9 +411,6 @@ module icu_dec_visit #(
   function automatic [3:0] first_with_work;
     input [3:0] candidate;
     input parent_pending;
-    input [2:0] levels;
-    input [3:0] refine;
-    input [3:0] sorted;
     reg [3:0] phase_try;
     reg settled;
     integer hop;
@@ -430,8 +418,8 @@ module icu_dec_visit #(
       phase_try = candidate;
       settled   = 1'b0;
       for (hop = 0; hop < 5; hop = hop + 1) begin
-        if (!settled && empty_phase(phase_try, (hop == 0) && parent_pending, refine, sorted))
-          phase_try = successor(phase_try, levels);
+        if (!settled && empty_phase(phase_try, (hop == 0) && parent_pending))
+          phase_try = successor(phase_try);
         else settled = 1'b1;
       end
       first_with_work = phase_try;
@@ -439,14 +427,9 @@ module icu_dec_visit #(
   endfunction
 
   // both targets come from registers, and the issue of this clock only picks one
-  wire [3:0] phase_after = successor({step_reg, phase_reg}, cfg_levels);
-  wire [3:0] start_target = first_with_work(
-      {1'b0, PHASE_ROOT}, 1'b0, cfg_levels, refine_work, sort_seen
-  );
-  wire [3:0] pending_target = first_with_work(
-      phase_after, 1'b1, cfg_levels, refine_work, sort_seen
-  );
-  wire [3:0] idle_target = first_with_work(phase_after, 1'b0, cfg_levels, refine_work, sort_seen);
+  wire [3:0] start_target = first_with_work({1'b0, PHASE_ROOT}, 1'b0);
+  wire [3:0] pending_target = first_with_work(successor({step_reg, phase_reg}), 1'b1);
+  wire [3:0] idle_target = first_with_work(successor({step_reg, phase_reg}), 1'b0);
   wire [3:0] advance_target = (phase_issued_reg || issue || skip) ? pending_target : idle_target;
   wire next_step = advance_target[3];
   wire [2:0] next_phase = advance_target[2:0];

@@ -162,8 +162,8 @@ Throughput and PSNR are measured on the segments of `dv/tests/cases/cases.py`.
 | 9/7 fixed point within 0.05 dB of double precision at 0.5, 1 and 2 bits per sample | largest difference 0.017 dB (16-bit, 32 by 2048, 2 bits per sample), 2026-12-21 | `make psnr` | yes |
 | Tree-order scan within 0.3 dB of classic SPIHT at the same budgets | met at 32 by 2048 (largest loss 0.19 dB); missed at 32 by 128 (up to 1.35 dB), 2026-12-21 | `make psnr` | no |
 | 5/3 bit-exact on every test segment | every lossless case of the model, unit and top-level tests decodes exactly, 2026-12-21 | `make test` | yes |
-| 480 MHz at the slow corner, positive hold at both corners | met before placement by every unit and by both linked tops (+17.2 ps small, +9.5 ps large), 2026-12-21, on the design before the RTL read-through; after route only for the five units laid out | `make synth`, `make pnr` | yes before placement |
-| Area about 300,000 cells outside the macros (small) and 700,000 (large) | 613,625 (small) and 1,112,087 (large), 2026-12-21 | `make synth` | no |
+| 480 MHz at the slow corner, positive hold at both corners | met before placement by every unit and by both linked tops (+17.2 ps small, +9.5 ps large), 2026-12-21, the large build on the design before the RTL read-through; after route only for the five units laid out | `make synth`, `make pnr` | yes before placement |
+| Area about 300,000 cells outside the macros (small) and 700,000 (large) | 612,716 (small) and 1,112,087 (large), 2026-12-21 | `make synth` | no |
 
 Scan-order loss in dB (classic SPIHT minus tree order, same header and CRC, mean over the texture, gradient, edge, periodic and noise cases, 4 levels), with the part caused by the width codes and length fields in brackets, from `make psnr` (2026-12-21; the model is unchanged since):
 
@@ -197,29 +197,29 @@ Further top-level figures, from `make test-slow` on 2026-12-21:
 
 `make synth` (`syn/run.sh design <build>`) first synthesizes the top with its fifteen units as black boxes, which gives the parameters of every unit instance. Each unit variant is then synthesized alone by the OpenROAD flow on ASAP7, `ICU_SYN_JOBS` at a time (two by default), and timed by OpenSTA at the slow (WC) and fast (BC) corners at 480 MHz with `syn/constraint.sdc`. The unit netlists are linked under the top and timed as one design, because the whole top does not fit the machine's memory in one synthesis. Before placement the reset is not timed and high-fanout nets are buffered as placement would buffer them. ABC maps with the flow's area script: the speed script took 2 h 20 min on the small `icu_dec_front` alone and had not finished the large one after 2 h 21 min. `ICU_SYN_REUSE=1` keeps a unit netlist whose parameters, own sources (`syn/units.py sources`) and flow set-up are unchanged.
 
-`make synth` ran to the end on both builds on 2026-12-21 (`syn/run.sh design small` and `syn/run.sh design large`), on the design before the RTL read-through and the descriptor-ring fix, which change no unit's function but were not synthesized. Every unit and both linked tops meet 480 MHz with positive hold at both corners. Both builds miss their area budget, so both runs report FAIL. The large run took the decoder front end's netlist from `syn/run.sh synth icu_dec_front large` of the same sources; a second synthesis with the instance's parameters gave a byte-identical netlist. The small run took 21 minutes with two jobs.
+`make synth` ran to the end on both builds on 2026-12-21 (`syn/run.sh design small` and `syn/run.sh design large`): the small build on this release, the large build on the design before the RTL read-through and the descriptor-ring fix, which change no unit's function. Every unit and both linked tops meet 480 MHz with positive hold at both corners. Both builds miss their area budget, so both runs report FAIL. The small run took the unit netlists from a run of the same sources a few minutes earlier (`ICU_SYN_REUSE=1`) apart from the decoder front end, which it synthesized again. The large run took the decoder front end's netlist from `syn/run.sh synth icu_dec_front large` of the same sources; a second synthesis with the instance's parameters gave a byte-identical netlist.
 
-| Unit (small build) | Cells | Flip-flops | Macros | Macro bits | WC setup | WC hold | BC setup | BC hold |
+| Unit (small build, this release) | Cells | Flip-flops | Macros | Macro bits | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|
 | `icu_enc_lane` | 126,128 | 15,606 | 48 | 393,216 | 316.0 | 24.0 | 911.5 | 24.0 |
 | `icu_dec_front` (with the decoder lane) | 123,312 | 14,222 | 45 | 348,160 | 17.2 | 73.8 | 822.0 | 11.8 |
-| `icu_inv_dwt` | 97,977 | 18,563 | 82 | 614,720 | 702.2 | 73.8 | 1081.0 | 10.8 |
+| `icu_inv_dwt` | 98,074 | 18,563 | 82 | 614,720 | 736.9 | 73.8 | 1090.1 | 10.8 |
 | `icu_fwd_dwt` | 97,884 | 14,393 | 51 | 393,216 | 831.4 | 75.3 | 1160.5 | 11.0 |
-| `icu_write_dma` | 31,458 | 5,636 | 4 | 5,888 | 729.5 | 24.0 | 783.3 | 24.0 |
+| `icu_write_dma` | 31,022 | 5,636 | 4 | 5,888 | 729.7 | 24.0 | 783.1 | 24.0 |
 | `icu_tree_writer` | 27,478 | 4,839 | 46 | 286,720 | 474.5 | 73.8 | 823.7 | 10.9 |
-| `icu_scheduler` | 26,790 | 3,279 | 0 | 0 | 626.8 | 85.6 | 790.8 | 43.2 |
+| `icu_scheduler` | 26,711 | 3,279 | 0 | 0 | 565.9 | 86.7 | 806.1 | 43.2 |
 | `icu_recon_store` | 25,662 | 1,058 | 260 | 2,129,920 | 811.5 | 24.0 | 1155.4 | 24.0 |
-| `icu_read_dma` | 24,627 | 3,017 | 9 | 28,992 | 552.9 | 75.0 | 696.8 | 10.8 |
+| `icu_read_dma` | 23,883 | 3,017 | 9 | 28,992 | 569.5 | 75.0 | 710.2 | 10.8 |
 | `icu_assembler` | 11,614 | 977 | 0 | 0 | 171.3 | 85.6 | 510.4 | 43.2 |
-| `icu_job_queue` | 9,014 | 1,842 | 0 | 0 | 199.1 | 56.6 | 528.7 | 36.7 |
+| `icu_job_queue` | 9,267 | 1,842 | 0 | 0 | 198.6 | 56.6 | 525.9 | 36.7 |
 | `icu_regs` | 3,536 | 479 | 0 | 0 | 525.8 | 71.0 | 682.0 | 43.4 |
 | `icu_sample_pack` | 3,345 | 584 | 0 | 0 | 1038.0 | 104.0 | 1253.8 | 50.9 |
 | `icu_coef_store` | 3,312 | 185 | 88 | 2,179,072 | 734.9 | 56.6 | 1093.3 | 36.7 |
 | `icu_quality` | 2,094 | 183 | 0 | 0 | 785.0 | 85.6 | 808.7 | 43.2 |
 | top-level glue | 27 | 0 | 0 | 0 | | | | |
-| linked top | 614,258 | 84,863 | 633 | 6,379,904 | 17.2 | 73.8 | 819.3 | 10.8 |
+| linked top | 613,349 | 84,863 | 633 | 6,379,904 | 17.2 | 73.8 | 819.3 | 10.8 |
 
-| Unit (large build) | Cells | Flip-flops | Macros | Macro bits | WC setup | WC hold | BC setup | BC hold |
+| Unit (large build, before the read-through) | Cells | Flip-flops | Macros | Macro bits | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|
 | `icu_dec_front` (with four decoder lanes) | 369,404 | 42,341 | 116 | 868,352 | 45.9 | 73.8 | 797.9 | 11.6 |
 | `icu_fwd_dwt` | 120,045 | 17,157 | 96 | 786,432 | 836.5 | 75.8 | 1164.7 | 11.3 |
@@ -239,7 +239,7 @@ Further top-level figures, from `make test-slow` on 2026-12-21:
 | top-level glue | 27 | 0 | 0 | 0 | | | | |
 | linked top | 1,113,341 | 140,284 | 1,254 | 13,064,256 | 9.5 | 73.8 | 819.3 | 10.8 |
 
-The small build has 613,625 logic cells outside the RAM macros against its budget of 300,000, and the large build 1,112,087 against 700,000. The worst path of each linked top is in the decoder front end, into lane 0's visit range end: on the small build from the visit phase (logic depth 52, +17.2 ps), on the large build from the header's level count (depth 57, +9.5 ps). The large `icu_dec_front`'s own worst path runs from lane 2's `u_decide.ltest_reg` into its summary's entry set at a depth of 60.
+The small build has 612,716 logic cells outside the RAM macros against its budget of 300,000, and the large build 1,112,087 against 700,000. The worst path of each linked top is in the decoder front end, into lane 0's visit range end: on the small build from the visit phase (logic depth 52, +17.2 ps), on the large build from the header's level count (depth 57, +9.5 ps). The large `icu_dec_front`'s own worst path runs from lane 2's `u_decide.ltest_reg` into its summary's entry set at a depth of 60.
 
 The SDC's minimum input delay of 74 ps is the earliest arrival at a RAM macro pin from another unit in the linked tops: the sample packer into the write DMA's buffer, 74.6 ps (small) and 74.9 ps (large) at BC and 155.9 and 156.3 ps at WC, before placement and with ideal clocks (`syn/run.sh arrival <build>`, 2026-12-21). With it every unit's hold is positive, the lowest at +24.0 ps.
 
@@ -271,7 +271,7 @@ Every layout above is of a design before the RTL read-through, and `icu_job_queu
 
 ## Checks not run on this release
 
-- `make synth` and `make pnr` after the RTL read-through and the descriptor-ring fix. The read-through merged copies of logic into shared functions and includes and renamed signals, and the fix adds one comparison to the descriptor fetch condition; the tests pass on both, but neither was synthesized or laid out.
+- `make synth` of the large build and `make pnr` after the RTL read-through and the descriptor-ring fix. The read-through merged copies of logic into shared functions and includes and renamed signals, and the fix adds one comparison to the descriptor fetch condition.
 - `make pnr` of `icu_read_dma`, `icu_scheduler`, `icu_tree_writer`, `icu_write_dma`, `icu_coef_store` and `icu_recon_store`, and layout of the four largest units or their largest sub-blocks. The whole top does not fit these machines.
 - The gate-level checks of a release in the requirements: one top-level test on the synthesized netlist, and the reset check of a netlist started from X in Icarus.
 - `make test-slow` as a whole: only the throughput runs, `top_alternating_throughput` and `top_worst_part` ran on this release, and the lane rate figures above were not measured again.
@@ -286,7 +286,7 @@ No top-level case of the default set is marked as known to fail. The cases that 
 ## Known issues
 
 - The scan-order target of 0.3 dB against classic SPIHT is met at 32 by 2048 and missed at 32 by 128 (1.25, 0.80 and 0.43 dB at 12 bits, 1.35, 0.39 and 0.49 dB at 16 bits, table above). Width codes and length fields cause 0.16 to 0.88 dB of it. In the model, a four-way tree of sets above the groups of four blocks measured 0.15 dB better at 16 bits and 0.03 dB at 12 bits (`make psnr`); it is not built.
-- Both builds miss their area budget after two attempts (`make synth`, 2026-12-21): the small build has 613,625 logic cells outside the RAM macros against 300,000, and the large build 1,112,087 against 700,000. The largest units are the decoder front end with its lanes, the encoder lanes and the transforms. The encoder lane's summary in RAM would take about 35,000 cells out of the small build.
+- Both builds miss their area budget after two attempts (`make synth`, 2026-12-21): the small build has 612,716 logic cells outside the RAM macros against 300,000, and the large build 1,112,087 against 700,000. The largest units are the decoder front end with its lanes, the encoder lanes and the transforms. The encoder lane's summary in RAM would take about 35,000 cells out of the small build.
 - The encoder lane keeps its search maps in flip-flops, against the architecture's rule that arrays over 4,096 bits sit behind the RAM wrappers: each of its two searches holds its three maps as one 6,144-bit vector on the small build. The two-level summary in RAM was built and passed the lane's tests and proofs, but missed 480 MHz by 267.8 ps after two attempts and lost rate (Synthesis above), so this release keeps the flip-flop maps, which meet 480 MHz at +316.0 ps (small) and +261.8 ps (large).
 - On sparse segments at L = 3 and 4 the encoder lane's level phase waits for undecided entries of the phase before, about 9 clocks per part (one coefficient at 16 columns and L = 3: 88 clocks without a decision over 9 parts, where a refill of 10 clocks per segment and 2L + 2 per part would give 82, measured with the flip-flop maps). The rate tests allow 10 + 2L + 1 clocks per part and pass. Lanes 1 to 3 of the large build run in the top-level tests; their own unit cases are marked slow.
 - The decoder lane loses clocks beyond its refill: on the small build behind a one-decision member word after a group split, because the member words after the first need a table read (3 clocks at 32 by 16 and L = 2, 1 at L = 3, 2 at 32 by 128 and L = 4), and on both builds at 32 by 16 and L = 3 and 4 because its search waits a clock at the start of each sorting level phase and level-1 words pass a pick stage (3 and 6 clocks on the large build); `test_dec_lane_rate[large]` and `[small]`, strict xfail. On the large build one part of the noise case at 8 bits per sample and L = 2 to 4 loses clocks, cause not traced (`test_dec_lane_rate_full[large]`, strict xfail, `make test-slow`).

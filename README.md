@@ -106,7 +106,7 @@ Whole runs of `.ci/run` on clean clones (`env -u HOME .ci/run`), 2026-12-21, on 
 These two runs are of an earlier tree, before the mutant rows 48 to 51, the formal speed-up, the RTL read-through and the `test_top_boundaries` cases (26 tests) came in.
 The machine's load average was 25 to 35 at the start of the 2-core run and 8 at its end, and 13 to 25 during the 8-core run, which slowed it by an amount not measured.
 In the 2-core run simulations took 3,461 processor seconds (2,161 of them at the top level) and compiles 1,526 (584 for the two top-level benches).
-A whole run of this release on 8 cores (`env -u HOME .ci/run` on a clean clone, 2026-12-21, no other work on the machine) passed in 23 minutes: `make lint` 64 s, `make elab` 88 s, `make formal` 279 s beside the tests (28 of 28, 588 processor seconds), `make test` with coverage 837 s (311 passed), `make coverage-report` passed, the row tests and `make mutants` 280 s (31 killed, 1 survived and listed, 6 equivalent, none undecided) and the unit tests with seed 2 253 s (54 passed).
+A whole run of this release on 8 cores (`env -u HOME .ci/run` on a clean clone, 2026-12-21, no other work on the machine) passed in 23 minutes: `make lint` 64 s, `make elab` 88 s, `make formal` 279 s beside the tests (28 of 28, 588 processor seconds), `make test` with coverage 837 s (311 passed), `make coverage-report` passed, the row tests and `make mutants` 280 s (31 killed, 1 survived and listed, 6 equivalent, none undecided) and the unit tests with seed 2 253 s (54 passed). That run had the decoder visit's rewritten pattern functions, which this release takes back (known issues); the decoder's unit, lane and top-level cases of the default set passed again on both builds after the change.
 The release was not timed as a whole on 2 cores. Its test step used 7,028 processor seconds of compiles and simulations on an idle machine (`build/times.tsv`), which with the proofs beside it comes to about 64 minutes on two cores, and with the mutants and the seed-2 step to about 80 to 90 minutes for the whole run; this is an estimate, not a measurement.
 
 ### Default and slow test sets

@@ -106,7 +106,7 @@ Whole runs of `.ci/run` on clean clones (`env -u HOME .ci/run`), 2026-12-21, on 
 These two runs are of an earlier tree, before the mutant rows 48 to 51, the formal speed-up, the RTL read-through and the `test_top_boundaries` cases (26 tests) came in.
 The machine's load average was 25 to 35 at the start of the 2-core run and 8 at its end, and 13 to 25 during the 8-core run, which slowed it by an amount not measured.
 In the 2-core run simulations took 3,461 processor seconds (2,161 of them at the top level) and compiles 1,526 (584 for the two top-level benches).
-A whole run of this release on 8 cores (`env -u HOME .ci/run` on a clean clone, 2026-12-21, no other work on the machine) passed in 23 minutes: `make lint` 64 s, `make elab` 88 s, `make formal` 279 s beside the tests (28 of 28, 588 processor seconds), `make test` with coverage 837 s (311 passed), `make coverage-report` passed, the row tests and `make mutants` 280 s (31 killed, 1 survived and listed, 6 equivalent, none undecided) and the unit tests with seed 2 253 s (54 passed). That run had the decoder visit's rewritten pattern functions, which this release takes back (known issues); the decoder's unit, lane and top-level cases of the default set passed again on both builds after the change.
+A whole run of this release on 8 cores (`env -u HOME .ci/run` on a clean clone, 2026-12-21, no other work on the machine) passed in 19 minutes: `make lint` 56 s, `make elab` 82 s, `make formal` 280 s beside the tests (28 of 28, 572 processor seconds), `make test` with coverage 807 s (311 passed), `make coverage-report` passed, the row tests and `make mutants` 177 s (31 killed, 1 survived and listed, 6 equivalent, none undecided) and the unit tests with seed 2 131 s (54 passed).
 The release was not timed as a whole on 2 cores. Its test step used 7,028 processor seconds of compiles and simulations on an idle machine (`build/times.tsv`), which with the proofs beside it comes to about 64 minutes on two cores, and with the mutants and the seed-2 step to about 80 to 90 minutes for the whole run; this is an estimate, not a measurement.
 
 ### Default and slow test sets
@@ -302,5 +302,5 @@ No top-level case of the default set is marked as known to fail. The cases that 
 - The worst-case part formula is written in `icu_desc_check`, `icu_hdr_check` and `icu_enc_geometry`, and as constants in `icu_top`, where the design review asks for one formula.
 - The decoder benches run about 28% slower in simulation with the summary in RAM than with the flip-flop maps.
 - The linked tops meet 480 MHz by 9.5 ps (large) and 17.2 ps (small) before placement, both in the decoder front end. That unit, the encoder lane and both transforms are too large to lay out on this machine, so their timing after route has not been measured.
-- The release was timed as a whole `.ci/run` on 8 cores only (23 minutes). The 2-core figure (56 minutes, about 66 with the seed-2 step timed alone) is of an earlier tree with 26 fewer top-level tests, and the release's 2-core time is estimated at 80 to 90 minutes from its processor seconds, close to the 100-minute limit of the requirement.
+- The release was timed as a whole `.ci/run` on 8 cores only (19 minutes). The 2-core figure (56 minutes, about 66 with the seed-2 step timed alone) is of an earlier tree with 26 fewer top-level tests, and the release's 2-core time is estimated at 80 to 90 minutes from its processor seconds, close to the 100-minute limit of the requirement.
 

@@ -132,6 +132,8 @@ def main():
     parser.add_argument("--rows", type=str, default="", help="comma-separated rows to run, in this order")
     parser.add_argument("--skip-baseline", action="store_true",
                         help="trust that the tests pass on the unchanged RTL (make test has just run them)")
+    parser.add_argument("--list-tests", action="store_true",
+                        help="print the tests that judge the rows a run would test, one per line, and stop")
     args = parser.parse_args()
     if not TABLE.exists():
         sys.exit("mutants: table.md has not been drawn yet")
@@ -155,6 +157,9 @@ def main():
 
     # baseline: every test must pass on the unchanged RTL
     tests = sorted({m["test"] for m in mutants})
+    if args.list_tests:
+        print("\n".join(tests))
+        return
     if args.skip_baseline:
         base = {test: "passed" for test in tests}
     else:

@@ -1,5 +1,7 @@
 """Steps shared by the top-level tests."""
 
+from collections import Counter
+
 from . import spec
 from .driver import CQ_BASE, OUT_BASE, Driver
 from .env import Env
@@ -56,3 +58,25 @@ def stream_parts(stream, build):
     status, _, _, info = model_stream.parse_stream(bytes(stream), complete=True, build=build, decode=False)
     parts = "".join("".join(map(str, part)) for pass_parts in info.passes for part in pass_parts)
     return status, parts, len(info.passes)
+
+
+def tree_quads(nodes, geo):
+    """Every quad of a segment's tree nodes by (sub-stream, block row, quad), as the tuple of its four values."""
+    return {(v, i, q): tuple(int(x) for x in nodes[v][i, 4 * q:4 * q + 4])
+            for v in range(4) for i in range(geo.counts[v]) for q in range(geo.Q)}
+
+
+def unique_late_quad(nodes, width, levels, lanes, wanted):
+    """The last quad of the segment whose values pass wanted and occur nowhere else: (v, i, q), its values and its
+    buffer address."""
+    from icu_model import tree
+    geo = tree.geometry(width, levels)
+    quads = tree_quads(nodes, geo)
+    seen = Counter(quads.values())
+    for block in reversed(range(geo.nblocks)):
+        v, i = tree.substream_of(block), block // 4
+        for q in reversed(range(geo.Q)):
+            quad = quads[v, i, q]
+            if wanted(quad) and seen[quad] == 1:
+                return (v, i, q), quad, geo.address(v, i, q, lanes)[1]
+    raise AssertionError("no quad of the segment passes the check and occurs only once")

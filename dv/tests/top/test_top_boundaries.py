@@ -2,7 +2,6 @@
 streams, decode-back figures after an uncorrectable data word, register values after reset and a software
 disable in mid-traffic."""
 
-from collections import Counter
 from pathlib import Path
 
 import cocotb
@@ -10,7 +9,7 @@ import pytest
 
 from icu_tb import checks, expect, hier, launch, spec, stages
 from icu_tb.driver import CQ_BASE, DQ_BASE, OUT_BASE
-from icu_tb.flows import bring_up, expect_int_status, segment
+from icu_tb.flows import bring_up, expect_int_status, segment, unique_late_quad
 from icu_tb.params import Case, params
 
 HERE = Path(__file__).resolve().parent
@@ -371,22 +370,6 @@ async def top_decode_complete_short(dut):
 
 
 # decode-back after two data bits of a reconstruction word fail
-def distinct_late_quad(nodes, width, levels, lanes):
-    """A quad of the last blocks whose nodes 0 and 1 are non-zero and whose value occurs nowhere else."""
-    from icu_model import tree
-    geo = tree.geometry(width, levels)
-    quads = {(v, i, q): tuple(int(x) for x in nodes[v][i, 4 * q:4 * q + 4])
-             for v in range(4) for i in range(geo.counts[v]) for q in range(geo.Q)}
-    seen = Counter(quads.values())
-    for block in reversed(range(geo.nblocks)):
-        v, i = tree.substream_of(block), block // 4
-        for q in reversed(range(geo.Q)):
-            quad = quads[v, i, q]
-            if quad[0] and quad[1] and seen[quad] == 1:
-                return (v, i, q), quad, geo.address(v, i, q, lanes)[1]
-    raise AssertionError("no distinct quad in the segment")
-
-
 def flip_magnitude(value, bit):
     magnitude = abs(value) ^ 1 << bit
     return -magnitude if value < 0 else magnitude
@@ -403,7 +386,9 @@ async def top_check_ecc_data_bits(dut):
 
     # lossless, so the reconstruction buffer holds the forward coefficients
     nodes = tree.to_tree(dwt.forward(samples, bits, "53", levels), levels)
-    (v, i, q), quad, address = distinct_late_quad(nodes, width, levels, env.params["LANES"])
+    # nodes 0 and 1 non-zero, so both flips change a value
+    (v, i, q), quad, address = unique_late_quad(nodes, width, levels, env.params["LANES"],
+                                                lambda values: values[0] and values[1])
     flips = (2, coef_bits + 5)
     faulty = [n.copy() for n in nodes]
     faulty[v][i, 4 * q] = flip_magnitude(int(quad[0]), 2)

@@ -9,7 +9,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from icu_tb import checks, destination, expect, hier, lanes, launch, spec, stages
 from icu_tb.driver import DQ_BASE, OUT_BASE
-from icu_tb.flows import bring_up, expect_int_status, record_write_cycle, segment
+from icu_tb.flows import bring_up, expect_int_status, record_write_cycle, segment, tree_quads, unique_late_quad
 from icu_tb.params import Case, params
 
 HERE = Path(__file__).resolve().parent
@@ -134,19 +134,10 @@ def coefficient_quad(samples, bits, filt, levels, v, i, q):
 def late_quad(samples, bits, filt, levels, lanes):
     """A quad near the end of the segment whose values occur nowhere else, and its buffer address."""
     _, dwt, _, tree = model()
-    width = samples.shape[1]
     nodes = tree.to_tree(dwt.forward(samples, bits, filt, levels), levels)
-    geo = tree.geometry(width, levels)
-    quads = {(v, i, q): tuple(int(x) for x in nodes[v][i, 4 * q:4 * q + 4])
-             for v in range(4) for i in range(geo.counts[v]) for q in range(geo.Q)}
-    values = list(quads.values())
-    for block in reversed(range(geo.nblocks)):
-        v, i = tree.substream_of(block), block // 4
-        for q in reversed(range(geo.Q)):
-            quad = quads[v, i, q]
-            if sum(x != 0 for x in quad) >= 2 and values.count(quad) == 1:
-                return quad, geo.address(v, i, q, lanes)[1]
-    raise AssertionError("no distinct quad in the segment")
+    _, quad, address = unique_late_quad(nodes, samples.shape[1], levels, lanes,
+                                        lambda values: sum(x != 0 for x in values) >= 2)
+    return quad, address
 
 
 def find_stored(env, under, quad, coef_bits, address):
@@ -335,8 +326,7 @@ def decode_fault_quads(stream, width, levels, build):
     _, hdr, nodes, info = model_stream.parse_stream(stream, complete=True, build=build)
     geo = tree.geometry(width, levels)
     before = coder.decode_passes(info.passes[:-1], geo.counts, levels, hdr.n_top)
-    quads = {(v, i, q): tuple(int(x) for x in nodes[v][i, 4 * q:4 * q + 4])
-             for v in range(4) for i in range(geo.counts[v]) for q in range(geo.Q)}
+    quads = tree_quads(nodes, geo)
     seen = Counter(quads.values())
     chosen = {}
     for (v, i, q), quad in quads.items():

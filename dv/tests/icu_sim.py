@@ -1,4 +1,4 @@
-"""Build and run one cocotb testbench on Verilator."""
+"""Build and run one cocotb testbench on Verilator, or on Icarus Verilog for the runs that ask for it."""
 
 import fcntl
 import hashlib
@@ -28,6 +28,7 @@ BENCHES = BUILD_ROOT / "bench"
 COVERAGE_DATA = BUILD_ROOT / "coverage" / "data"
 TIMES = BUILD_ROOT / "times.tsv"
 PYTHON_DIRS = [DV, DV / "model", DV / "tb", DV / "tests", DV / "tests" / "cases"]
+SIMULATORS = {"verilator": "verilator", "icarus": "iverilog"}
 
 BUILD_PARAMS = {
     "large": {"LANES": 4, "SAMPLES_PER_CLOCK": 2, "MAX_COLUMNS": 2048, "SAMPLE_BITS": 16},
@@ -115,23 +116,24 @@ class _Timer:
         return usage.ru_utime + usage.ru_stime
 
 
-def _bench_signature(toplevel, sources, parameters, build_args):
+def _bench_signature(toplevel, sources, parameters, build_args, simulator):
     files = sorted(set(sources) | set(RTL.glob("*.vh")))
     text = json.dumps([toplevel, [[str(p), p.stat().st_mtime_ns, p.stat().st_size] for p in files],
                        sorted((str(k), str(v)) for k, v in parameters.items()), build_args, _compile_flags(""),
-                       shutil.which("verilator")])
+                       shutil.which(SIMULATORS[simulator])])
     return hashlib.sha1(text.encode()).hexdigest()
 
 
-def build_bench(toplevel, sources, parameters, build_args):
+def build_bench(toplevel, sources, parameters, build_args, simulator="verilator"):
     """Compile one bench once for every run that has the same sources, parameters and options.
 
     pytest-xdist workers wait on the bench's lock and reuse its model. A failed compile is recorded, so the other
     runs of the bench in the same pytest session fail at once with the same error instead of compiling again.
     """
-    signature = _bench_signature(toplevel, sources, parameters, build_args)
+    signature = _bench_signature(toplevel, sources, parameters, build_args, simulator)
     session = os.environ.get("PYTEST_XDIST_TESTRUNUID", str(os.getpid()))
-    bench_dir = BENCHES / f"{toplevel}_{signature[:16]}"
+    prefix = toplevel if simulator == "verilator" else f"{toplevel}_{simulator}"
+    bench_dir = BENCHES / f"{prefix}_{signature[:16]}"
     bench_dir.mkdir(parents=True, exist_ok=True)
     stamp = bench_dir / "bench.json"
     with open(bench_dir / "bench.lock", "w") as lock:
@@ -139,9 +141,10 @@ def build_bench(toplevel, sources, parameters, build_args):
         state = json.loads(stamp.read_text()) if stamp.exists() else {}
         retry = not state.get("built") and state.get("session") != session
         if state.get("signature") != signature or retry:
-            runner = get_runner("verilator")
+            runner = get_runner(simulator)
             makeflags = os.environ.get("MAKEFLAGS")
-            os.environ["MAKEFLAGS"] = _compile_flags(makeflags)
+            if simulator == "verilator":
+                os.environ["MAKEFLAGS"] = _compile_flags(makeflags)
             try:
                 with _Timer("compile", bench_dir.name):
                     runner.build(
@@ -158,7 +161,7 @@ def build_bench(toplevel, sources, parameters, build_args):
                 state = {"signature": signature, "built": False, "session": session, "error": repr(error)[:2000]}
             finally:
                 if makeflags is None:
-                    del os.environ["MAKEFLAGS"]
+                    os.environ.pop("MAKEFLAGS", None)
                 else:
                     os.environ["MAKEFLAGS"] = makeflags
             stamp.write_text(json.dumps(state))
@@ -168,33 +171,47 @@ def build_bench(toplevel, sources, parameters, build_args):
 
 
 def run(name, toplevel, sources, test_module, module_dir, parameters=None, testcase=None,
-        seed=1, checkers=True, plusargs=(), extra_env=None, timeout_cycles=None, clock="clk", reset="rst_n"):
+        seed=1, checkers=True, plusargs=(), extra_env=None, timeout_cycles=None, clock="clk", reset="rst_n",
+        simulator="verilator"):
     """Compile `sources` (plus the bound checkers) and run `test_module` found in `module_dir`.
 
     Assertions stay off until the first clock edge with reset asserted has passed. A toplevel
     without a clock passes clock=None. Raises AssertionError when any cocotb test fails.
     The compiled bench is shared by every run with the same sources, parameters and options, and each run
     keeps its results in a folder of its own name.
+
+    simulator="icarus" builds the sources alone, without checkers or assertion gate, and starts every
+    variable at X instead of a seeded random value.
     """
+    if simulator not in SIMULATORS:
+        raise ValueError(f"unknown simulator {simulator!r}")
+    icarus = simulator == "icarus"
+    if icarus and COVERAGE:
+        raise AssertionError(f"{name}: coverage is collected on Verilator only")
     run_dir = BUILD / name
     run_dir.mkdir(parents=True, exist_ok=True)
     srcs = [Path(s) for s in sources]
-    if checkers:
+
+    # Icarus parses neither bind nor concurrent assertions, so its benches go without the checkers
+    if checkers and not icarus:
         srcs += checker_files()
-    if clock is not None:
+    if clock is not None and not icarus:
         srcs += [ASSERT_GATE, _gate_bind(BENCHES / "binds", toplevel, clock, reset)]
-    build_args = [
-        "--assert",
-        "--x-assign", "unique",
-        "--x-initial", "unique",
-        "-Wno-fatal",
-        "-Wno-lint",
-        "-Wno-style",
-    ]
+    if icarus:
+        build_args = []
+    else:
+        build_args = [
+            "--assert",
+            "--x-assign", "unique",
+            "--x-initial", "unique",
+            "-Wno-fatal",
+            "-Wno-lint",
+            "-Wno-style",
+        ]
     if COVERAGE:
         build_args += ["--coverage-line", "--coverage-user"]
-    bench_dir = build_bench(toplevel, srcs, parameters or {}, build_args)
-    runner = get_runner("verilator")
+    bench_dir = build_bench(toplevel, srcs, parameters or {}, build_args, simulator)
+    runner = get_runner(simulator)
 
     # the runner hands this process's sys.path to the simulator as PYTHONPATH
     for path in reversed([Path(module_dir), *PYTHON_DIRS]):
@@ -207,9 +224,15 @@ def run(name, toplevel, sources, test_module, module_dir, parameters=None, testc
     if timeout_cycles is not None:
         env["ICU_WATCHDOG_CYCLES"] = str(timeout_cycles)
     env.update(extra_env or {})
-    random_state = init_seed()
     run_name = re.sub(r"[^A-Za-z0-9_.-]", "_", f"{test_module}_{testcase or 'all'}")
-    args = ["+verilator+rand+reset+2", f"+verilator+seed+{random_state}", *plusargs]
+    if icarus:
+        random_state = None
+        initial = "Icarus, initial state X"
+        args = [*plusargs]
+    else:
+        random_state = init_seed()
+        initial = f"ICU_INIT_SEED={random_state}"
+        args = ["+verilator+rand+reset+2", f"+verilator+seed+{random_state}", *plusargs]
     if COVERAGE:
         COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
         args.append(f"+verilator+coverage+file+{COVERAGE_DATA / f'{name}-{run_name}-{random_state}.dat'}")
@@ -231,12 +254,11 @@ def run(name, toplevel, sources, test_module, module_dir, parameters=None, testc
                 results_xml=str(run_dir / f"results_{run_name}.xml"),
             )
     except SystemExit as stop:
-        raise AssertionError(f"{name}: simulator stopped with exit code {stop.code} "
-                             f"(ICU_INIT_SEED={random_state})") from None
+        raise AssertionError(f"{name}: simulator stopped with exit code {stop.code} ({initial})") from None
     finally:
         if current_test is not None:
             os.environ["PYTEST_CURRENT_TEST"] = current_test
 
     tests, failures = get_results(results)
     assert tests > 0, f"{name}: no cocotb test ran"
-    assert failures == 0, f"{name}: {failures} of {tests} cocotb tests failed (ICU_INIT_SEED={random_state})"
+    assert failures == 0, f"{name}: {failures} of {tests} cocotb tests failed ({initial})"

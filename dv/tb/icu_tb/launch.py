@@ -10,8 +10,9 @@ if str(DV / "tests") not in sys.path:
 import icu_sim  # noqa: E402
 
 
-def run_case(build, case, module, module_dir, seed=1, watchdog=None, extra_env=None):
+def run_case(build, case, module, module_dir, seed=1, watchdog=None, extra_env=None, simulator="verilator"):
     env = {"ICU_BUILD": build}
     env.update(extra_env or {})
-    icu_sim.run(f"top_{build}", "icu_top", icu_sim.file_list(build), module, module_dir, testcase=case, seed=seed,
-                parameters=icu_sim.BUILD_PARAMS[build], extra_env=env, timeout_cycles=watchdog)
+    name = f"top_{build}" if simulator == "verilator" else f"top_{build}_{simulator}"
+    icu_sim.run(name, "icu_top", icu_sim.file_list(build), module, module_dir, testcase=case, seed=seed,
+                parameters=icu_sim.BUILD_PARAMS[build], extra_env=env, timeout_cycles=watchdog, simulator=simulator)

@@ -7,6 +7,7 @@ PYTHON ?= $(if $(wildcard .venv/bin/python),.venv/bin/python,python3)
 JOBS ?= $(shell nproc)
 PYTEST_ARGS ?= -n $(JOBS) -m "not slow"
 SLOW_ARGS ?= -n $(JOBS) -m slow
+ICARUS_ARGS ?= -n 2
 TEST_DIRS ?= dv/tests
 COVERAGE ?= 0
 # a command-line COVERAGE would otherwise reach the simulators' environment, where cocotb reads it
@@ -29,7 +30,8 @@ params = $(shell $(PYTHON) -c 'import ast, sys; \
     getattr(n.targets[0], "id", "") == "BUILD_PARAMS"); \
   print(" ".join(f"-G{k}={v}" for k, v in table[sys.argv[1]].items()))' $(1))
 
-.PHONY: all lint test test-slow elab coverage coverage-report formal mutants synth pnr psnr clean tools-lint tools-elab tools-test
+.PHONY: all lint test test-slow test-icarus elab coverage coverage-report formal mutants synth pnr psnr clean tools-lint \
+  tools-elab tools-test tools-icarus
 
 all: lint test elab
 
@@ -66,6 +68,15 @@ endif
 
 test-slow: tools-test
 	@$(PYTHON) -m pytest $(SLOW_ARGS) -rfExX dv/tests || $(no_test)
+
+tools-icarus:
+	@$(PYTHON) -c 'import cocotb, cocotbext.axi, cocotbext.apb, pytest, xdist, numpy' \
+	  || { echo "test-icarus: the Python test packages are missing for $(PYTHON)" >&2; exit 1; }
+	@for tool in iverilog vvp; do command -v $$tool >/dev/null || { echo "test-icarus: $$tool not found" >&2; exit 1; }; done
+
+# the top-level cases marked icarus, on Icarus Verilog without the bound checkers; CI does not run them
+test-icarus: tools-icarus
+	@$(PYTHON) -m pytest $(ICARUS_ARGS) --icarus -rfExX dv/tests/top || $(no_test)
 
 elab: tools-elab
 	@status=0; \

@@ -76,8 +76,14 @@ SLOW_CASES = {
 }
 
 
+def pytest_addoption(parser):
+    parser.addoption("--icarus", action="store_true",
+                     help="run only the cases marked icarus, which are left out otherwise (make test-icarus)")
+
+
 def pytest_configure(config):
     config.addinivalue_line("markers", "slow: long run kept out of the default CI set (make test-slow runs it)")
+    config.addinivalue_line("markers", "icarus: top-level run on Icarus Verilog, selected by --icarus only")
 
 
 def _whole_files(config):
@@ -99,6 +105,13 @@ def pytest_collection_modifyitems(config, items):
         if name in SLOW_CASES:
             item.add_marker(pytest.mark.slow)
             found.add(name)
+
+    # the Icarus runs and the Verilator runs never share a session
+    icarus = config.getoption("--icarus")
+    dropped = [item for item in items if (item.get_closest_marker("icarus") is not None) != icarus]
+    if dropped:
+        config.hook.pytest_deselected(items=dropped)
+        items[:] = [item for item in items if item not in dropped]
 
     # simulations first, with the unit benches that hold the longest runs ahead of the top level, and the many short
     # model tests last, so that the workers run out of work together

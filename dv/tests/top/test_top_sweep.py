@@ -184,9 +184,32 @@ async def top_cross_decode(dut):
     await cross_decode(dut)
 
 
+# Icarus runs: narrow segments, each encoded with decode-back and its model stream decoded alone
+ICARUS_EMPTY_PARTS = ("on Icarus the encoder writes every pass with empty parts, so a stream holds only the header, "
+                      "the width codes and the CRC (26 bytes where the model writes 1,399 for texture at 32 by 32, "
+                      "5/3 and L = 4) and decode-back reports LOSSLESS_FAULT, while the decode-only jobs match the "
+                      "model; suspected cause, not traced: functions of icu_enc_search read module signals that are "
+                      "not among their arguments")
+ICARUS_CASES = {"top_icarus_codec": Case(builds=BOTH, known=ICARUS_EMPTY_PARTS, watchdog=200_000)}
+
+
+@cocotb.test()
+async def top_icarus_codec(dut):
+    bits = bits_of(os.environ.get("ICU_BUILD", "small"))[-1]
+    points = [("texture", "53", 4, 32, "lossless", 12), ("edges", "97", 2, 64, 1, bits)]
+    await sweep(dut, points, decode_every=1)
+
+
 @pytest.mark.parametrize("build,case", params(CASES))
 def test_top_sweep(build, case):
     launch.run_case(build, case, "test_top_sweep", HERE, seed=1, watchdog=CASES[case].watchdog)
+
+
+@pytest.mark.icarus
+@pytest.mark.parametrize("build,case", params(ICARUS_CASES))
+def test_top_icarus(build, case):
+    launch.run_case(build, case, "test_top_sweep", HERE, seed=1, watchdog=ICARUS_CASES[case].watchdog,
+                    simulator="icarus")
 
 
 @pytest.mark.parametrize("points", [pytest.param("default"), pytest.param("wide", marks=pytest.mark.slow)])

@@ -60,6 +60,7 @@ Both builds write the same stream for the same segment.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | model self-tests, unit tests and top-level tests (pytest running cocotb 2.1 on Verilator) on `JOBS` workers (`nproc` by default), without the slow ones; `ICU_INIT_SEED` selects the random initial state and `COVERAGE=1` builds with coverage |
 | `make test-slow` | the tests marked slow in their files and the cases listed in `SLOW_CASES` of `dv/tests/conftest.py` (list below) |
+| `make test-icarus` | the top-level cases marked `icarus` on Icarus Verilog, on both builds and outside CI (section Icarus runs) |
 | `make elab` | Yosys `read_slang` of both builds, failing on latches, combinational loops, undriven or multiply driven nets |
 | `make coverage` | line, branch and cover-point coverage of the test run, judged per RTL file against 90% (`dv/coverage/waivers.md` lists exclusions and known gaps) |
 | `make coverage-report` | the same judgement of the data of the last `COVERAGE=1` run, without running tests |
@@ -150,6 +151,22 @@ A unit case moves when its unit keeps a default run and the other default runs r
 - units: `test_assembler[large]`, `[large_buffer128]` and `[small_buffer256]`, `test_tree_writer[large]` and `test_transform_into_tree_writer`, the decoder front end's `prefixes`, `stream_errors`, `part_bounds`, `budget_passes`, `ring_wrap_and_read_error`, `budget_ladder` and `full_width` on both builds, the decoder lane's full, full-width and rate runs, the encoder lane's own runs (lanes 0 to 3, the small buffers, all cases, full width), `test_fwd_keeps_up`, the dense and queue-full lane rate cases, `test_encoder_phase_ends_all` and `test_decoder_phase_ends_all`
 - model: `test_lossless_full_width`, `test_bijection_full_width`, `test_truncated_sweep`, `test_cut_pass_lengths`, `test_prefix_decodes_parts_in_order`, `test_budget_and_prefix[128-4]`, `test_budget_at_stream_length[2048]` and `test_report_layout_matches_stream`
 
+### Icarus runs
+
+`make test-icarus` runs `test_top_icarus` of `dv/tests/top/test_top_sweep.py` on Icarus Verilog 13, one case per build and `ICARUS_ARGS` (`-n 2`) at a time.
+Its cases carry the pytest marker `icarus` and are collected only with the option `--icarus`, which in turn leaves out every other case, so `make test`, `make test-slow` and CI never run them.
+The runner (`dv/tests/icu_sim.py`, `simulator="icarus"`) compiles the file list of each build with the parameters of `BUILD_PARAMS`, which `make params-<build>` prints, and keeps the Icarus benches and results in folders of their own (`top_<build>_icarus`).
+
+The cocotb test `top_icarus_codec` reuses the sweep flow of the same file on two narrow segments per build: texture at 32 by 32, 5/3, L = 4 and lossless, and edges at 32 by 64, 9/7, L = 2 and 1 bit per sample (16-bit samples on the large build, 12-bit on the small).
+Each segment is encoded with decode-back, and the model's stream of it is then decoded as a decode-only job.
+The scoreboard checks records, output-ring bytes and decoded samples against the model exactly as in the Verilator runs.
+
+The bound checkers and the assertion gate are left out of the Icarus benches, because Icarus 13 parses neither `bind` nor concurrent assertions (`|->`, `|=>`, `##N`).
+Icarus starts every variable and RAM word at X, where the Verilator runs start from a seeded random state, so `ICU_INIT_SEED` has no effect on these runs.
+Reset must make every control output known, and the environment's reset check fails a run in which PREADY, ARVALID, AWVALID, WVALID, RREADY or BREADY is X or high from the second clock in reset.
+An X in an address or data word that the testbench takes from a port fails the run as well.
+Inside the design, an `if` on X takes its else branch and a `case` on X its default, as Verilog requires, so an X in control logic can be masked, and a run from X does not replace runs from random initial states.
+
 ## Measured results
 
 Every figure below names the command that measured it and the design it was measured on.
@@ -192,6 +209,12 @@ Further top-level figures, from `make test-slow` on 2026-12-21:
 | lane decisions counted in the throughput runs | each decoder lane's count equals the model's, and each encoder lane codes at least the model's decisions up to the cut and runs on until the stage ends; large build encoder lanes at 0.9998 to 0.9999 and decoder lanes at 0.9768 to 0.9996 decisions per clock against limits of 0.9983 to 0.9993 (`top_throughput`), small build encoder lane at 0.9996 to 0.9997 and decoder lane at 0.9958 to 0.9973 against 0.9975 to 0.9982 (`top_throughput_small`) |
 | worst-case parts, 32 by 2048 and 32 by 1024, every coefficient and set coded in the first pass (18,928 and 37,856 bits per part) (`top_worst_part`) | a decode of the stream and an encode of the segment with decode-back match the model on both builds |
 | a decode job's uncorrectable reconstruction word | the first sample computed from a reconstruction word leaves the inverse transform at least 52 clocks (large) and 72 clocks (small) after the word's return, and the sample path stops 1 clock after an uncorrectable word (`make test`, `inv_word_to_sample_clocks` of `test_inv_dwt`); `top_ecc_decode_destination` checks every written byte against the model on both builds |
+
+`make test-icarus` fails on both builds on this release (2026-12-21, Icarus Verilog 13.0), and both cases are strict xfails.
+Every encode job writes a stream of its header, a zero width code for each pass and the CRC (26 bytes for the lossless texture segment, where the model writes 1,399), and its decode-back reports `LOSSLESS_FAULT`.
+The decode-only jobs of both builds match the model, and no run hung.
+The target took 6 min 42 s with the two builds side by side on a machine at a load average of about 30, where the runs used 71 s (small) and 52 s (large) of processor time.
+The same cocotb test, started through the runner on Verilator, passes on both builds in 38,116 (small) and 12,445 (large) cycles.
 
 ### Synthesis
 
@@ -281,7 +304,7 @@ Every layout above is of a design before the RTL read-through, and `icu_job_queu
 
 This is release 1.0 of Chimes-ICU. The `VERSION` register reads 0x00010000, and `doc/interface.rst` specifies this release.
 Both builds run the whole path at the top level: descriptor fetch and checks, 5/3 and 9/7 encoding at one to four levels, budget cuts, the output ring, decode-back with the quality figures, decode-only jobs (also of streams written by the other build), SECDED correction and uncorrectable errors, AXI errors and abort at each stage, and reset in mid-traffic.
-No top-level case of the default set is marked as known to fail. The cases that are (strict xfail), the throughput runs of `make test-slow` and some unit and lane rate cases, are listed below with the targets this release misses.
+No top-level case of the default set is marked as known to fail. The cases that are (strict xfail), the throughput runs of `make test-slow`, the Icarus runs of `make test-icarus` and some unit and lane rate cases, are listed below with the targets this release misses.
 
 ## Known issues
 
@@ -299,6 +322,7 @@ No top-level case of the default set is marked as known to fail. The cases that 
 - Mutant rows 48 and 50 are proved equivalent by sby on a copy of the mutated line or loop with its inputs free, for both builds' parameters, not by eqy of their whole units. eqy of `icu_enc_search` proved one of its four instance parameter sets (large build, 1,460 s), and eqy of `icu_dec_visit` did not finish partitioning in 12 minutes.
 - The specification does not say how often a reconstruction or coefficient word is read in a stage, so the SECDED counters and record word 7, which count each read of a word with an error, are checked only to count at least one (`top_ecc_*`, `top_check_ecc_data_bits`). `STATUS.BUSY` has no definition in the specification, and the tests mask it.
 - Functions of `icu_enc_search` (`updated`) and `icu_dec_visit` (`pattern_next`, `pattern_after`, `successor`, `empty_phase` and `first_with_work`, also called with constant arguments for `start_target`) read module signals that are not among their arguments, so an event-driven simulator such as Icarus may not evaluate their continuous assignments again. Verilator and synthesis are unaffected. The decoder's functions were rewritten with every signal as an argument, but the rewrite moved the small build's decoder front end from +17.2 ps to -42.7 ps at the slow corner (`syn/run.sh design small`, 2026-12-21), so this release keeps the earlier form.
+- `make test-icarus` fails on both builds (`test_top_icarus[small-top_icarus_codec]` and `[large-top_icarus_codec]`, strict xfail). On Icarus the encoder codes every pass with empty parts, so each stream holds only its header, the width codes and the CRC, and decode-back reports `LOSSLESS_FAULT`. The decode-only jobs of the same run match the model. The functions of `icu_enc_search` in the item above are the suspected cause, which has not been traced.
 - The worst-case part formula is written in `icu_desc_check`, `icu_hdr_check` and `icu_enc_geometry`, and as constants in `icu_top`, where the design review asks for one formula.
 - The decoder benches run about 28% slower in simulation with the summary in RAM than with the flip-flop maps.
 - The linked tops meet 480 MHz by 9.5 ps (large) and 17.2 ps (small) before placement, both in the decoder front end. That unit, the encoder lane and both transforms are too large to lay out on this machine, so their timing after route has not been measured.

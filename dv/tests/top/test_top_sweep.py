@@ -190,7 +190,7 @@ ICARUS_EMPTY_PARTS = ("on Icarus the encoder writes every pass with empty parts,
                       "5/3 and L = 4) and decode-back reports LOSSLESS_FAULT, while the decode-only jobs match the "
                       "model; suspected cause, not traced: functions of icu_enc_search read module signals that are "
                       "not among their arguments")
-ICARUS_CASES = {"top_icarus_codec": Case(builds=BOTH, known=ICARUS_EMPTY_PARTS, watchdog=200_000)}
+ICARUS_CASES = {"top_icarus_codec": Case(builds=BOTH, known=ICARUS_EMPTY_PARTS, watchdog=150_000)}
 
 
 @cocotb.test()

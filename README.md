@@ -212,9 +212,9 @@ Further top-level figures, from `make test-slow` on 2026-12-21:
 
 `make test-icarus` fails on both builds on this release (2026-12-21, Icarus Verilog 13.0), and both cases are strict xfails.
 Every encode job writes a stream of its header, a zero width code for each pass and the CRC (26 bytes for the lossless texture segment, where the model writes 1,399), and its decode-back reports `LOSSLESS_FAULT`.
-The decode-only jobs of both builds match the model, and no run hung.
-The target took 6 min 42 s with the two builds side by side on a machine at a load average of about 30, where the runs used 71 s (small) and 52 s (large) of processor time.
-The same cocotb test, started through the runner on Verilator, passes on both builds in 38,116 (small) and 12,445 (large) cycles.
+The decode-only jobs of both builds match the model, the reset check passes from X on both builds, and no run hung.
+The target took 3 min 25 s with the two builds side by side on a machine at a load average of about 20 from other work, where the runs used 67 s (small) and 58 s (large) of processor time for 18,838 and 7,822 simulated cycles.
+The same cocotb test, started through the runner on Verilator, passes on both builds in 38,116 (small) and 12,445 (large) cycles, so a passing Icarus run should take up to about twice as long as the failing one (an estimate, not a measurement).
 
 ### Synthesis
 

@@ -153,10 +153,17 @@ module icu_enc_search #(
     input [CHUNK-1:0] value;
     input [CHUNK_INDEX_BITS-1:0] chunk;
     input integer kind;
+    input write_on;
+    input [CHUNK_INDEX_BITS-1:0] write_at;
+    input [CHUNK_BITS-1:0] write_bit;
+    input [2:0] write_values;
+    input set_on;
+    input [CHUNK_INDEX_BITS-1:0] set_at;
+    input [CHUNK-1:0] set_values;
     begin
       updated = value;
-      if (write_valid && write_chunk == chunk) updated[write_address[CHUNK_BITS-1:0]] = write_bits[kind];
-      if (set_valid && kind == 1 && set_chunk == chunk) updated = updated | set_bits;
+      if (write_on && write_at == chunk) updated[write_bit] = write_values[kind];
+      if (set_on && kind == 1 && set_at == chunk) updated = updated | set_values;
     end
   endfunction
 
@@ -164,12 +171,17 @@ module icu_enc_search #(
   reg [CHUNK-1:0] write_chunk_next[0:KINDS-1];
   always @(*) begin
     for (c = 0; c < KINDS; c = c + 1) begin
-      write_chunk_next[c] = updated(chunk_bits(map_reg[c*WORDS+:WORDS], write_chunk), write_chunk, c);
+      write_chunk_next[c] = updated(chunk_bits(map_reg[c*WORDS+:WORDS], write_chunk), write_chunk, c, write_valid,
+                                    write_chunk, write_address[CHUNK_BITS-1:0], write_bits, set_valid, set_chunk,
+                                    set_bits);
     end
   end
 
   // sets only ever reach the sorting map
-  wire [CHUNK-1:0] set_chunk_next = updated(chunk_bits(map_reg[WORDS+:WORDS], set_chunk), set_chunk, 1);
+  wire [CHUNK-1:0] set_chunk_next = updated(
+      chunk_bits(map_reg[WORDS+:WORDS], set_chunk), set_chunk, 1, write_valid, write_chunk,
+      write_address[CHUNK_BITS-1:0], write_bits, set_valid, set_chunk, set_bits
+  );
 
   // whole chunks are written back, so each map bit takes a chunk decode rather than a word decode
   integer k;

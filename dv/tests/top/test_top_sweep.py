@@ -185,12 +185,7 @@ async def top_cross_decode(dut):
 
 
 # Icarus runs: narrow segments, each encoded with decode-back and its model stream decoded alone
-ICARUS_EMPTY_PARTS = ("on Icarus the encoder writes every pass with empty parts, so a stream holds only the header, "
-                      "the width codes and the CRC (26 bytes where the model writes 1,399 for texture at 32 by 32, "
-                      "5/3 and L = 4) and decode-back reports LOSSLESS_FAULT, while the decode-only jobs match the "
-                      "model; suspected cause, not traced: functions of icu_enc_search read module signals that are "
-                      "not among their arguments")
-ICARUS_CASES = {"top_icarus_codec": Case(builds=BOTH, known=ICARUS_EMPTY_PARTS, watchdog=150_000)}
+ICARUS_CASES = {"top_icarus_codec": Case(builds=BOTH, watchdog=150_000)}
 
 
 @cocotb.test()

@@ -82,6 +82,7 @@ module icu_dec_visit #(
   reg [2:0] phase_reg;
   reg [2:0] kind_reg;
   reg [1:0] level_group_reg;
+  reg [2:0] levels_reg;
   reg [WORD_BITS:0] range_end_reg;
   reg [CHUNK_BITS-1:0] chunk_reg;
   reg [WORD_BITS:0] pos_reg;
@@ -94,7 +95,7 @@ module icu_dec_visit #(
   reg [WORDS-1:0] group_written_reg;
 
   wire level_phase = (phase_reg >= PHASE_LEVEL1) && (phase_reg != PHASE_END);
-  wire [3:0] block_shift = (cfg_levels == 3'd4) ? 4'd4 : (cfg_levels == 3'd3) ? 4'd2 : 4'd0;
+  wire [3:0] block_shift = (levels_reg == 3'd4) ? 4'd4 : (levels_reg == 3'd3) ? 4'd2 : 4'd0;
 
   function automatic [2:0] kind_of;
     input [3:0] target;
@@ -280,55 +281,66 @@ module icu_dec_visit #(
   wire [ROW_BITS-1:0] before_limit = ~({ROW_BITS{1'b1}} << limit_col);
   wire below_limit = found && ((limit_row > chunk_row) || ((limit_row == chunk_row) && |(window & before_limit)));
 
-  // next word of the level phase at or after a word
-  localparam [WORD_BITS:0] STEP4 = 4;
-  localparam [WORD_BITS:0] STEP16 = 16;
-  localparam [WORD_BITS:0] STEP17 = 17;
-  localparam [WORD_BITS:0] STEP1 = 1;
+  // rule of the level phase searched, kept beside the phase
+  localparam PATTERNS = 5;
+  localparam PATTERN_L4_TOP = 0;
+  localparam PATTERN_L4_MID = 1;
+  localparam PATTERN_L4_LOW = 2;
+  localparam PATTERN_L3_TOP = 3;
+  localparam PATTERN_L3_LOW = 4;
+  reg [PATTERNS-1:0] pattern_reg;
 
+  function automatic [PATTERNS-1:0] pattern_of;
+    input [2:0] levels;
+    input [2:0] which;
+    begin
+      pattern_of = {PATTERNS{1'b0}};
+      if (levels == 3'd4) begin
+        case (which)
+          3'd2: pattern_of[PATTERN_L4_TOP] = 1'b1;
+          3'd3: pattern_of[PATTERN_L4_MID] = 1'b1;
+          default: pattern_of[PATTERN_L4_LOW] = 1'b1;
+        endcase
+      end else if (levels == 3'd3) begin
+        if (which == 3'd2) pattern_of[PATTERN_L3_TOP] = 1'b1;
+        else pattern_of[PATTERN_L3_LOW] = 1'b1;
+      end
+    end
+  endfunction
+
+  // next word of the level phase at or after a word
   function automatic [WORD_BITS:0] pattern_next;
     input [WORD_BITS:0] from;
-    reg [WORD_BITS:0] block4;
-    reg [WORD_BITS:0] block16;
+    input [PATTERNS-1:0] pattern;
+    reg [WORD_BITS-4:0] row16;
+    reg [WORD_BITS-2:0] row4;
     begin
-      block4 = {from[WORD_BITS:2], 2'b00};
-      block16 = {from[WORD_BITS:4], 4'b0000};
+      row16 = from[WORD_BITS:4] + 1'b1;
+      row4 = from[WORD_BITS:2] + 1'b1;
       pattern_next = from;
-      if (cfg_levels == 3'd4) begin
-        case (phase_reg)
-          3'd2: if (from[3:0] != 4'd0) pattern_next = block16 + STEP16;
-          3'd3: begin
-            if (from[3:0] == 4'd0) pattern_next = from + STEP1;
-            else if (from[3:2] != 2'b00) pattern_next = block16 + STEP17;
-          end
-          default: if (from[3:2] == 2'b00) pattern_next = block16 + STEP4;
-        endcase
-      end else if (cfg_levels == 3'd3) begin
-        if (phase_reg == 3'd2) begin
-          if (from[1:0] != 2'd0) pattern_next = block4 + STEP4;
-        end else if (from[1:0] == 2'd0) begin
-          pattern_next = from + STEP1;
-        end
+      if (pattern[PATTERN_L4_TOP] && (from[3:0] != 4'd0)) pattern_next = {row16, 4'b0000};
+      if (pattern[PATTERN_L4_MID]) begin
+        if (from[3:0] == 4'd0) pattern_next = {from[WORD_BITS:4], 4'b0001};
+        else if (from[3:2] != 2'b00) pattern_next = {row16, 4'b0001};
       end
+      if (pattern[PATTERN_L4_LOW] && (from[3:2] == 2'b00)) pattern_next = {from[WORD_BITS:4], 4'b0100};
+      if (pattern[PATTERN_L3_TOP] && (from[1:0] != 2'd0)) pattern_next = {row4, 2'b00};
+      if (pattern[PATTERN_L3_LOW] && (from[1:0] == 2'd0)) pattern_next = {from[WORD_BITS:2], 2'b01};
     end
   endfunction
 
   // next word of the level phase after a word of the phase
   function automatic [WORD_BITS:0] pattern_after;
     input [WORD_BITS:0] word;
+    input [PATTERNS-1:0] pattern;
     reg [4:0] distance;
     begin
       distance = 5'd1;
-      if (cfg_levels == 3'd4) begin
-        case (phase_reg)
-          3'd2: distance = 5'd16;
-          3'd3: if (word[1:0] == 2'd3) distance = 5'd14;
-          default: if (word[3:0] == 4'd15) distance = 5'd5;
-        endcase
-      end else if (cfg_levels == 3'd3) begin
-        if (phase_reg == 3'd2) distance = 5'd4;
-        else if (word[1:0] == 2'd3) distance = 5'd2;
-      end
+      if (pattern[PATTERN_L4_TOP]) distance = 5'd16;
+      if (pattern[PATTERN_L4_MID] && (word[1:0] == 2'd3)) distance = 5'd14;
+      if (pattern[PATTERN_L4_LOW] && (word[3:0] == 4'd15)) distance = 5'd5;
+      if (pattern[PATTERN_L3_TOP]) distance = 5'd4;
+      if (pattern[PATTERN_L3_LOW] && (word[1:0] == 2'd3)) distance = 5'd2;
       pattern_after = word + {{(WORD_BITS - 4) {1'b0}}, distance};
     end
   endfunction
@@ -338,18 +350,49 @@ module icu_dec_visit #(
   // is the next one of the phase after both the last word issued and the limit. Each candidate looks up
   // its own summary bit so that the lookup does not wait for the comparison.
   wire held = step_reg && level_phase && limit_valid;
-  wire [WORD_BITS:0] next_from_pos = after_reg ? pattern_after(pos_reg) : pattern_next(pos_reg);
-  wire [WORD_BITS:0] next_from_limit = pattern_next(limit);
+  wire [WORD_BITS:0] next_from_pos = after_reg ? pattern_after(pos_reg, pattern_reg) :
+      pattern_next(pos_reg, pattern_reg);
+  wire [WORD_BITS:0] next_from_limit = pattern_next(limit, pattern_reg);
   wire limit_ahead = (next_from_limit > next_from_pos);
+  // checked by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [WORD_BITS:0] next_pos = limit_ahead ? next_from_limit : next_from_pos;
-  wire [ROW_INDEX_BITS-1:0] next_row = next_pos[WORD_BITS:COL_BITS];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [ROW_INDEX_BITS-1:0] next_chunk_row = row_of_chunk(next_chunk);
-  wire next_in_range = (next_pos < range_end_reg);
-  wire next_has_work = window_ready && (next_row == chunk_row) && window_word[next_pos[COL_BITS-1:0]] && next_in_range;
+
+  // where a candidate lies against the chunk searched, the next chunk with work and the range end
+  localparam FACT_SAME = 0;
+  localparam FACT_LATER = 1;
+  localparam FACT_BEFORE_NEXT = 2;
+  localparam FACT_IN_RANGE = 3;
+  localparam FACT_WORK = 4;
+
+  function automatic [4:0] candidate_facts;
+    input [WORD_BITS:0] candidate;
+    input [ROW_INDEX_BITS-1:0] searched_row;
+    input [ROW_INDEX_BITS-1:0] following_row;
+    input [WORD_BITS:0] range_limit;
+    input [ROW_BITS-1:0] word;
+    reg [ROW_INDEX_BITS-1:0] row;
+    begin
+      row = candidate[WORD_BITS:COL_BITS];
+      candidate_facts[FACT_SAME] = (row == searched_row);
+      candidate_facts[FACT_LATER] = (row > searched_row);
+      candidate_facts[FACT_BEFORE_NEXT] = (row < following_row);
+      candidate_facts[FACT_IN_RANGE] = (candidate < range_limit);
+      candidate_facts[FACT_WORK] = word[candidate[COL_BITS-1:0]];
+    end
+  endfunction
+
+  wire [4:0] pos_facts = candidate_facts(next_from_pos, chunk_row, next_chunk_row, range_end_reg, window_word);
+  wire [4:0] limit_facts = candidate_facts(next_from_limit, chunk_row, next_chunk_row, range_end_reg, window_word);
+  wire [4:0] next_facts = limit_ahead ? limit_facts : pos_facts;
+  wire next_in_range = next_facts[FACT_IN_RANGE];
+  wire next_has_work = window_ready && next_facts[FACT_SAME] && next_facts[FACT_WORK] && next_facts[FACT_IN_RANGE];
   // A word in a later chunk is known free only once the chunk searched is known empty, because its
   // first-level word can still be on the way and hold a word before it.
-  wire next_known = (next_row == chunk_row) ? (window_ready || !chunk_work) :
-      ((next_row > chunk_row) && chunk_empty && (!next_chunk_valid || (next_row < next_chunk_row)));
+  wire next_known = next_facts[FACT_SAME] ? (window_ready || !chunk_work) :
+      (next_facts[FACT_LATER] && chunk_empty && (!next_chunk_valid || next_facts[FACT_BEFORE_NEXT]));
 
   // phases with work, per sub-stream
   // Refinement work follows significance, which is never cleared. A level phase of the sorting step
@@ -358,7 +401,7 @@ module icu_dec_visit #(
   reg [3:0] sort_seen_reg[0:3];
   reg phase_issued_reg;
   wire [3:0] refine_work = refine_work_reg[sub];
-  wire [3:0] sort_seen = sort_seen_reg[sub];
+  wire [3:1] sort_seen = sort_seen_reg[sub][3:1];
 
   // flag index of a phase
   function automatic [1:0] phase_slot;
@@ -368,72 +411,87 @@ module icu_dec_visit #(
     end
   endfunction
 
-  // phase sequence: refinement root and levels, then sorting root, groups and levels
-  function automatic [3:0] successor;
+  // Phases in visit order: refinement root and levels, sorting root, groups and levels, and the end. A
+  // phase is passed over when it has no work, and a sorting level phase only while no word of the phase
+  // above it is pending.
+  localparam PLACES = 10;
+  localparam PLACE_END = 9;
+
+  function automatic [PLACES-1:0] places_present;
+    input [2:0] levels;
+    begin
+      places_present = {
+        1'b1, levels >= 3'd4, levels >= 3'd3, levels >= 3'd2, 2'b11,
+        levels >= 3'd4, levels >= 3'd3, levels >= 3'd2, 1'b1
+      };
+    end
+  endfunction
+
+  function automatic [PLACES-1:0] places_with_work;
+    input [2:0] levels;
+    input [3:0] refine_flags;
+    input [3:1] sort_flags;
+    begin
+      places_with_work = places_present(levels) & {1'b1, sort_flags, 2'b11, refine_flags};
+    end
+  endfunction
+
+  function automatic [PLACES-1:0] places_after;
     input [3:0] current;
-    reg step;
-    reg [2:0] which;
-    reg level;
     begin
-      step = current[3];
-      which = current[2:0];
-      level = (which >= PHASE_LEVEL1) && (which != PHASE_END);
-      successor = {step, PHASE_END};
-      if (!step) begin
-        if (which == PHASE_ROOT && cfg_levels >= 3'd2) successor = {1'b0, PHASE_LEVEL1};
-        else if (level && which < cfg_levels) successor = {1'b0, which + 3'd1};
-        else successor = {1'b1, PHASE_ROOT};
-      end else begin
-        if (which == PHASE_ROOT) successor = {1'b1, PHASE_GROUP};
-        else if (which == PHASE_GROUP && cfg_levels >= 3'd2) successor = {1'b1, PHASE_LEVEL1};
-        else if (level && which < cfg_levels) successor = {1'b1, which + 3'd1};
+      case (current)
+        {1'b0, PHASE_ROOT}: places_after = 10'b11_1111_1110;
+        {1'b0, PHASE_LEVEL1}: places_after = 10'b11_1111_1100;
+        {1'b0, 3'd3}: places_after = 10'b11_1111_1000;
+        {1'b1, PHASE_ROOT}: places_after = 10'b11_1110_0000;
+        {1'b1, PHASE_GROUP}: places_after = 10'b11_1100_0000;
+        {1'b1, PHASE_LEVEL1}: places_after = 10'b11_1000_0000;
+        {1'b1, 3'd3}: places_after = 10'b11_0000_0000;
+        {1'b1, 3'd4}, {1'b1, 3'd5}, {1'b1, 3'd6}, {1'b1, PHASE_END}: places_after = 10'b10_0000_0000;
+        default: places_after = 10'b11_1111_0000;
+      endcase
+    end
+  endfunction
+
+  function automatic [PLACES-1:0] first_place;
+    input [PLACES-1:0] places;
+    integer i;
+    begin
+      first_place = {PLACES{1'b0}};
+      first_place[PLACE_END] = 1'b1;
+      for (i = PLACES - 1; i >= 0; i = i - 1) begin
+        if (places[i]) first_place = {{(PLACES - 1) {1'b0}}, 1'b1} << i;
       end
     end
   endfunction
 
-  // a sorting level phase is passed over only while no word of the phase above it is pending
-  function automatic empty_phase;
-    input [3:0] candidate;
-    input parent_pending;
-    reg [2:0] which;
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [3:0] target_of;
+    input [PLACES-1:0] place;
     begin
-      which = candidate[2:0];
-      if (!candidate[3]) begin
-        empty_phase = !refine_work[phase_slot(which)];
-      end else if ((which >= PHASE_LEVEL1) && (which != PHASE_END)) begin
-        empty_phase = !sort_seen[phase_slot(which)] && !parent_pending;
-      end else begin
-        empty_phase = 1'b0;
-      end
+      target_of[3] = |place[PLACES-1:4];
+      target_of[2] = place[3] | place[8] | place[9];
+      target_of[1] = place[1] | place[2] | place[6] | place[7] | place[9];
+      target_of[0] = place[2] | place[5] | place[7] | place[9];
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic [3:0] first_with_work;
-    input [3:0] candidate;
-    input parent_pending;
-    reg [3:0] phase_try;
-    reg settled;
-    integer hop;
-    begin
-      phase_try = candidate;
-      settled   = 1'b0;
-      for (hop = 0; hop < 5; hop = hop + 1) begin
-        if (!settled && empty_phase(phase_try, (hop == 0) && parent_pending))
-          phase_try = successor(phase_try);
-        else settled = 1'b1;
-      end
-      first_with_work = phase_try;
-    end
-  endfunction
-
-  // both targets come from registers, and the issue of this clock only picks one
-  wire [3:0] start_target = first_with_work({1'b0, PHASE_ROOT}, 1'b0);
-  wire [3:0] pending_target = first_with_work(successor({step_reg, phase_reg}), 1'b1);
-  wire [3:0] idle_target = first_with_work(successor({step_reg, phase_reg}), 1'b0);
+  // The targets come from registers, and the issue of this clock only picks one. The two differ only when
+  // the pending one is a sorting level phase, and the other is then a later one or the end, so the kind,
+  // range and start position of the pending target serve both.
+  wire [PLACES-1:0] present = places_present(levels_reg);
+  wire [PLACES-1:0] later = places_after({step_reg, phase_reg});
+  wire [PLACES-1:0] successor_place = first_place(present & later);
+  wire [PLACES-1:0] idle_place = first_place(places_with_work(levels_reg, refine_work, sort_seen) & later);
+  wire [PLACES-1:0] pending_place = (|successor_place[8:6]) ? successor_place : idle_place;
+  wire [3:0] start_target = target_of(first_place(places_with_work(cfg_levels, refine_work, sort_seen)));
+  wire [3:0] pending_target = target_of(pending_place);
+  wire [3:0] idle_target = target_of(idle_place);
   wire [3:0] advance_target = (phase_issued_reg || issue || skip) ? pending_target : idle_target;
   wire next_step = advance_target[3];
   wire [2:0] next_phase = advance_target[2:0];
-  wire next_level = (next_phase >= PHASE_LEVEL1) && (next_phase != PHASE_END);
+  wire pending_level = (pending_target[2:0] >= PHASE_LEVEL1) && (pending_target[2:0] != PHASE_END);
   wire start_level = (start_target[2:0] >= PHASE_LEVEL1) && (start_target[2:0] != PHASE_END);
 
   // The limit arrives registered and was computed for the phase searched in the clock before, so a
@@ -448,7 +506,7 @@ module icu_dec_visit #(
   assign issue = searching && credit && order_free && found && (!held || below_limit || next_has_work);
   wire advance = searching && !held && ((chunk_empty && !next_chunk_valid) || (issue && !more));
   wire move = searching && !issue && chunk_empty && next_chunk_valid &&
-      (!held || !next_in_range || (next_row >= next_chunk_row));
+      (!held || !next_in_range || !next_facts[FACT_BEFORE_NEXT]);
   wire move_early = issue && !more_in_chunk && next_chunk_valid && !held;
 
   // The word the search waits at is registered, so that a split activating it in the next clock can
@@ -504,13 +562,15 @@ module icu_dec_visit #(
 
   // search position and the chunk it lies in
   wire [WORD_BITS:0] start_pos = start_level ? {1'b0, state_base} : {1'b0, group_base};
-  wire [WORD_BITS:0] advance_pos = next_level ? {1'b0, state_base} : {1'b0, group_base};
+  wire [WORD_BITS:0] advance_pos = pending_level ? {1'b0, state_base} : {1'b0, group_base};
   always @(posedge clk) begin
     if (start) begin
+      levels_reg <= cfg_levels;
       pos_reg <= start_pos;
       chunk_reg <= chunk_of(start_pos);
       kind_reg <= kind_of(start_target);
       level_group_reg <= level_group_of(start_target[2:0]);
+      pattern_reg <= pattern_of(cfg_levels, start_target[2:0]);
       range_end_reg <= start_level ? state_end : group_end;
     end else if (skip) begin
       pos_reg   <= {1'b0, wait_addr_reg};
@@ -518,9 +578,10 @@ module icu_dec_visit #(
     end else if (advance) begin
       pos_reg <= advance_pos;
       chunk_reg <= chunk_of(advance_pos);
-      kind_reg <= kind_of(advance_target);
+      kind_reg <= kind_of(pending_target);
       level_group_reg <= level_group_of(next_phase);
-      range_end_reg <= next_level ? state_end : group_end;
+      pattern_reg <= pattern_of(levels_reg, next_phase);
+      range_end_reg <= pending_level ? state_end : group_end;
     end else if (move_early || move) begin
       pos_reg   <= chunk_start(next_chunk);
       chunk_reg <= next_chunk;

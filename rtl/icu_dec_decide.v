@@ -79,6 +79,7 @@ module icu_dec_decide #(
   reg [BLOCK_BITS-1:0] block_reg;
   reg [3:0] members_reg;
   reg dirty_reg;
+  reg [2:0] levels_reg;
 
   // per slot: an entry of a table word, or a member block and a band of a group word
   reg [7:0] set_reg;
@@ -90,11 +91,31 @@ module icu_dec_decide #(
   reg [3:0] ltest_reg;
 
   // word offset inside its block and the sets with grandchildren
-  wire [3:0] word_offset = (cfg_levels == 3'd4) ? addr_reg[3:0] : (cfg_levels == 3'd3) ? {2'b00, addr_reg[1:0]} : 4'd0;
-  wire state_grandchildren = ((cfg_levels == 3'd4) && (word_offset[3:2] == 2'b00)) ||
-      ((cfg_levels == 3'd3) && (word_offset == 4'd0));
-  wire grandchildren = group_reg ? (cfg_levels >= 3'd2) : state_grandchildren;
+  wire [3:0] word_offset = (levels_reg == 3'd4) ? addr_reg[3:0] : (levels_reg == 3'd3) ? {2'b00, addr_reg[1:0]} : 4'd0;
+  wire state_grandchildren = ((levels_reg == 3'd4) && (word_offset[3:2] == 2'b00)) ||
+      ((levels_reg == 3'd3) && (word_offset == 4'd0));
+  wire grandchildren = group_reg ? (levels_reg >= 3'd2) : state_grandchildren;
   wire [3:0] child_tests = group_reg ? members_reg : 4'b1111;
+
+  // two or more bits set, by pairs of (any, two) so that no carry chain is built
+  function automatic two_of_56;
+    input [55:0] value;
+    integer i;
+    integer level;
+    reg [63:0] any;
+    reg [63:0] two;
+    begin
+      any = {8'd0, value};
+      two = 64'd0;
+      for (level = 32; level >= 1; level = level / 2) begin
+        for (i = 0; i < level; i = i + 1) begin
+          two[i] = two[2*i] || two[2*i+1] || (any[2*i] && any[2*i+1]);
+          any[i] = any[2*i] || any[2*i+1];
+        end
+      end
+      two_of_56 = two[0];
+    end
+  endfunction
 
   // next item: first slot with work, then refinement, tests, D set, children, L set
   wire [3:0] slot_pending;
@@ -108,35 +129,28 @@ module icu_dec_decide #(
   endgenerate
 
   wire [1:0] slot = slot_pending[0] ? 2'd0 : slot_pending[1] ? 2'd1 : slot_pending[2] ? 2'd2 : 2'd3;
-  wire [3:0] refine_slot = refine_reg[4*slot+:4];
-  wire [3:0] test_slot = test_reg[4*slot+:4];
-  wire [3:0] child_slot = child_reg[4*slot+:4];
-  wire [1:0] refine_node = refine_slot[0] ? 2'd0 : refine_slot[1] ? 2'd1 : refine_slot[2] ? 2'd2 : 2'd3;
-  wire [1:0] test_node = test_slot[0] ? 2'd0 : test_slot[1] ? 2'd1 : test_slot[2] ? 2'd2 : 2'd3;
-  wire [1:0] child_node = child_slot[0] ? 2'd0 : child_slot[1] ? 2'd1 : child_slot[2] ? 2'd2 : 2'd3;
 
-  reg  [2:0] item;
-  reg  [1:0] node;
-  always @(*) begin
-    item = ITEM_NONE;
-    node = 2'd0;
-    if (active_reg && (slot_pending != 4'd0)) begin
-      if (refine_slot != 4'd0) begin
-        item = ITEM_REFINE;
-        node = refine_node;
-      end else if (test_slot != 4'd0) begin
-        item = ITEM_TEST;
-        node = test_node;
-      end else if (dtest_reg[slot]) begin
-        item = ITEM_SET_D;
-      end else if (child_slot != 4'd0) begin
-        item = ITEM_CHILD;
-        node = child_node;
-      end else begin
-        item = ITEM_SET_L;
-      end
+  // item and node of every slot, so that the first slot with work only picks one
+  wire [11:0] slot_items;
+  wire [7:0] slot_nodes;
+  generate
+    for (slot_index = 0; slot_index < 4; slot_index = slot_index + 1) begin : g_item
+      wire [3:0] refine_slot = refine_reg[4*slot_index+:4];
+      wire [3:0] test_slot = test_reg[4*slot_index+:4];
+      wire [3:0] child_slot = child_reg[4*slot_index+:4];
+      wire [1:0] refine_node = refine_slot[0] ? 2'd0 : refine_slot[1] ? 2'd1 : refine_slot[2] ? 2'd2 : 2'd3;
+      wire [1:0] test_node = test_slot[0] ? 2'd0 : test_slot[1] ? 2'd1 : test_slot[2] ? 2'd2 : 2'd3;
+      wire [1:0] child_node = child_slot[0] ? 2'd0 : child_slot[1] ? 2'd1 : child_slot[2] ? 2'd2 : 2'd3;
+      assign slot_items[3*slot_index+:3] = (refine_slot != 4'd0) ? ITEM_REFINE : (test_slot != 4'd0) ? ITEM_TEST :
+          dtest_reg[slot_index] ? ITEM_SET_D : (child_slot != 4'd0) ? ITEM_CHILD : ITEM_SET_L;
+      assign slot_nodes[2*slot_index+:2] = (refine_slot != 4'd0) ? refine_node : (test_slot != 4'd0) ? test_node :
+          dtest_reg[slot_index] ? 2'd0 : (child_slot != 4'd0) ? child_node : 2'd0;
     end
-  end
+  endgenerate
+
+  wire any_pending = active_reg && (slot_pending != 4'd0);
+  wire [2:0] item = any_pending ? slot_items[3*slot+:3] : ITEM_NONE;
+  wire [1:0] node = any_pending ? slot_nodes[2*slot+:2] : 2'd0;
 
   // a significance bit needs its sign in the part too, or the decision is dropped
   wire significance = (item == ITEM_TEST) || (item == ITEM_CHILD);
@@ -190,10 +204,13 @@ module icu_dec_decide #(
     end
   end
 
-  wire work_left = (refine_next != 16'd0) || (test_next != 16'd0) || (dtest_next != 4'd0) ||
-      (child_next != 16'd0) || (ltest_next != 4'd0);
+  // Work left after a decision, found from the registers: the item decided is one pending bit, and a D set
+  // found significant adds its children and its L set.
+  wire [55:0] pending_bits = {refine_reg, test_reg, dtest_reg, child_reg, ltest_reg};
+  wire work_after = two_of_56(pending_bits) ||
+      ((item == ITEM_SET_D) && bit0 && ((child_tests != 4'd0) || grandchildren));
   wire changes = fire && (item != ITEM_REFINE) && bit0;
-  assign visit_done = active_reg && (!has_item || stop || (fire && !work_left));
+  assign visit_done = active_reg && (!has_item || stop || (fire && !work_after));
   assign write_en   = visit_done && (dirty_reg || changes);
 
   // word after this clock, and its work in the next pass
@@ -227,14 +244,22 @@ module icu_dec_decide #(
   wire [WORD_BITS-1:0] children_base = addr_reg + {{(WORD_BITS - 5) {1'b0}}, word_offset, 1'b0} +
       {{(WORD_BITS - 4) {1'b0}}, word_offset};
   assign child_en   = split && !group_reg;
-  assign child_addr = children_base + {{(WORD_BITS - 2) {1'b0}}, slot};
+  localparam [WORD_BITS-1:0] CHILD1 = 1;
+  localparam [WORD_BITS-1:0] CHILD2 = 2;
+  localparam [WORD_BITS-1:0] CHILD3 = 3;
+
+  // the four child addresses are summed ahead of the slot that picks one
+  wire [4*WORD_BITS-1:0] child_choices = {
+    children_base + CHILD3, children_base + CHILD2, children_base + CHILD1, children_base
+  };
+  assign child_addr = child_choices[slot*WORD_BITS+:WORD_BITS];
 
   // first word that a set still undecided in this visit can activate
   wire [3:0] slot_open = ltest_reg | (grandchildren ? dtest_reg : 4'd0);
   assign open_valid = active_reg && step_reg && (slot_open != 4'd0);
   wire [1:0] open_slot_first = slot_open[0] ? 2'd0 : slot_open[1] ? 2'd1 : slot_open[2] ? 2'd2 : 2'd3;
-  assign open_addr = group_reg ? members_addr : (children_base + {{(WORD_BITS - 2) {1'b0}}, open_slot_first});
-  wire [3:0] block_shift = (cfg_levels == 3'd4) ? 4'd4 : (cfg_levels == 3'd3) ? 4'd2 : 4'd0;
+  assign open_addr = group_reg ? members_addr : child_choices[open_slot_first*WORD_BITS+:WORD_BITS];
+  wire [3:0] block_shift = (levels_reg == 3'd4) ? 4'd4 : (levels_reg == 3'd3) ? 4'd2 : 4'd0;
   assign members_en   = split && group_reg;
   /* verilator lint_off WIDTHEXPAND */
   /* verilator lint_off WIDTHTRUNC */
@@ -245,7 +270,7 @@ module icu_dec_decide #(
 
   // reconstruction update of the coefficient decided
   wire [BLOCK_BITS-1:0] member_block = block_base + block_reg + {{(BLOCK_BITS - 2) {1'b0}}, hit_slot};
-  wire [3:0] quad_shift = {cfg_levels - 3'd1, 1'b0};
+  wire [3:0] quad_shift = {levels_reg - 3'd1, 1'b0};
   /* verilator lint_off WIDTHEXPAND */
   /* verilator lint_off WIDTHTRUNC */
   wire [ADDR_BITS-1:0] member_quad = member_block << quad_shift;
@@ -305,6 +330,7 @@ module icu_dec_decide #(
 
   always @(posedge clk) begin
     if (load) begin
+      levels_reg <= cfg_levels;
       group_reg <= load_group;
       step_reg <= load_step;
       phase_reg <= load_phase;

@@ -103,10 +103,9 @@ module icu_dec_summary_kind #(
   // is pending is not merged until that write has landed.
   wire loading = (held_state_reg == HELD_REQUEST) || (held_state_reg == HELD_CAPTURE);
 
-  reg match_any;
-  reg [INDEX_BITS-1:0] match_index;
-  reg extra_match_any;
-  reg [INDEX_BITS-1:0] extra_match_index;
+  // entries of the update's and the extra port's chunks, at most one each because a chunk has at most one
+  reg [DEPTH-1:0] match_hits;
+  reg [DEPTH-1:0] extra_hits;
   reg [INDEX_BITS-1:0] second_free_index;
   // read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -121,10 +120,8 @@ module icu_dec_summary_kind #(
   reg load_entry_any;
   integer i;
   always @(*) begin
-    match_any = 1'b0;
-    match_index = {INDEX_BITS{1'b0}};
-    extra_match_any = 1'b0;
-    extra_match_index = {INDEX_BITS{1'b0}};
+    match_hits = {DEPTH{1'b0}};
+    extra_hits = {DEPTH{1'b0}};
     second_free_any = 1'b0;
     second_free_index = {INDEX_BITS{1'b0}};
     free_any = 1'b0;
@@ -135,14 +132,8 @@ module icu_dec_summary_kind #(
     pick_index = {INDEX_BITS{1'b0}};
     load_entry_any = 1'b0;
     for (i = DEPTH - 1; i >= 0; i = i - 1) begin
-      if (entry_valid_reg[i] && (entry_chunk_reg[i] == update_chunk)) begin
-        match_any   = 1'b1;
-        match_index = i[INDEX_BITS-1:0];
-      end
-      if (entry_valid_reg[i] && (entry_chunk_reg[i] == extra_chunk)) begin
-        extra_match_any   = 1'b1;
-        extra_match_index = i[INDEX_BITS-1:0];
-      end
+      match_hits[i] = entry_valid_reg[i] && (entry_chunk_reg[i] == update_chunk);
+      extra_hits[i] = entry_valid_reg[i] && (entry_chunk_reg[i] == extra_chunk);
       if (!entry_valid_reg[i]) begin
         second_free_any   = free_any;
         second_free_index = free_index;
@@ -269,6 +260,8 @@ module icu_dec_summary_kind #(
   end
 
   // pending sets and clears, one entry per chunk
+  wire match_any = |match_hits;
+  wire extra_match_any = |extra_hits;
   wire push = update_en && !absorb;
   wire push_new = push && !match_any;
   wire extra_push = extra_en && !extra_absorb;
@@ -287,22 +280,26 @@ module icu_dec_summary_kind #(
     end
   end
 
+  // each entry merges its own update, so no entry is selected by the late match
+  integer e;
   always @(posedge clk) begin
-    if (push && match_any) begin
-      entry_set_reg[match_index] <= (entry_set_reg[match_index] & ~clear_in) | set_in;
-      entry_clear_reg[match_index] <= CLEARS ? ((entry_clear_reg[match_index] & ~set_in) | clear_in) : {ROW_BITS{1'b0}};
-    end else if (push_new) begin
-      entry_chunk_reg[free_index] <= update_chunk;
-      entry_set_reg[free_index]   <= set_in;
-      entry_clear_reg[free_index] <= clear_in;
-    end
-    if (extra_push && extra_match_any) begin
-      entry_set_reg[extra_match_index] <= entry_set_reg[extra_match_index] | extra_set;
-      entry_clear_reg[extra_match_index] <= CLEARS ? (entry_clear_reg[extra_match_index] & ~extra_set) : {ROW_BITS{1'b0}};
-    end else if (extra_push_new) begin
-      entry_chunk_reg[extra_free_index] <= extra_chunk;
-      entry_set_reg[extra_free_index]   <= extra_set;
-      entry_clear_reg[extra_free_index] <= {ROW_BITS{1'b0}};
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      if (push && match_hits[e]) begin
+        entry_set_reg[e] <= (entry_set_reg[e] & ~clear_in) | set_in;
+        entry_clear_reg[e] <= CLEARS ? ((entry_clear_reg[e] & ~set_in) | clear_in) : {ROW_BITS{1'b0}};
+      end else if (push_new && (free_index == e[INDEX_BITS-1:0])) begin
+        entry_chunk_reg[e] <= update_chunk;
+        entry_set_reg[e]   <= set_in;
+        entry_clear_reg[e] <= clear_in;
+      end
+      if (extra_push && extra_hits[e]) begin
+        entry_set_reg[e] <= entry_set_reg[e] | extra_set;
+        entry_clear_reg[e] <= CLEARS ? (entry_clear_reg[e] & ~extra_set) : {ROW_BITS{1'b0}};
+      end else if (extra_push_new && (extra_free_index == e[INDEX_BITS-1:0])) begin
+        entry_chunk_reg[e] <= extra_chunk;
+        entry_set_reg[e]   <= extra_set;
+        entry_clear_reg[e] <= {ROW_BITS{1'b0}};
+      end
     end
   end
 

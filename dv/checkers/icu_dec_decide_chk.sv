@@ -5,6 +5,7 @@ module icu_dec_decide_chk #(
     input wire                 rst_n,
     input wire                 abort,
     input wire [          2:0] cfg_levels,
+    input wire [          2:0] levels_reg,
     input wire                 load,
     input wire                 load_group,
     input wire                 load_step,
@@ -99,6 +100,7 @@ module icu_dec_decide_chk #(
 
   load_one_state: assert property (@(posedge clk) disable iff (!rst_n || abort)
       load |-> word_ok(load_word, load_group, load_addr, load_group ? load_members : 4'b0000, cfg_levels));
+  levels_of_word: assert property (@(posedge clk) disable iff (!rst_n || abort) active_reg |-> levels_reg == cfg_levels);
   step_one_state: assert property (@(posedge clk) disable iff (!rst_n || abort)
       active_reg |-> word_ok(word_next, group_reg, addr_reg, members_reg, cfg_levels));
   step_forward: assert property (@(posedge clk) disable iff (!rst_n || abort)

@@ -8,6 +8,7 @@ module icu_dec_lane_prop #(
     input wire                 rst_n,
     input wire                 abort,
     input wire [          2:0] cfg_levels,
+    input wire [          2:0] levels_reg,
     input wire                 load,
     input wire                 load_group,
     input wire                 load_step,
@@ -185,6 +186,7 @@ module icu_dec_lane_prop #(
         assert (!(child_en || members_en) || (set_now[slot] == SET_TYPE_B));
       end
       if (active_reg) begin
+        assert (levels_reg == cfg_levels);
         assert (steps_ok);
         assert (step_reg || (word_next == word_now));
       end

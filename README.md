@@ -298,7 +298,7 @@ No top-level case of the default set is marked as known to fail. The cases that 
 - Mutant row 51 (the odd line buffer of the inverse column engine also written in pass 0 of a level) passes `test_inv_dwt[small]` and is waived as equivalent on an argument: pass 2 writes every address again before pass 3 reads it. No eqy run decides it. The old fault of row 28, a write of that buffer on every beat, also passed that test in a probe outside the table.
 - Mutant rows 48 and 50 are proved equivalent by sby on a copy of the mutated line or loop with its inputs free, for both builds' parameters, not by eqy of their whole units. eqy of `icu_enc_search` proved one of its four instance parameter sets (large build, 1,460 s), and eqy of `icu_dec_visit` did not finish partitioning in 12 minutes.
 - The specification does not say how often a reconstruction or coefficient word is read in a stage, so the SECDED counters and record word 7, which count each read of a word with an error, are checked only to count at least one (`top_ecc_*`, `top_check_ecc_data_bits`). `STATUS.BUSY` has no definition in the specification, and the tests mask it.
-- Functions of `icu_enc_search` (`updated`) and `icu_dec_visit` (`pattern_next`, `pattern_after`, `successor`, `empty_phase` and `first_with_work`, also called with constant arguments for `start_target`) read module signals that are not among their arguments, so an event-driven simulator such as Icarus may not evaluate their continuous assignments again. Verilator and synthesis are unaffected. The decoder's functions were rewritten with every signal as an argument, but the rewrite moved the small build's decoder front end from +17.2 ps to -42.7 ps at the slow corner (`syn/run.sh design small`, 2026-12-21), so this release keeps the earlier form.
+- The function `updated` of `icu_enc_search` reads module signals that are not among its arguments, so an event-driven simulator such as Icarus may not evaluate its continuous assignments again. Verilator and synthesis are unaffected.
 - The worst-case part formula is written in `icu_desc_check`, `icu_hdr_check` and `icu_enc_geometry`, and as constants in `icu_top`, where the design review asks for one formula.
 - The decoder benches run about 28% slower in simulation with the summary in RAM than with the flip-flop maps.
 - The linked tops meet 480 MHz by 9.5 ps (large) and 17.2 ps (small) before placement, both in the decoder front end. That unit, the encoder lane and both transforms are too large to lay out on this machine, so their timing after route has not been measured.

@@ -4,6 +4,7 @@ eqy cannot elaborate the mutant, with a lemma proved by sby."""
 
 import argparse
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -15,6 +16,7 @@ sys.path.insert(0, str(HERE.parent))
 import run  # noqa: E402
 
 WORK = Path(os.environ.get("ICU_BUILD_DIR", run.ROOT / "build")) / "equiv"
+FORMAL = run.ROOT / "dv" / "formal"
 
 
 BUILDS = ("large", "small")
@@ -24,9 +26,19 @@ def commands_for(row, folder, jobs, whole_unit=False):
     """(name, command, folder) of every proof of one row: an eqy run per build, or the tasks of one sby file."""
     lemma = sorted(HERE.glob(f"row{row:02d}_*.sby"))
     if lemma and not whole_unit:
-        tasks = subprocess.run(["sby", "--dumptasks", lemma[0].name], cwd=HERE, capture_output=True, text=True,
+        where = HERE
+        if "gold/" in lemma[0].read_text():
+            # a miter of the whole unit reads gold/ and the renamed mutant in the row's folder
+            where = folder
+            for name in files_of(lemma[0]):
+                if "/" not in name:
+                    source = HERE / name if (HERE / name).exists() else FORMAL / name
+                    if source.exists():
+                        shutil.copy(source, folder / name)
+            shutil.copy(lemma[0], folder / lemma[0].name)
+        tasks = subprocess.run(["sby", "--dumptasks", lemma[0].name], cwd=where, capture_output=True, text=True,
                                check=True).stdout.split()
-        return [(task, ["sby", "-f", "-d", str(folder / f"work_{task}"), lemma[0].name, task], HERE)
+        return [(task, ["sby", "-f", "-d", str(folder / f"work_{task}"), lemma[0].name, task], where)
                 for task in tasks]
     found = {build: sorted(HERE.glob(f"row{row:02d}_*_{build}.eqy")) for build in BUILDS}
     wrong = [build for build in BUILDS if not found[build]]
@@ -41,6 +53,12 @@ def commands_for(row, folder, jobs, whole_unit=False):
     return out
 
 
+def files_of(sby):
+    """Names listed in the [files] section of an sby file."""
+    section = sby.read_text().split("[files]", 1)[1].split("\n[", 1)[0]
+    return [line.strip() for line in section.splitlines() if line.strip()]
+
+
 def prepare(mutant):
     folder = WORK / f"row{mutant['row']:02d}"
     shutil.rmtree(folder, ignore_errors=True)
@@ -52,6 +70,10 @@ def prepare(mutant):
         sys.exit(f"row {mutant['row']}: line gone")
     (gate / "rtl").rename(folder / "gate")
     gate.rmdir()
+    # the mutated module under a name of its own, for a miter that holds both
+    module = Path(mutant["file"]).stem
+    text = (folder / "gate" / mutant["file"]).read_text()
+    (folder / f"{module}_gate.v").write_text(re.sub(rf"\bmodule\s+{module}\b", f"module {module}_gate", text, count=1))
     return folder
 
 

@@ -20,6 +20,11 @@ the equivalence argument in the survivor list rests on. A lemma whose logic depe
 prove and a cover task for each build's value (`prove_large`, `prove_small`). A unit that a build instantiates with
 different parameters has an eqy script per instance (`rowNN_<name>_<instance>_<build>.eqy`).
 
+Where an eqy run of the whole unit would need invariants over the contents of its RAMs, the row has a miter of the
+whole unit instead (`rowNN_<name>.sby` with its `.sv`, which reads the RTL from `gold/`). The miter holds the gold
+unit and the mutated one, renamed `<module>_gate`, on the same free inputs, with `dv/formal/icu_ram_1r1w_free.v` as
+their RAMs, and has a task for each instance of each build.
+
 ## Running
 
 ```
@@ -29,7 +34,8 @@ export ICU_BUILD_DIR=$PWD/build
 
 The runner copies `rtl/` to `$ICU_BUILD_DIR/equiv/rowNN/gold` and `gate`, applies the row to `gate`, and runs eqy
 there for each build in `work_large` and `work_small` (`--build` selects one, `-j` sets the partitions proved at
-once, two by default), or every task of a lemma's sby file. With `--whole-unit` it runs a row's eqy scripts
+once, two by default), or every task of a lemma's sby file. For a miter it also writes the mutated module as
+`<module>_gate.v` and runs sby in the row's folder. With `--whole-unit` it runs a row's eqy scripts
 where the row also has a lemma. It keeps each log in `eqy_<build>.log` or `sby_<task>.log`. A row passes
 only when every run passes. A partition that is not proved, a script that is missing for either build or a line of
 the table that no longer matches the RTL fails the run.
@@ -45,6 +51,7 @@ the table that no longer matches the RTL fails the run.
 | 48 | `row48_padding.sby` | the padding line of `icu_enc_search`, both builds | |
 | 48 | `row48_enc_search_padding_masks*_*.eqy` (`--whole-unit`) | `icu_enc_search` alone, each instance of each build | none |
 | 50 | `row50_chunk_loop.sby` | the chunk loop of `icu_dec_visit`, both builds | |
+| 51 | `row51_odd_buffer.sby` | the whole `icu_inv_engine`, gold and mutant, for both instances of each build | |
 
 Row 5 holds for the scheduler on its own. The stage-2 count may differ between gold and gate while `s2_busy_reg` is
 low, and pdr finds the invariant that it is equal whenever `s2_busy_reg` is set.
@@ -65,3 +72,28 @@ run of `icu_enc_search` for the large build's instance with `MASKS` 1 proved 427
 job on a loaded machine, most of it in the partition of the 3,072-bit map register. The partitioning of
 `icu_dec_visit` for the large build had not ended after 12 minutes and was stopped. Each lemma task takes a few
 seconds.
+
+Row 51 is a miter of the whole inverse engine, for both of its instances in each build: level 1 (one level,
+`BYPASS` 0, one beat a clock on the large build and one in two on the small) and the shared engine of levels 2 to 4
+(three levels, `BYPASS` 1, one beat in two). The inputs are free, and a segment starts with a width and level count
+that the specification allows. The proof follows the one place of the line buffers that a free constant picks, a
+level and a word address, and holds for every choice. Its tasks are:
+
+- `column_*`, proved by k-induction to depth 24: the column units of both engines deliver every beat alike, and the
+  pair of every beat of the tracked place. The invariants are that both sequencers and both beat pipelines agree
+  apart from the odd write kind, and that an odd word of the tracked place that differs between gold and mutant is
+  written again by the gold before an odd row reads it: the level has not issued its pass-2 beat for that word yet,
+  or that beat is in the pipeline.
+- `unit_*`, proved by k-induction to depth 24: with the column beats as the `column_*` tasks prove them, the row
+  engines and so the whole unit deliver the same beats and the same pairs. The mutant's row engine takes a free pair
+  between column beats.
+- `cover_shared_*`: the mutant's own write of an odd word of the tracked place, and an odd row of the place emitted
+  after it, are reached.
+
+The script lets the mutant take the rows of its lanes and the reads of its first four line buffers from the gold's,
+so that one copy of that data path is proved. The `column_*` tasks assert what this rests on: every beat enters the
+lanes with the same inputs on both sides, and the four RAMs see the same reads and writes on both sides, so they hold
+the same words from a common start. Their read data between reads is the same free value on both sides. The odd line
+buffer, which the mutation reaches, stays separate on each side, each with its own free data after a cycle without
+a read.
+

@@ -82,6 +82,7 @@ def main():
     parser.add_argument("rows", nargs="*", type=int, help="table rows (default: every row with an eqy script)")
     parser.add_argument("--setup-only", action="store_true", help="build the partitions without proving them")
     parser.add_argument("--build", choices=BUILDS, help="prove one build only (default: both)")
+    parser.add_argument("--tasks", default="", help="comma-separated sby tasks of a lemma to run (default: all)")
     parser.add_argument("-j", "--jobs", type=int, default=2, help="partitions proved at once")
     parser.add_argument("--whole-unit", action="store_true",
                         help="run a row's eqy scripts of the whole unit where it also has a lemma")
@@ -90,10 +91,17 @@ def main():
     table = {m["row"]: m for m in run.rows()}
     rows = args.rows or sorted({int(p.name[3:5]) for p in [*HERE.glob("row*.eqy"), *HERE.glob("row*.sby")]})
     failed = False
+    wanted = set(filter(None, args.tasks.split(",")))
     for row in rows:
         folder = prepare(table[row])
-        for build, command, where in commands_for(row, folder, args.jobs, args.whole_unit):
+        proofs = commands_for(row, folder, args.jobs, args.whole_unit)
+        unknown = wanted - {build for build, _, _ in proofs}
+        if unknown:
+            sys.exit(f"row {row}: no task {', '.join(sorted(unknown))}")
+        for build, command, where in proofs:
             if args.build and (build.endswith("_large") or build.endswith("_small")) and not build.endswith(args.build):
+                continue
+            if wanted and build not in wanted:
                 continue
             if args.setup_only:
                 if command[0] != "eqy":

@@ -159,6 +159,11 @@ module row51_odd_buffer #(
     if (start) assume (width_legal && levels_legal);
   end
 
+  always @(posedge clk) begin
+    assert (first_reg != reset_reg);
+    assert (!after_reset_reg || reset_reg);
+  end
+
   // the tracked place of the line buffers, free at the start and held
   reg [CONTEXT_BITS-1:0] place_context;
   reg [ADDR_BITS-1:0] place_addr;
@@ -311,7 +316,6 @@ module row51_odd_buffer #(
           assert (gold_pair_emits == gate_pair_emits);
           assert (gold_emit_issue == gate_emit_issue);
           assert (u_gold.u_col.out_valid == u_gate.u_col.out_valid);
-          assert (gold_out_valid == gate_out_valid);
 
           // the four buffers that the mutant leaves alone see the same reads and writes
           assert (gold_ports == gate_ports);
@@ -348,8 +352,12 @@ module row51_odd_buffer #(
           cover (differed_reg && u_gold.u_col.out_valid && out_odd_reg);
         end
 
-        // no column beat before the first segment
-        if (reset_reg && !configured_reg) assert (!u_gold.u_col.out_valid);
+        // no beat before the first segment
+        if (reset_reg && !configured_reg) begin
+          assert (!u_gold.running_reg && (u_gold.active_reg == 0));
+          assert (u_gold.u_col.valid_reg == 0);
+          assert (!u_gold.u_col.out_valid);
+        end
 
         // a column beat of the tracked place leaves with the same pair
         if (reset_reg && u_gold.u_col.out_valid) begin

@@ -32,7 +32,8 @@ cover_shared_small: read_slang -I. -f sources.f --top row51_odd_buffer -G MAX_CO
 unit_shared_small: read_slang -I. -f sources.f --top row51_odd_buffer -G MAX_COLUMNS=1024 -G SAMPLE_BITS=12 -G FIRST_LEVEL=2 -G CONTEXTS=3 -G CONTEXT_BITS=2 -G ISSUE_INTERVAL=2 -G BYPASS=1 -G UNIT=1
 prep -top row51_odd_buffer
 memory_map c:*stage_reg c:*control_reg
-opt
+opt_expr
+opt_clean
 memory_nordff
 unit: delete w:u_gold.u_col.out_valid %a %ci1 w:* %d
 unit: delete w:u_gold.u_col.out_context %a %ci1 w:* %d

@@ -258,6 +258,8 @@ module row51_odd_buffer #(
   wire before_rewrite = (place_pass < 2) ||
       ((place_pass == 2) && (!place_running || (u_gold.word_reg[ADDR_BITS-1:0] <= place_addr)));
   wire odd_differs = (gold_word != gate_word);
+  wire [WORD_BITS-1:0] place_words = u_gold.words_reg[place_context*WORD_BITS+:WORD_BITS];
+  wire beyond_width = configured_reg && ({1'b0, place_addr} >= place_words);
 
   // column output beat and its place
   wire [KIND_BITS-1:0] last_kind = u_gold.u_col.kind_at[LAST_STAGE];
@@ -332,8 +334,9 @@ module row51_odd_buffer #(
           if (valid_at[15]) assert (u_gold.u_col.above[3*PAIR_BITS+:PAIR_BITS] ==
                                     u_gate.u_col.above[3*PAIR_BITS+:PAIR_BITS]);
 
-          // an odd word that differs is written again by the gold before any read
-          assert (!odd_differs || before_rewrite || (|gold_write_at));
+          // an odd word that differs is written again by the gold before any read, or lies beyond the segment's
+          // width, where an aborted wider segment can leave it
+          assert (!odd_differs || before_rewrite || beyond_width || (|gold_write_at));
         end
 
         if (reset_reg && configured_reg) begin

@@ -227,6 +227,8 @@ module row51_odd_buffer #(
     end
   endgenerate
 
+  wire odd_differs = (gold_word != gate_word);
+
   // beats in flight in the column unit, gold side
   wire [LAST_STAGE:1] valid_at = u_gold.u_col.valid_reg;
   wire [LAST_STAGE:1] place_at;
@@ -248,7 +250,23 @@ module row51_odd_buffer #(
           (u_gold.u_col.context_at[stage] == u_gate.u_col.context_at[stage]) &&
           (u_gold.u_col.addr_at[stage] == u_gate.u_col.addr_at[stage]) &&
           ((gold_kind ^ gate_kind) & ~(1 << KIND_WRITE_ODD)) == 0 &&
-          (!gold_kind[KIND_WRITE_ODD] || gate_kind[KIND_WRITE_ODD]));
+          (gold_kind[KIND_WRITE_ODD] == gate_kind[KIND_WRITE_ODD] || gold_kind[KIND_ONLY_LOW]));
+    end
+  endgenerate
+
+  // an odd row of the tracked place in flight reads a word that the gold writes first, or a word that no
+  // write of the mutant alone has changed
+  localparam LEAD = BYPASS ? 1 : 3;
+  wire [LAST_STAGE:1] read_safe_at;
+
+  generate
+    for (stage = 1; stage <= LAST_STAGE; stage = stage + 1) begin : g_read
+      wire [KIND_BITS-1:0] gold_kind = u_gold.u_col.kind_at[stage];
+      wire [LAST_STAGE:1] ahead = ~((1 << stage) - 1) & {LAST_STAGE{1'b1}};
+      wire [LAST_STAGE:1] written_ahead = ~((1 << (stage + LEAD - 1)) - 1) & {LAST_STAGE{1'b1}};
+      assign read_safe_at[stage] = !(valid_at[stage] && place_at[stage] && gold_kind[KIND_EMIT_ODD]) ||
+          (stage > 17) || (|(gold_write_at & written_ahead)) ||
+          (!odd_differs && !(|(gate_write_at & ~gold_write_at & ahead)));
     end
   endgenerate
 
@@ -257,7 +275,6 @@ module row51_odd_buffer #(
   wire place_running = u_gold.running_reg && (u_gold.current_reg == place_context);
   wire before_rewrite = (place_pass < 2) ||
       ((place_pass == 2) && (!place_running || (u_gold.word_reg[ADDR_BITS-1:0] <= place_addr)));
-  wire odd_differs = (gold_word != gate_word);
   wire [WORD_BITS-1:0] place_words = u_gold.words_reg[place_context*WORD_BITS+:WORD_BITS];
   wire beyond_width = configured_reg && ({1'b0, place_addr} >= place_words);
 
@@ -337,6 +354,7 @@ module row51_odd_buffer #(
           // an odd word that differs is written again by the gold before any read, or lies beyond the segment's
           // width, where an aborted wider segment can leave it
           assert (!odd_differs || before_rewrite || beyond_width || (|gold_write_at));
+          assert (&read_safe_at);
         end
 
         if (reset_reg && configured_reg) begin

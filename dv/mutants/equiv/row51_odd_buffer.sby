@@ -1,8 +1,8 @@
 [tasks]
-column_level1_large: column
-column_shared_large: column column_shared
-column_level1_small: column
-column_shared_small: column column_shared
+column_level1_large: column inductive
+column_shared_large: column inductive column_shared
+column_level1_small: column inductive
+column_shared_small: column inductive column_shared
 unit_level1_large: unit
 unit_shared_large: unit
 unit_level1_small: unit
@@ -12,7 +12,8 @@ cover_shared_small: column column_shared cover
 
 [options]
 ~cover: mode prove
-~cover: depth 24
+inductive: depth 24
+unit: depth 8
 cover: mode cover
 cover: depth 40
 

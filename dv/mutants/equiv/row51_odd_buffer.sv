@@ -416,6 +416,19 @@ module row51_odd_buffer #(
         end
       end
 
+      // each lifting step passes the same beats
+      wire [3:0] step_same;
+      genvar step;
+      for (step = 0; step < 4; step = step + 1) begin : g_step
+        wire gold_valid = u_gold.u_row.g_step[step].u_step.out_valid;
+        assign step_same[step] = (gold_valid == u_gate.u_row.g_step[step].u_step.out_valid) && (!gold_valid || (
+            (u_gold.u_row.g_step[step].u_step.out_first == u_gate.u_row.g_step[step].u_step.out_first) &&
+            (u_gold.u_row.g_step[step].u_step.out_last == u_gate.u_row.g_step[step].u_step.out_last) &&
+            (u_gold.u_row.g_step[step].u_step.out_tag == u_gate.u_row.g_step[step].u_step.out_tag) &&
+            (u_gold.u_row.g_step[step].u_step.out_even == u_gate.u_row.g_step[step].u_step.out_even) &&
+            (u_gold.u_row.g_step[step].u_step.out_odd == u_gate.u_row.g_step[step].u_step.out_odd)));
+      end
+
       always @(posedge clk) begin
         if (reset_reg) begin
           assert (u_gold.u_row.g_step[0].u_step.g_back.odd_last_reg ==
@@ -453,6 +466,7 @@ module row51_odd_buffer #(
 
           // the unit's outputs
           assert (gold_out_valid == gate_out_valid);
+          assert (&step_same);
           if (gold_out_valid) begin
             assert (gold_out_last == gate_out_last);
             assert (gold_out_context == gate_out_context);

@@ -16,6 +16,7 @@ inductive: depth 24
 unit: depth 8
 cover: mode cover
 cover: depth 40
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla

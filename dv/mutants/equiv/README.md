@@ -81,12 +81,15 @@ level and a word address, and holds for every choice. Its tasks are:
 
 - `column_*`, proved by k-induction to depth 24: the column units of both engines deliver every beat alike, and the
   pair of every beat of the tracked place. The invariants are that both sequencers and both beat pipelines agree
-  apart from the odd write kind, and that an odd word of the tracked place that differs between gold and mutant is
+  apart from the odd write kind, which differs only on pass-0 beats, that an odd row in flight reads a word that the
+  gold writes first or that no write of the mutant alone has changed, and that an odd word of the tracked place that
+  differs between gold and mutant is
   written again by the gold before an odd row reads it: the level has not issued its pass-2 beat for that word yet,
-  or that beat is in the pipeline.
-- `unit_*`, proved by k-induction to depth 24: with the column beats as the `column_*` tasks prove them, the row
-  engines and so the whole unit deliver the same beats and the same pairs. The mutant's row engine takes a free pair
-  between column beats.
+  or that beat is in the pipeline, or the word lies beyond the width of the segment, where a wider segment that was
+  aborted after its pass 0 can leave it and where no beat of the segment reaches.
+- `unit_*`, proved by k-induction to depth 8: with the column beats as the `column_*` tasks prove them, every lifting
+  step of the row engines, and so the whole unit, delivers the same beats and the same pairs. The mutant's row engine
+  takes a free pair between column beats.
 - `cover_shared_*`: the mutant's own write of an odd word of the tracked place, and an odd row of the place emitted
   after it, are reached.
 

@@ -474,6 +474,18 @@ module row51_odd_buffer #(
           end
         end
         if (reset_reg && configured_reg) assert (u_gold.mode53_reg == u_gate.mode53_reg);
+
+        // no row beat before the first segment
+        if (reset_reg && !configured_reg) begin
+          assert (u_gold.u_row.g_step[0].u_step.valid_reg == 0 && u_gate.u_row.g_step[0].u_step.valid_reg == 0);
+          assert (u_gold.u_row.g_step[1].u_step.valid_reg == 0 && u_gate.u_row.g_step[1].u_step.valid_reg == 0);
+          assert (u_gold.u_row.g_step[2].u_step.valid_reg == 0 && u_gate.u_row.g_step[2].u_step.valid_reg == 0);
+          assert (u_gold.u_row.g_step[3].u_step.valid_reg == 0 && u_gate.u_row.g_step[3].u_step.valid_reg == 0);
+          assert (!u_gold.u_row.g_step[1].u_step.g_ahead.pend_valid_reg);
+          assert (!u_gate.u_row.g_step[1].u_step.g_ahead.pend_valid_reg);
+          assert (!u_gold.u_row.g_step[3].u_step.g_ahead.pend_valid_reg);
+          assert (!u_gate.u_row.g_step[3].u_step.g_ahead.pend_valid_reg);
+        end
       end
     end
   endgenerate

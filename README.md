@@ -267,7 +267,7 @@ Every layout above is of a design before the RTL read-through, and `icu_job_queu
 
 ### Mutants
 
-`make mutants` runs the 38 rows of `dv/mutants/table.md`, deliberate test bugs each applied to a copy of the RTL and judged by one named test. Rows 48 to 51 restore the faults of rows 16, 28 and 45, which had left the table when their files were rewritten while their logic stayed in the design, and the table names the lines that now do their jobs; no fault was redrawn or rewritten. In the run of this release on 8 cores (`.ci/run`, 2026-12-21) it killed 31 rows, left row 51 as the one survivor, waived with its reason in the table, counted rows 5, 20, 35, 37, 48 and 50 as equivalent from their proofs and left none undecided, in 198 s of its 280 s step. Rows 5, 20 and 35 are proved equivalent by eqy on both builds (row 5 again after the RTL read-through changed its unit), row 37 by sby on a model of the whole mutated loop, and rows 48 and 50 by sby on a copy of the mutated line or loop with its inputs free (`dv/mutants/equiv/prove.py`).
+`make mutants` runs the rows of `dv/mutants/table.md`, deliberate test bugs each applied to a copy of the RTL and judged by one named test. Rows 48 to 51 restore the faults of rows 16, 28 and 45, which had left the table when their files were rewritten while their logic stayed in the design, and the table names the lines that now do their jobs; no fault was redrawn or rewritten. In the run of this release on 8 cores (`.ci/run`, 2026-12-21) it ran 38 rows, killed 31, left row 51 as the one survivor, counted rows 5, 20, 35, 37, 48 and 50 as equivalent from their proofs and left none undecided, in 198 s of its 280 s step. Row 51 was then proved equivalent, so the table holds 31 live rows and `make mutants` runs 31 rows and counts 7 as equivalent; draw.py adds no row at 31 live rows, and `make mutants` was not run again. Rows 5, 20 and 35 are proved equivalent by eqy on both builds (row 5 again after the RTL read-through changed its unit), row 37 by sby on a model of the whole mutated loop, rows 48 and 50 by sby on a copy of the mutated line or loop with its inputs free, and row 51 by sby on a miter of the whole `icu_inv_engine`, gold and mutant, for both of its instances in each build (`dv/mutants/equiv/prove.py 51`, 2026-12-21: ten tasks, at most three at a time on a loaded machine, the longest the column tasks of the shared engine at 1,235 s for the large build and 1,249 s for the small).
 
 ## Checks not run on this release
 
@@ -295,7 +295,6 @@ No top-level case of the default set is marked as known to fail. The cases that 
 - The forward transform holds its input while a coarse beat waits for the output port, so that level 1 stays within the tree writer's child table. At L = 4 and full rate this holds the input for 5,477 of 49,221 cycles at 2048 columns (large) and 5,482 of 46,532 at 1024 (small), and a segment at L = 4 takes 7.7% to 18% more cycles than without the hold (`test_fwd_keeps_up`, strict xfail). The forward 5/3 path runs the 9/7 pass schedule, and the shared engine switches level a row at a time rather than a row pair.
 - The inverse level-1 engine starts only after the shared engine has produced the first LL rows through every coarser level, so the inverse transform gives 1.573 samples per clock at 2048 columns and L = 4 against 1.879 at L = 1 (large build).
 - No cover task reaches the encoder's re-read of a written state word (about 80 clocks from reset), which is shown only in simulation (`state_read_coherent` of the lane checker), and no cover task shows the encoder reading a child word that was activated but never written. The proofs themselves are unbounded (`make formal`).
-- Mutant row 51 (the odd line buffer of the inverse column engine also written in pass 0 of a level) passes `test_inv_dwt[small]` and is waived as equivalent on an argument: pass 2 writes every address again before pass 3 reads it. No eqy run decides it. The old fault of row 28, a write of that buffer on every beat, also passed that test in a probe outside the table.
 - Mutant rows 48 and 50 are proved equivalent by sby on a copy of the mutated line or loop with its inputs free, for both builds' parameters, not by eqy of their whole units. eqy of `icu_enc_search` proved one of its four instance parameter sets (large build, 1,460 s), and eqy of `icu_dec_visit` did not finish partitioning in 12 minutes.
 - The specification does not say how often a reconstruction or coefficient word is read in a stage, so the SECDED counters and record word 7, which count each read of a word with an error, are checked only to count at least one (`top_ecc_*`, `top_check_ecc_data_bits`). `STATUS.BUSY` has no definition in the specification, and the tests mask it.
 - Functions of `icu_enc_search` (`updated`) and `icu_dec_visit` (`pattern_next`, `pattern_after`, `successor`, `empty_phase` and `first_with_work`, also called with constant arguments for `start_target`) read module signals that are not among their arguments, so an event-driven simulator such as Icarus may not evaluate their continuous assignments again. Verilator and synthesis are unaffected. The decoder's functions were rewritten with every signal as an argument, but the rewrite moved the small build's decoder front end from +17.2 ps to -42.7 ps at the slow corner (`syn/run.sh design small`, 2026-12-21), so this release keeps the earlier form.

@@ -98,11 +98,14 @@ killed, survived, equivalent and not decided. Equivalent rows are reported from 
 
 Rows 48 to 51 are not drawn. They restore rows 16, 28 and 45 as described above.
 
+With row 51 proved equivalent the table holds 31 live rows, 15 or more of each kind, so draw.py adds no row (run on
+2026-12-21).
+
 ## Survivors
 
-Rows whose mutant passed its test. Rows 5, 20 and 35 are proved equivalent by eqy, and rows 37, 48 and 50 by sby on a
-copy of the mutated logic with its inputs free, so none of them counts as live and run.py does not run them.
-Row 51 is waived, the one waiver of the table.
+Rows whose mutant passed its test. Rows 5, 20 and 35 are proved equivalent by eqy, rows 37, 48 and 50 by sby on a
+copy of the mutated logic with its inputs free, and row 51 by sby on a miter of its whole unit, so none of them counts
+as live and run.py does not run them. No row is waived.
 
 | row | reason |
 |---|---|
@@ -112,4 +115,4 @@ Row 51 is waived, the one waiver of the table.
 | 37 | equivalent, proved by sby (`dv/mutants/equiv/row37_swap_loop.sby`, no build parameter enters the function). The task `loop` runs the mutated loop one pass a clock on a free word held for the run (`row37_loop_model.v`): the 32-bit signed index starts at 0 and steps down while it is below 16, and a pass writes its byte only when the write base lies inside the 128-bit result. k-induction proves that the index stays at or below 0 until it wraps to 2^31 - 1, that the bytes written so far follow from the index alone, that every written byte holds the mirrored byte of the word, and that every byte is written when the loop leaves, so the result is the byte swap of the unchanged line. The tasks `prove` and `cover` show the step that the model rests on for every index value and reach a write of every byte. The model is a copy of the loop, in which a write outside the result is left out, as the language rule for an out-of-range part select gives. eqy cannot elaborate a loop of 2^31 + 1 passes. The mutant costs simulation time only (its first clock edge in `icu_dec_tb` came after 326 s) |
 | 48 | equivalent, proved by sby on both builds (`dv/mutants/equiv/row48_padding.sby`, `POSITION_BITS` 10 for the large build and 9 for the small, the value of both `icu_enc_search` instances of each build): the lemma holds the line and its mutant with `later_chunks` free and proves the padded words equal, because the extra zero falls off the 64-bit wire. The lemma is a copy of the line, and nothing else in the unit differs. eqy of the whole `icu_enc_search` (`row48_enc_search_padding_masks*.eqy`, `prove.py 48 --whole-unit`) proved the large build's instance with `MASKS` 1 in 1,460 s (427 partitions, one job on a loaded machine); the other three instances were not run by eqy |
 | 50 | equivalent, proved by sby on both builds (`dv/mutants/equiv/row50_chunk_loop.sby`, `WORD_BITS` 10 and 11, 16 and 32 chunks, the value of the one `icu_dec_visit` of each lane): the lemma holds the design's block and the mutated one with `window_level2`, `chunk_reg` and `range_end_reg` free and proves `later_chunks` equal. The extra pass at `chunk_index` = `CHUNKS` writes outside the vector, which has no effect. The cover tasks reach a set bit in every chunk after the first. The lemma is a copy of the block, and nothing else in the unit differs. No eqy run of the whole `icu_dec_visit` was made: its partitioning of the large build had not ended after 12 minutes |
-| 51 | waived, equivalent by argument, no tool proof: the odd buffer is read only for the odd row that an odd pass at or after pass 3 emits. The extra write in pass 0 of a level goes to the addresses that pass 2 of the same level writes again before pass 3 reads them, and the buffer's write bypass takes the newest write of a place, so the emitted rows are unchanged. An eqy run would need invariants over the line buffer RAM contents of `icu_inv_col`, which were not written. The old fault of row 28 (a write on every beat) passed the same test in a probe |
+| 51 | equivalent, proved by sby on both builds (`dv/mutants/equiv/row51_odd_buffer.sby`, `prove.py 51`), on a miter of the whole `icu_inv_engine`, gold and mutant on the same free inputs with the RAM model of `dv/formal`, for its level-1 instance and its shared instance of levels 2 to 4 in each build. The proof follows one place of the line buffers, picked by a free constant. The odd buffer is read only for the odd rows that pass 3 and later passes emit, and k-induction to depth 24 shows that an odd word that the mutant's pass-0 write made different is written again by the gold's pass-2 beat of the same word before any such read, or lies beyond the width of the segment (a wider segment aborted after its pass 0 leaves it there), so the column units deliver the same pairs (`column_*`). The row engines then deliver the same beats (`unit_*`, depth 8). The mutant's own write and an odd row of the same place after it are reached (`cover_shared_*`). The old fault of row 28 (a write on every beat) passed the same test in a probe |

@@ -91,7 +91,7 @@ level and a word address, and holds for every choice. Its tasks are:
   step of the row engines, and so the whole unit, delivers the same beats and the same pairs. The mutant's row engine
   takes a free pair between column beats.
 - `cover_shared_*`: the mutant's own write of an odd word of the tracked place, and an odd row of the place emitted
-  after it, are reached.
+  after it, are reached (steps 24 and 30 on both builds).
 
 The script lets the mutant take the rows of its lanes and the reads of its first four line buffers from the gold's,
 so that one copy of that data path is proved. The `column_*` tasks assert what this rests on: every beat enters the
@@ -100,3 +100,6 @@ the same words from a common start. Their read data between reads is the same fr
 buffer, which the mutation reaches, stays separate on each side, each with its own free data after a cycle without
 a read.
 
+`prove.py 51` passed every task on 2026-12-21, three at a time on a loaded machine. The column tasks took 425 s and
+207 s for the level-1 engine (large and small build) and 1,235 s and 1,249 s for the shared engine, the unit tasks
+281 s and 356 s on the large build, and the cover tasks about 350 s each.

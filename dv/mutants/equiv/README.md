@@ -102,4 +102,6 @@ a read.
 
 `prove.py 51` passed every task on 2026-12-21, three at a time on a loaded machine. The column tasks took 425 s and
 207 s for the level-1 engine (large and small build) and 1,235 s and 1,249 s for the shared engine, the unit tasks
-281 s and 356 s on the large build, and the cover tasks about 350 s each.
+281 s and 194 s for the level-1 engine and 356 s and 225 s for the shared engine, and the cover tasks about 350 s
+each. The column and cover tasks ran on the miter before its last three changes, which touch only the unit tasks and
+the options of the unit and cover tasks.

@@ -977,9 +977,11 @@ The lane holds one first-level word of each kind in a register and applies the u
 An update to another chunk waits in a queue of pending sets and clears, one entry per chunk, and is merged into the RAM by read-modify-write.
 A word that the search leaves is written back from its register, and a read of a chunk takes a pending write-back or queued entry of that chunk into account.
 At the start of each part the lane loads the chunk where each kind's first phase begins.
+The lane also reads ahead the first-level words of the next two chunks with work of the kind it searches, and near the end of a level phase the first chunk of the table, where the next level phase begins.
+A word read ahead takes the updates to its chunk like the held word, its queued entry stays until the search reaches the chunk, and it then becomes the held word.
 
 The search keeps one decision per clock inside a chunk.
-Moving on to a chunk that the lane does not hold costs 2 clocks without a new word, or 3 in a sorting level phase while words of the phase before are still undecided.
+Moving on to a chunk that the lane neither holds nor has read ahead costs 2 clocks without a new word, or 3 in a sorting level phase while words of the phase before are still undecided.
 A phase whose first chunk is not held costs the same when it starts.
 These clocks are hidden when the words already fetched carry enough decisions, so only sparse sweeps with about one decision per chunk lose them.
 

@@ -32,6 +32,8 @@ module icu_dec_summary #(
     input  wire [           1:0] search_group,
     input  wire                  search_load,
     input  wire [CHUNK_BITS-1:0] search_chunk,
+    input  wire [             1:0] ahead_req,
+    input  wire [2*CHUNK_BITS-1:0] ahead_chunk,
     input  wire                  prefetch,
     input  wire [CHUNK_BITS-1:0] prefetch_state_chunk,
     input  wire [CHUNK_BITS-1:0] prefetch_group_chunk,
@@ -165,6 +167,9 @@ module icu_dec_summary #(
   wire [KINDS-1:0] fresh;
   wire [KINDS*CHUNK_BITS-1:0] held_chunk;
   wire [KINDS*ROW_BITS-1:0] held_word;
+  wire [2*KINDS-1:0] ahead_ready;
+  wire [2*KINDS*CHUNK_BITS-1:0] ahead_held_chunk;
+  wire [2*KINDS*ROW_BITS-1:0] ahead_word;
   wire [KINDS-1:0] kind_room;
   wire [KINDS*LEVEL_GROUPS*CHUNKS-1:0] level2_all;
 
@@ -224,6 +229,12 @@ module icu_dec_summary #(
           .fresh         (fresh[k]),
           .held_chunk_reg(held_chunk[k*CHUNK_BITS+:CHUNK_BITS]),
           .held_word_reg (held_word[k*ROW_BITS+:ROW_BITS]),
+          .ahead_req       (searched ? ahead_req : 2'b00),
+          .ahead_chunk     (ahead_chunk),
+          .search_here     (searched),
+          .ahead_ready     (ahead_ready[2*k+:2]),
+          .ahead_held_chunk(ahead_held_chunk[2*k*CHUNK_BITS+:2*CHUNK_BITS]),
+          .ahead_held_word (ahead_word[2*k*ROW_BITS+:2*ROW_BITS]),
           .level2        (level2),
           .room          (kind_room[k])
       );
@@ -233,9 +244,16 @@ module icu_dec_summary #(
   // the view of the kind searched
   wire [CHUNK_BITS-1:0] kind_chunk = held_chunk[search_kind*CHUNK_BITS+:CHUNK_BITS];
   wire window_held = held_ready[search_kind] && (kind_chunk == search_chunk);
+  // read-ahead words of the kind searched
+  wire [2*CHUNK_BITS-1:0] kind_ahead_chunk = ahead_held_chunk[2*search_kind*CHUNK_BITS+:2*CHUNK_BITS];
+  wire [2*ROW_BITS-1:0] kind_ahead_word = ahead_word[2*search_kind*ROW_BITS+:2*ROW_BITS];
+  wire window_first = ahead_ready[2*search_kind] && (kind_ahead_chunk[0+:CHUNK_BITS] == search_chunk);
+  wire window_second = ahead_ready[2*search_kind+1] && (kind_ahead_chunk[CHUNK_BITS+:CHUNK_BITS] == search_chunk);
   wire kind_ones = (search_kind == KIND_GROUP_ROOT) || (search_kind == KIND_GROUP_BAND);
-  assign window_ready = window_held || fresh[search_kind];
-  assign window_word = window_held ? held_word[search_kind*ROW_BITS+:ROW_BITS] : {ROW_BITS{kind_ones}};
+  assign window_ready = window_held || window_first || window_second || fresh[search_kind];
+  assign window_word = window_held ? held_word[search_kind*ROW_BITS+:ROW_BITS] :
+      window_first ? kind_ahead_word[0+:ROW_BITS] : window_second ? kind_ahead_word[ROW_BITS+:ROW_BITS] :
+      {ROW_BITS{kind_ones}};
   wire [3:0] level2_slot = (search_kind == KIND_STATE_REFINE) ? {2'd0, search_group} :
       (search_kind == KIND_STATE_SORT) ? 4'd3 + {2'd0, search_group} : {1'b0, search_kind} * 4'd3;
   assign window_level2 = level2_all[level2_slot*CHUNKS+:CHUNKS];

@@ -6,7 +6,8 @@ module icu_dec_summary_kind #(
     parameter [0:0] INIT = 1'b0,
     parameter CLEARS = 1,
     parameter DEPTH = 8,
-    parameter SPARE = 6
+    parameter SPARE = 6,
+    parameter AHEAD = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -29,6 +30,13 @@ module icu_dec_summary_kind #(
     output reg  [CHUNK_BITS-1:0] held_chunk_reg,
     output reg  [  ROW_BITS-1:0] held_word_reg,
 
+    input  wire [  AHEAD-1:0]          ahead_req,
+    input  wire [AHEAD*CHUNK_BITS-1:0] ahead_chunk,
+    input  wire                        search_here,
+    output wire [  AHEAD-1:0]          ahead_ready,
+    output wire [AHEAD*CHUNK_BITS-1:0] ahead_held_chunk,
+    output wire [  AHEAD*ROW_BITS-1:0] ahead_held_word,
+
     output wire [GROUPS*CHUNKS-1:0] level2,
     output wire                     room
 );
@@ -42,6 +50,11 @@ module icu_dec_summary_kind #(
   localparam [1:0] HELD_CAPTURE = 2'd2;
   localparam [1:0] HELD_READY = 2'd3;
 
+  localparam [1:0] AHEAD_EMPTY = 2'd0;
+  localparam [1:0] AHEAD_REQUEST = 2'd1;
+  localparam [1:0] AHEAD_CAPTURE = 2'd2;
+  localparam [1:0] AHEAD_READY = 2'd3;
+
   localparam [1:0] MERGE_IDLE = 2'd0;
   localparam [1:0] MERGE_CAPTURE = 2'd1;
   localparam [1:0] MERGE_WRITE = 2'd2;
@@ -51,6 +64,11 @@ module icu_dec_summary_kind #(
   wire [ROW_BITS-1:0] clear_in = CLEARS ? update_clear : {ROW_BITS{1'b0}};
 
   reg [1:0] held_state_reg;
+  wire [AHEAD*2-1:0] ahead_state;
+  // read by the formal properties
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [AHEAD-1:0] ahead_read;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg held_read_reg;
   reg evict_valid_reg;
   reg [CHUNK_BITS-1:0] evict_chunk_reg;
@@ -119,7 +137,11 @@ module icu_dec_summary_kind #(
   reg pick_any;
   reg [INDEX_BITS-1:0] pick_index;
   reg load_entry_any;
+  reg [AHEAD-1:0] ahead_entry_any;
+  reg [AHEAD*INDEX_BITS-1:0] ahead_entry_index;
+  reg pick_free;
   integer i;
+  integer a;
   always @(*) begin
     match_any = 1'b0;
     match_index = {INDEX_BITS{1'b0}};
@@ -134,6 +156,8 @@ module icu_dec_summary_kind #(
     pick_any = 1'b0;
     pick_index = {INDEX_BITS{1'b0}};
     load_entry_any = 1'b0;
+    ahead_entry_any = {AHEAD{1'b0}};
+    ahead_entry_index = {AHEAD * INDEX_BITS{1'b0}};
     for (i = DEPTH - 1; i >= 0; i = i - 1) begin
       if (entry_valid_reg[i] && (entry_chunk_reg[i] == update_chunk)) begin
         match_any   = 1'b1;
@@ -154,20 +178,79 @@ module icu_dec_summary_kind #(
         held_entry_any   = 1'b1;
         held_entry_index = i[INDEX_BITS-1:0];
       end
+      pick_free = 1'b1;
+      for (a = 0; a < AHEAD; a = a + 1) begin
+        if (entry_valid_reg[i] && (entry_chunk_reg[i] == ahead_held_chunk[a*CHUNK_BITS+:CHUNK_BITS])) begin
+          ahead_entry_any[a] = 1'b1;
+          ahead_entry_index[a*INDEX_BITS+:INDEX_BITS] = i[INDEX_BITS-1:0];
+        end
+        if (((ahead_state[a*2+:2] != AHEAD_EMPTY) && (entry_chunk_reg[i] == ahead_held_chunk[a*CHUNK_BITS+:CHUNK_BITS])) ||
+            (ahead_req[a] && (entry_chunk_reg[i] == ahead_chunk[a*CHUNK_BITS+:CHUNK_BITS])))
+          pick_free = 1'b0;
+      end
       if (entry_valid_reg[i] && !(evict_valid_reg && (entry_chunk_reg[i] == evict_chunk_reg)) &&
-          !(loading && (entry_chunk_reg[i] == held_chunk_reg))) begin
+          !(loading && (entry_chunk_reg[i] == held_chunk_reg)) && pick_free) begin
         pick_any   = 1'b1;
         pick_index = i[INDEX_BITS-1:0];
       end
     end
   end
 
+  // A read-ahead word of a later chunk with work becomes the held word once the search reaches its
+  // chunk. Until then its sets also stay queued, so dropping it loses nothing.
+  reg [AHEAD-1:0] ahead_match;
+  reg [AHEAD-1:0] extra_ahead_match;
+  reg [AHEAD-1:0] ahead_at_search;
+  reg [AHEAD-1:0] ahead_requested;
+  reg promote_any;
+  reg [INDEX_BITS-1:0] promote_entry_index;
+  reg promote_entry_any;
+  reg [CHUNK_BITS-1:0] promote_chunk;
+  reg [ROW_BITS-1:0] promote_word;
+  reg [AHEAD-1:0] promote_slot;
+  integer promote_index;
+  wire held_free = (held_state_reg == HELD_EMPTY) || ((held_state_reg == HELD_READY) && !evict_valid_reg);
+  always @(*) begin
+    promote_any = 1'b0;
+    promote_slot = {AHEAD{1'b0}};
+    promote_chunk = ahead_held_chunk[0+:CHUNK_BITS];
+    promote_word = ahead_held_word[0+:ROW_BITS];
+    promote_entry_any = 1'b0;
+    promote_entry_index = {INDEX_BITS{1'b0}};
+    for (promote_index = 0; promote_index < AHEAD; promote_index = promote_index + 1) begin
+      ahead_match[promote_index] = (ahead_held_chunk[promote_index*CHUNK_BITS+:CHUNK_BITS] == update_chunk);
+      extra_ahead_match[promote_index] = (ahead_held_chunk[promote_index*CHUNK_BITS+:CHUNK_BITS] == extra_chunk);
+      ahead_at_search[promote_index] = search_here && (ahead_state[promote_index*2+:2] != AHEAD_EMPTY) && (ahead_held_chunk[promote_index*CHUNK_BITS+:CHUNK_BITS] == load_chunk);
+      ahead_requested[promote_index] = (ahead_req[0] && (ahead_chunk[0+:CHUNK_BITS] == ahead_held_chunk[promote_index*CHUNK_BITS+:CHUNK_BITS])) ||
+          (ahead_req[AHEAD-1] && (ahead_chunk[(AHEAD-1)*CHUNK_BITS+:CHUNK_BITS] == ahead_held_chunk[promote_index*CHUNK_BITS+:CHUNK_BITS]));
+      if (ahead_at_search[promote_index] && (ahead_state[promote_index*2+:2] == AHEAD_READY) && held_free) begin
+        promote_any = 1'b1;
+        promote_slot[promote_index] = 1'b1;
+        promote_chunk = ahead_held_chunk[promote_index*CHUNK_BITS+:CHUNK_BITS];
+        promote_word = ahead_held_word[promote_index*ROW_BITS+:ROW_BITS];
+        promote_entry_any = ahead_entry_any[promote_index];
+        promote_entry_index = ahead_entry_index[promote_index*INDEX_BITS+:INDEX_BITS];
+      end
+    end
+  end
+  wire promote = promote_any;
+  wire promote_match = (promote_chunk == update_chunk);
+  wire extra_promote_match = (promote_chunk == extra_chunk);
+  wire [ROW_BITS-1:0] promote_updated = (update_en && promote_match) ? ((promote_word & ~clear_in) | set_in) :
+      promote_word;
+  wire [ROW_BITS-1:0] promote_applied = promote_updated |
+      ((extra_en && extra_promote_match) ? extra_set : {ROW_BITS{1'b0}});
+
   // held word
+  // The chunk that takes this clock's update is chosen from registers, so the update meets a single
+  // compare on its way into the queue. At a promotion the word left behind keeps its update in the
+  // eviction and also queues it, which the merge applies again without change.
+  wire [CHUNK_BITS-1:0] owner_chunk = promote ? promote_chunk : held_chunk_reg;
+  wire owner_valid = promote || (held_state_reg == HELD_READY) || (held_state_reg == HELD_CAPTURE);
   wire held_match = (held_chunk_reg == update_chunk);
-  wire absorb = update_en && held_match && ((held_state_reg == HELD_READY) || (held_state_reg == HELD_CAPTURE));
+  wire absorb = update_en && owner_valid && (owner_chunk == update_chunk);
   wire extra_held_match = (held_chunk_reg == extra_chunk);
-  wire extra_absorb = extra_en && extra_held_match &&
-      ((held_state_reg == HELD_READY) || (held_state_reg == HELD_CAPTURE));
+  wire extra_absorb = extra_en && owner_valid && (owner_chunk == extra_chunk);
   wire [ROW_BITS-1:0] held_updated = (update_en && held_match) ? ((held_word_reg & ~clear_in) | set_in) :
       held_word_reg;
   wire [ROW_BITS-1:0] held_applied = held_updated | ((extra_en && extra_held_match) ? extra_set : {ROW_BITS{1'b0}});
@@ -181,22 +264,83 @@ module icu_dec_summary_kind #(
 
   // loads of the search
   wire held_covers = (held_state_reg != HELD_EMPTY) && (held_chunk_reg == load_chunk);
-  wire start_load = load_req && !held_covers && (held_state_reg != HELD_CAPTURE) &&
+  wire ahead_covers = |ahead_at_search;
+  wire start_load = load_req && !held_covers && !ahead_covers && (held_state_reg != HELD_CAPTURE) &&
       !((held_state_reg == HELD_READY) && evict_valid_reg);
-  wire evict = start_load && (held_state_reg == HELD_READY);
+  wire evict = (start_load || promote) && (held_state_reg == HELD_READY);
   wire [CHUNK_BITS-1:0] read_chunk = start_load ? load_chunk : held_chunk_reg;
   wire load_reads = (start_load || (held_state_reg == HELD_REQUEST)) &&
       !(writing && (write_chunk == read_chunk));
 
-  // a queued word is read only when the search does not read
+  // Read-ahead: a slot is kept while its chunk is requested or searched, a new request takes a free slot
+  // and is read at once when the port is free, and a chunk with a merge in flight waits for its write.
+  reg [AHEAD-1:0] ahead_keep;
+  reg [AHEAD-1:0] ahead_take;
+  reg [AHEAD-1:0] ahead_wants;
+  reg [AHEAD-1:0] ahead_reads;
+  reg [AHEAD*CHUNK_BITS-1:0] ahead_target;
+  reg [AHEAD-1:0] request_new;
+  reg [AHEAD-1:0] request_placed;
+  reg [CHUNK_BITS-1:0] request_chunk;
+  reg read_taken;
+  integer slot_index;
+  integer request_index;
+  always @(*) begin
+    for (slot_index = 0; slot_index < AHEAD; slot_index = slot_index + 1) begin
+      ahead_keep[slot_index] = (ahead_state[slot_index*2+:2] != AHEAD_EMPTY) && !promote_slot[slot_index] &&
+          !(start_load && (load_chunk == ahead_held_chunk[slot_index*CHUNK_BITS+:CHUNK_BITS])) && (ahead_requested[slot_index] || ahead_at_search[slot_index]);
+    end
+    for (request_index = 0; request_index < AHEAD; request_index = request_index + 1) begin
+      request_chunk = ahead_chunk[request_index*CHUNK_BITS+:CHUNK_BITS];
+      request_new[request_index] = ahead_req[request_index] && !((held_state_reg != HELD_EMPTY) && (held_chunk_reg == request_chunk)) &&
+          !(start_load && (load_chunk == request_chunk)) &&
+          !((request_index != 0) && ahead_req[0] && (ahead_chunk[0+:CHUNK_BITS] == request_chunk));
+      for (slot_index = 0; slot_index < AHEAD; slot_index = slot_index + 1) begin
+        if ((ahead_state[slot_index*2+:2] != AHEAD_EMPTY) && (ahead_held_chunk[slot_index*CHUNK_BITS+:CHUNK_BITS] == request_chunk)) request_new[request_index] = 1'b0;
+      end
+    end
+    ahead_take = {AHEAD{1'b0}};
+    request_placed = {AHEAD{1'b0}};
+    ahead_target = {AHEAD * CHUNK_BITS{1'b0}};
+    for (slot_index = 0; slot_index < AHEAD; slot_index = slot_index + 1) begin
+      ahead_target[slot_index*CHUNK_BITS+:CHUNK_BITS] = ahead_held_chunk[slot_index*CHUNK_BITS+:CHUNK_BITS];
+      for (request_index = AHEAD - 1; request_index >= 0; request_index = request_index - 1) begin
+        if (!ahead_keep[slot_index] && !ahead_take[slot_index] && request_new[request_index] && !request_placed[request_index] &&
+            ((request_index == 0) || !request_new[0] || request_placed[0])) begin
+          ahead_take[slot_index] = 1'b1;
+          request_placed[request_index] = 1'b1;
+          ahead_target[slot_index*CHUNK_BITS+:CHUNK_BITS] = ahead_chunk[request_index*CHUNK_BITS+:CHUNK_BITS];
+        end
+      end
+    end
+    read_taken = load_reads;
+    for (slot_index = 0; slot_index < AHEAD; slot_index = slot_index + 1) begin
+      ahead_wants[slot_index] = ahead_take[slot_index] || (ahead_keep[slot_index] && (ahead_state[slot_index*2+:2] == AHEAD_REQUEST));
+      ahead_reads[slot_index] = ahead_wants[slot_index] && !read_taken &&
+          !(writing && (write_chunk == ahead_target[slot_index*CHUNK_BITS+:CHUNK_BITS])) &&
+          !((merge_state_reg != MERGE_IDLE) && (entry_chunk_reg[merge_index_reg] == ahead_target[slot_index*CHUNK_BITS+:CHUNK_BITS]));
+      read_taken = read_taken || ahead_reads[slot_index];
+    end
+  end
+  wire ahead_read_any = |ahead_reads;
+  reg [CHUNK_BITS-1:0] ahead_read_chunk;
+  integer read_index;
+  always @(*) begin
+    ahead_read_chunk = ahead_target[0+:CHUNK_BITS];
+    for (read_index = AHEAD - 1; read_index >= 0; read_index = read_index - 1) begin
+      if (ahead_reads[read_index]) ahead_read_chunk = ahead_target[read_index*CHUNK_BITS+:CHUNK_BITS];
+    end
+  end
+
+  // a queued word is read only when neither the search nor the read-ahead reads
   wire merge_starts = (merge_state_reg == MERGE_IDLE) && pick_any && !discard;
   wire [CHUNK_BITS-1:0] pick_chunk = entry_chunk_reg[pick_index];
   wire pick_needs_read = chunk_valid_reg[pick_chunk];
-  wire merge_reads = merge_starts && pick_needs_read && !load_reads;
-  wire merge_begins = merge_starts && (!pick_needs_read || !load_reads);
+  wire merge_reads = merge_starts && pick_needs_read && !load_reads && !ahead_read_any;
+  wire merge_begins = merge_starts && (!pick_needs_read || (!load_reads && !ahead_read_any));
 
-  assign ram_re = load_reads || merge_reads;
-  assign ram_raddr = ram_index(load_reads ? read_chunk : pick_chunk);
+  assign ram_re = load_reads || ahead_read_any || merge_reads;
+  assign ram_raddr = ram_index(load_reads ? read_chunk : ahead_read_any ? ahead_read_chunk : pick_chunk);
 
   // A kind that never clears keeps no clear masks, so its entries hold only the sets.
   wire [ROW_BITS-1:0] merge_entry_clear = CLEARS ? entry_clear_reg[merge_index_reg] : {ROW_BITS{1'b0}};
@@ -228,6 +372,8 @@ module icu_dec_summary_kind #(
   always @(posedge clk) begin
     if (!rst_n || discard) begin
       held_state_reg <= HELD_EMPTY;
+    end else if (promote) begin
+      held_state_reg <= HELD_READY;
     end else if (capture) begin
       held_state_reg <= HELD_READY;
     end else if (start_load) begin
@@ -239,10 +385,58 @@ module icu_dec_summary_kind #(
 
   always @(posedge clk) begin
     if (start_load) held_chunk_reg <= load_chunk;
+    else if (promote) held_chunk_reg <= promote_chunk;
     if (load_reads) held_read_reg <= chunk_valid_reg[read_chunk];
-    if (capture) held_word_reg <= capture_word;
+    if (promote) held_word_reg <= promote_applied;
+    else if (capture) held_word_reg <= capture_word;
     else held_word_reg <= held_applied;
   end
+
+  // read-ahead words, captured like the held word, with their queued entries kept
+  genvar slot;
+  generate
+    for (slot = 0; slot < AHEAD; slot = slot + 1) begin : g_ahead
+      reg [1:0] state_reg;
+      reg [CHUNK_BITS-1:0] chunk_reg;
+      reg [ROW_BITS-1:0] word_reg;
+      reg read_reg;
+
+      wire [CHUNK_BITS-1:0] chunk = ahead_held_chunk[slot*CHUNK_BITS+:CHUNK_BITS];
+      wire [ROW_BITS-1:0] word = ahead_held_word[slot*ROW_BITS+:ROW_BITS];
+      wire [INDEX_BITS-1:0] entry_index = ahead_entry_index[slot*INDEX_BITS+:INDEX_BITS];
+      wire [ROW_BITS-1:0] base = (evict_valid_reg && (evict_chunk_reg == chunk)) ? evict_word_reg :
+          read_reg ? ram_rdata : init_word;
+      wire [ROW_BITS-1:0] queued = ahead_entry_any[slot] ?
+          ((base & ~(CLEARS ? entry_clear_reg[entry_index] : {ROW_BITS{1'b0}})) | entry_set_reg[entry_index]) : base;
+      wire [ROW_BITS-1:0] start_word = (ahead_state[slot*2+:2] == AHEAD_CAPTURE) ? queued : word;
+      wire [ROW_BITS-1:0] applied = ((update_en && ahead_match[slot]) ? ((start_word & ~clear_in) | set_in) :
+          start_word) | ((extra_en && extra_ahead_match[slot]) ? extra_set : {ROW_BITS{1'b0}});
+
+      always @(posedge clk) begin
+        if (!rst_n || discard) begin
+          state_reg <= AHEAD_EMPTY;
+        end else if (ahead_keep[slot] && (state_reg != AHEAD_REQUEST)) begin
+          state_reg <= AHEAD_READY;
+        end else if (ahead_keep[slot] || ahead_take[slot]) begin
+          state_reg <= ahead_reads[slot] ? AHEAD_CAPTURE : AHEAD_REQUEST;
+        end else begin
+          state_reg <= AHEAD_EMPTY;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (ahead_take[slot]) chunk_reg <= ahead_target[slot*CHUNK_BITS+:CHUNK_BITS];
+        if (ahead_reads[slot]) read_reg <= chunk_valid_reg[ahead_target[slot*CHUNK_BITS+:CHUNK_BITS]];
+        word_reg <= applied;
+      end
+
+      assign ahead_state[slot*2+:2] = state_reg;
+      assign ahead_read[slot] = read_reg;
+      assign ahead_ready[slot] = (state_reg == AHEAD_READY);
+      assign ahead_held_chunk[slot*CHUNK_BITS+:CHUNK_BITS] = chunk_reg;
+      assign ahead_held_word[slot*ROW_BITS+:ROW_BITS] = word_reg;
+    end
+  endgenerate
 
   // eviction of the held word
   wire evict_match = evict_valid_reg && (evict_chunk_reg == update_chunk);
@@ -282,6 +476,7 @@ module icu_dec_summary_kind #(
     end else begin
       if (merge_done) entry_valid_reg[merge_index_reg] <= 1'b0;
       if (drop_held) entry_valid_reg[held_entry_index] <= 1'b0;
+      if (promote && promote_entry_any) entry_valid_reg[promote_entry_index] <= 1'b0;
       if (push_new) entry_valid_reg[free_index] <= 1'b1;
       if (extra_push_new) entry_valid_reg[extra_free_index] <= 1'b1;
     end

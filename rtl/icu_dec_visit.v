@@ -182,6 +182,8 @@ module icu_dec_visit #(
   endfunction
 
   // summary of the kind searched, with the held word of the chunk searched
+  reg [1:0] ahead_valid_reg;
+  reg [2*CHUNK_BITS-1:0] ahead_chunk_reg;
   wire window_ready;
   wire [ROW_BITS-1:0] window_word;
   wire [ROW_BITS-1:0] window_pattern;
@@ -216,6 +218,8 @@ module icu_dec_visit #(
       .search_group        (level_group_reg),
       .search_load         (search_load),
       .search_chunk        (chunk_reg),
+      .ahead_req           (ahead_valid_reg),
+      .ahead_chunk         (ahead_chunk_reg),
       .prefetch            (running_reg && (phase_reg != PHASE_END)),
       .prefetch_state_chunk(chunk_of({1'b0, state_base})),
       .prefetch_group_chunk(chunk_of({1'b0, group_base})),
@@ -262,6 +266,32 @@ module icu_dec_visit #(
   wire next_chunk_valid = |later_chunks;
   wire [COL_BITS-1:0] found_col = found_col_wide[COL_BITS-1:0];
   wire chunk_work = window_level2[chunk_reg];
+
+  // The next two chunks with work are read ahead, and past the last one of a level phase the first
+  // chunk of the table, where the next level phase starts. Both requests come from registers, so the
+  // summary RAM address does.
+  localparam [CHUNKS-1:0] CHUNK_ONE = 1;
+  wire [CHUNKS-1:0] after_next_chunks = later_chunks & (later_chunks - CHUNK_ONE);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [5:0] after_next_wide = first_of_64(widen_chunks(after_next_chunks));
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire after_next_valid = |after_next_chunks;
+  wire [CHUNK_BITS-1:0] table_chunk = chunk_of({1'b0, state_base});
+  wire ahead_running = running_reg && (phase_reg != PHASE_END);
+
+  always @(posedge clk) begin
+    if (!rst_n || abort || start) begin
+      ahead_valid_reg <= 2'b00;
+    end else begin
+      ahead_valid_reg <= {ahead_running && next_chunk_valid && (after_next_valid || level_phase),
+                          ahead_running && (next_chunk_valid || level_phase)};
+    end
+  end
+
+  always @(posedge clk) begin
+    ahead_chunk_reg <= {after_next_valid ? after_next_wide[CHUNK_BITS-1:0] : table_chunk,
+                        next_chunk_valid ? next_chunk : table_chunk};
+  end
 
   wire found = window_ready && |window;
   wire chunk_empty = !chunk_in_range || (window_ready ? !(|window) : !chunk_work);

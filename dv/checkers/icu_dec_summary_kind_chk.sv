@@ -31,7 +31,12 @@ module icu_dec_summary_kind_chk #(
     input wire [   CHUNK_BITS-1:0] entry_chunk_reg[DEPTH],
     input wire [GROUPS*CHUNKS-1:0] level2,
     input wire                     fresh,
-    input wire [   CHUNK_BITS-1:0] load_chunk
+    input wire [   CHUNK_BITS-1:0] load_chunk,
+    input wire [              1:0] held_state_reg,
+    input wire [              3:0] ahead_state,
+    input wire [              1:0] ahead_ready,
+    input wire [ 2*CHUNK_BITS-1:0] ahead_held_chunk,
+    input wire [   2*ROW_BITS-1:0] ahead_held_word
 );
 
   // the word last written to every chunk
@@ -101,6 +106,18 @@ module icu_dec_summary_kind_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || discard)
                    extra_push_new |-> (push_new ? second_free_any : free_any));
   assert property (@(posedge clk) disable iff (!rst_n) update_en && extra_en |-> update_chunk != extra_chunk);
+
+  // a read-ahead word is its chunk's last word once captured, and no chunk has two copies in registers
+  for (genvar slot = 0; slot < 2; slot++) begin : g_ahead
+    wire [CHUNK_BITS-1:0] chunk = ahead_held_chunk[slot*CHUNK_BITS+:CHUNK_BITS];
+    assert property (@(posedge clk) disable iff (!rst_n || discard)
+                     ahead_ready[slot] |-> ahead_held_word[slot*ROW_BITS+:ROW_BITS] == shadow[chunk]);
+    assert property (@(posedge clk) disable iff (!rst_n || discard)
+                     (ahead_state[slot*2+:2] != 2'd0) && (held_state_reg != 2'd0) |-> chunk != held_chunk_reg);
+  end
+  assert property (@(posedge clk) disable iff (!rst_n || discard)
+                   (ahead_state[1:0] != 2'd0) && (ahead_state[3:2] != 2'd0) |->
+                   ahead_held_chunk[0+:CHUNK_BITS] != ahead_held_chunk[CHUNK_BITS+:CHUNK_BITS]);
 
 endmodule
 

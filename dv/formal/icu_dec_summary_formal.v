@@ -17,7 +17,10 @@ module icu_dec_summary_formal #(
     input wire [CHUNK_BITS-1:0] extra_chunk,
     input wire [  ROW_BITS-1:0] extra_set,
     input wire                  load_req,
-    input wire [CHUNK_BITS-1:0] load_chunk
+    input wire [CHUNK_BITS-1:0] load_chunk,
+    input wire [           1:0] ahead_req,
+    input wire [2*CHUNK_BITS-1:0] ahead_chunk,
+    input wire                  search_here
 );
 
   reg reset_done = 1'b0;
@@ -28,6 +31,9 @@ module icu_dec_summary_formal #(
   wire fresh;
   wire [CHUNK_BITS-1:0] held_chunk;
   wire [ROW_BITS-1:0] held_word;
+  wire [1:0] ahead_ready;
+  wire [2*CHUNK_BITS-1:0] ahead_held_chunk;
+  wire [2*ROW_BITS-1:0] ahead_held_word;
   wire [CHUNKS-1:0] level2;
   wire room;
 
@@ -58,6 +64,12 @@ module icu_dec_summary_formal #(
       .fresh         (fresh),
       .held_chunk_reg(held_chunk),
       .held_word_reg (held_word),
+      .ahead_req       (ahead_req),
+      .ahead_chunk     (ahead_chunk),
+      .search_here     (search_here),
+      .ahead_ready     (ahead_ready),
+      .ahead_held_chunk(ahead_held_chunk),
+      .ahead_held_word (ahead_held_word),
       .level2        (level2),
       .room          (room)
   );

@@ -44,7 +44,11 @@ module icu_dec_summary_prop #(
     input wire [  ROW_BITS-1:0] ram_wdata,
     input wire [    CHUNKS-1:0] level2,
     input wire                  fresh,
-    input wire [CHUNK_BITS-1:0] load_chunk
+    input wire [CHUNK_BITS-1:0] load_chunk,
+    input wire [             3:0] ahead_state,
+    input wire [2*CHUNK_BITS-1:0] ahead_held_chunk,
+    input wire [  2*ROW_BITS-1:0] ahead_held_word,
+    input wire [             1:0] ahead_read
 );
 
   localparam [1:0] HELD_CAPTURE = 2'd2;
@@ -106,6 +110,15 @@ module icu_dec_summary_prop #(
   wire [ROW_BITS-1:0] watch_clear = entry_clear_reg[watch_index];
   wire [ROW_BITS-1:0] queued_view = watch_entry ? ((ram_view & ~watch_clear) | watch_set) : ram_view;
 
+  // read-ahead slots
+  wire [1:0] slot_busy = {ahead_state[3:2] != 2'd0, ahead_state[1:0] != 2'd0};
+  wire [1:0] slot_capture = {ahead_state[3:2] == 2'd2, ahead_state[1:0] == 2'd2};
+  wire [1:0] slot_ready = {ahead_state[3:2] == 2'd3, ahead_state[1:0] == 2'd3};
+  wire [1:0] slot_watch = {ahead_held_chunk[CHUNK_BITS+:CHUNK_BITS] == watch, ahead_held_chunk[0+:CHUNK_BITS] == watch};
+  wire [1:0] slot_held = {ahead_held_chunk[CHUNK_BITS+:CHUNK_BITS] == held_chunk_reg,
+                          ahead_held_chunk[0+:CHUNK_BITS] == held_chunk_reg};
+  integer slot;
+
   wire held_watch = (held_state_reg == HELD_READY) && (held_chunk_reg == watch);
   wire capture_watch = (held_state_reg == HELD_CAPTURE) && (held_chunk_reg == watch);
   wire evict_watch = evict_valid_reg && (evict_chunk_reg == watch);
@@ -139,6 +152,19 @@ module icu_dec_summary_prop #(
       assert (!capture_watch || evict_watch || (held_read_reg == chunk_valid_reg[watch]));
       assert (!capture_watch || evict_watch || !held_read_reg || read_watch_reg);
       assert (!capture_watch || evict_watch || !held_read_reg || (read_word_reg == ram_word_reg));
+
+      // read-ahead words: current once captured, read like the held word, never merged under, and
+      // never a second copy of a chunk
+      for (slot = 0; slot < 2; slot = slot + 1) begin
+        assert (!(slot_ready[slot] && slot_watch[slot]) || (ahead_held_word[slot*ROW_BITS+:ROW_BITS] == shadow_reg));
+        assert (!(slot_capture[slot] && slot_watch[slot]) || evict_watch || (ahead_read[slot] == chunk_valid_reg[watch]));
+        assert (!(slot_capture[slot] && slot_watch[slot]) || evict_watch || !ahead_read[slot] ||
+                (read_watch_reg && (read_word_reg == ram_word_reg)));
+        assert (!((slot_ready[slot] || slot_capture[slot]) && slot_watch[slot]) || !merge_watch);
+        assert (!(slot_busy[slot] && (held_state_reg != 2'd0) && slot_held[slot]));
+      end
+      assert (!(slot_busy[0] && slot_busy[1] &&
+                (ahead_held_chunk[0+:CHUNK_BITS] == ahead_held_chunk[CHUNK_BITS+:CHUNK_BITS])));
     end
   end
 

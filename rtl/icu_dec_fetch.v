@@ -37,6 +37,7 @@ module icu_dec_fetch #(
     input  wire                 search_wait,
     input  wire [WORD_BITS-1:0] search_wait_addr,
     input  wire                 search_wait_written,
+    input  wire                 level_entry,
     output wire                 skip,
 
     input wire                  decide_active,
@@ -311,18 +312,21 @@ module icu_dec_fetch #(
       frontier_valid ? frontier_limit : early_limit;
   wire decide_open = decide_active && decide_step && (decide_phase == prior_phase) && open_valid;
 
-  // the limit is registered, which only delays it, because inside one phase it never moves back
+  // The limit is registered, which only delays it, because inside one phase it never moves back. A
+  // sorting level phase starts with the start of the table as its limit, because the limit of its first
+  // clock was computed for the phase before and misses a word issued in the clock the phase is entered.
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       limit_valid_reg <= 1'b0;
     end else begin
-      limit_valid_reg <= hold_search && (queue_open || decide_open);
+      limit_valid_reg <= level_entry || (hold_search && (queue_open || decide_open));
     end
   end
 
   always @(posedge clk) begin
     limit_reg <= queue_limit;
     if (decide_open && (!queue_open || ({1'b0, open_addr} < queue_limit))) limit_reg <= {1'b0, open_addr};
+    if (level_entry) limit_reg <= {1'b0, state_base};
   end
 
   // lazy initialisation: unwritten words, and level-1 entries whose band split

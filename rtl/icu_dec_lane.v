@@ -193,6 +193,7 @@ module icu_dec_lane #(
   wire fetch_credit;
   wire summary_room;
   wire child_fast;
+  wire level_entry;
   wire wait_valid;
   wire [WORD_BITS-1:0] wait_addr;
   wire wait_written;
@@ -259,6 +260,7 @@ module icu_dec_lane #(
       .limit_valid        (limit_valid),
       .limit              (limit),
       .skip               (child_fast),
+      .level_entry        (level_entry),
       .wait_valid_reg     (wait_valid),
       .wait_addr_reg      (wait_addr),
       .wait_written       (wait_written),
@@ -340,6 +342,7 @@ module icu_dec_lane #(
       .search_wait_addr   (wait_addr),
       .search_wait_written(wait_written),
       .skip               (child_fast),
+      .level_entry        (level_entry),
       .decide_active      (dec_active),
       .decide_done        (visit_done),
       .decide_step        (dec_step),

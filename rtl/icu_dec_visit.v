@@ -25,6 +25,7 @@ module icu_dec_visit #(
     input  wire                 limit_valid,
     input  wire [  WORD_BITS:0] limit,
     input  wire                 skip,
+    output wire                 level_entry,
     output reg                  wait_valid_reg,
     output reg  [WORD_BITS-1:0] wait_addr_reg,
     output wire                 wait_written,
@@ -86,7 +87,6 @@ module icu_dec_visit #(
   reg [CHUNK_BITS-1:0] chunk_reg;
   reg [WORD_BITS:0] pos_reg;
   reg after_reg;
-  reg settle_reg;
   wire issue;
 
   // lazy-initialisation bits, one per table word
@@ -466,14 +466,13 @@ module icu_dec_visit #(
   wire next_level = (next_phase >= PHASE_LEVEL1) && (next_phase != PHASE_END);
   wire start_level = (start_target[2:0] >= PHASE_LEVEL1) && (start_target[2:0] != PHASE_END);
 
-  // The limit arrives registered and was computed for the phase searched in the clock before, so a
-  // sorting level phase waits one clock after it is entered.
-  wire settling = settle_reg && step_reg && level_phase;
-  wire searching = running_reg && (phase_reg != PHASE_END) && !settling;
+  // The limit arrives registered and was computed for the phase searched in the clock before, so the
+  // fetch loads the start of the table as the limit when a sorting level phase is entered.
+  wire searching = running_reg && (phase_reg != PHASE_END);
 
-  // only a level-1 word needs the pick stage, for its group word, and a word that bypasses the stage
-  // waits while it is occupied so that words stay in order
-  wire needs_pick = (phase_reg == PHASE_LEVEL1);
+  // only a level-1 word of the sorting step needs the pick stage, for its group word, and a word that
+  // bypasses the stage waits while it is occupied so that words stay in order
+  wire needs_pick = step_reg && (phase_reg == PHASE_LEVEL1);
   wire order_free = !pick_valid_reg || needs_pick;
   assign issue = searching && credit && order_free && found && (!held || below_limit || next_has_work);
   wire advance = searching && !held && ((chunk_empty && !next_chunk_valid) || (issue && !more));
@@ -506,18 +505,15 @@ module icu_dec_visit #(
       phase_reg <= PHASE_END;
       step_reg <= 1'b0;
       after_reg <= 1'b0;
-      settle_reg <= 1'b0;
       pick_valid_reg <= 1'b0;
     end else if (start) begin
       running_reg <= 1'b1;
       step_reg <= start_target[3];
       phase_reg <= start_target[2:0];
       after_reg <= 1'b0;
-      settle_reg <= 1'b1;
       pick_valid_reg <= 1'b0;
     end else begin
       pick_valid_reg <= issue && needs_pick;
-      settle_reg <= advance;
       if (skip) begin
         after_reg <= 1'b1;
       end else if (advance) begin
@@ -610,6 +606,7 @@ module icu_dec_visit #(
   end
 
   assign finished = running_reg && (phase_reg == PHASE_END);
+  assign level_entry = advance && next_step && next_level;
   assign sorting = step_reg;
   assign phase = phase_reg;
   assign issue_state_written = state_written_reg[issue_addr_reg];

@@ -11,6 +11,7 @@ module icu_dec_fetch_chk #(
     input wire                  load,
     input wire                  next_valid,
     input wire                  next_is_group,
+    input wire                  next_step,
     input wire [           2:0] next_phase,
     input wire [          23:0] load_word,
     input wire [          23:0] next_group_data
@@ -24,8 +25,9 @@ module icu_dec_fetch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) push && !pop |-> queue_count_reg < QUEUE_DEPTH);
   assert property (@(posedge clk) disable iff (!rst_n) load |-> next_valid);
 
-  // entry beta of a level-1 word is active exactly when its band's group set split
-  wire level1_word = !next_is_group && (next_phase == 3'd2);
+  // entry beta of a sorting level-1 word is active exactly when its band's group set split; refinement
+  // words skip the pick stage and read no group word, because refinement ignores set states
+  wire level1_word = !next_is_group && next_step && (next_phase == 3'd2);
   generate
     for (genvar band = 1; band < 4; band++) begin : g_band
       activated_by_band: assert property (@(posedge clk) disable iff (!rst_n || abort)

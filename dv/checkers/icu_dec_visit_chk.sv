@@ -88,8 +88,8 @@ module icu_dec_visit_chk #(
 
   // a word goes either to the table read or, when the search waits at it, straight to the queue
   assert property (@(posedge clk) disable iff (!rst_n || abort || start)
-                   issue |=> (($past(phase_reg) == 3'd2) ? pick_valid_reg : issue_valid_reg));
-  assert property (@(posedge clk) disable iff (!rst_n) issue && pick_valid_reg |-> phase_reg == 3'd2);
+                   issue |=> (($past(step_reg) && ($past(phase_reg) == 3'd2)) ? pick_valid_reg : issue_valid_reg));
+  assert property (@(posedge clk) disable iff (!rst_n) issue && pick_valid_reg |-> step_reg && phase_reg == 3'd2);
   assert property (@(posedge clk) disable iff (!rst_n) skip |-> wait_valid_reg && !issue && !advance);
 
   // the search waits at a word only while nothing before it can be issued in the next clock

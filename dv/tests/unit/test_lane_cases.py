@@ -5,7 +5,7 @@ from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 HERE = Path(__file__).resolve().parent
 for _path in (HERE, HERE.parent, HERE.parents[1], HERE.parents[1] / "model", HERE.parent / "cases"):
@@ -348,6 +348,74 @@ async def decoder_rates_queue(dut):
     await decoder_rates(dut, "queue")
 
 
+def throughput_segments():
+    """The segments of the top-level throughput runs: texture and 64-column-periodic content in turn, 5/3 at
+    L = 4, full width, cut at 2 bits per sample."""
+    width = full_width()
+    picked = os.environ.get("ICU_THROUGHPUT_SEEDS", "0,1,2,3")
+    out = []
+    for seed in (int(k) for k in picked.split(",")):
+        name = ("texture", "periodic64")[seed % 2]
+        samples = lane_cases.generated(name, width, sample_bits(), seed)
+        hdr, passes = codec.prepare(samples, sample_bits(), "53", 4)
+        out.append((f"{name} seed {seed}", hdr, dec_lane.model_parts(hdr, passes, budget=32 * width * 2 // 8)))
+    return out
+
+
+async def watch_lanes(env, log):
+    """Part starts and decisions of every lane, by cycle."""
+    dut = env.dut
+    handles = [env.lane(k) for k in range(env.lanes)]
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        for k, handle in enumerate(handles):
+            if int(handle.u_decide.fire.value):
+                log[k]["fire"].append(env.cycle)
+            if int(handle.lane_state_reg.value) == dec_lane.LANE_START:
+                log[k]["start"].append(env.cycle)
+
+
+@cocotb.test()
+async def decoder_rates_throughput(dut):
+    """Each lane's decisions per clock from its first decision of a segment to its last, against the limit of
+    the top-level throughput runs (the decoder refill per part)."""
+    env = TracedLanes(dut, 75)
+    await env.reset()
+    rows = []
+    for label, hdr, parts in throughput_segments():
+        log = [{"fire": [], "start": []} for _ in range(env.lanes)]
+        watch = cocotb.start_soon(watch_lanes(env, log))
+        stats = dec_lane.PartStats()
+        stats.tracks = []
+        await dec_lane.check_decode(env, hdr, parts, stats=stats, states=False)
+        watch.cancel()
+        for k in range(env.lanes):
+            fires = log[k]["fire"]
+            count = sum(1 for pass_parts in parts for v in range(k, 4, env.lanes) if pass_parts[v])
+            span = fires[-1] - fires[0] + 1 if fires else 0
+            limit = len(fires) / (len(fires) + count * DECODER_REFILL) if fires else 0.0
+            starts = log[k]["start"]
+            gaps = []
+            for index, start in enumerate(starts):
+                end = starts[index + 1] if index + 1 < len(starts) else fires[-1] + 1
+                inside = [c for c in fires if start <= c < end]
+                if inside:
+                    before = inside[0] - start
+                    lost = inside[-1] - inside[0] + 1 - len(inside)
+                    gaps.append((index, len(inside), before, lost))
+            slow = [g for g in gaps if g[3]]
+            rows.append((label.replace(" ", "_"), k, len(fires), span, f"{len(fires) / max(span, 1):.4f}",
+                         f"{limit:.4f}", count, sum(g[3] for g in gaps), slow[:6]))
+            dut._log.info("%s lane %d: %d decisions in %d clocks, %.4f per clock, limit %.4f (%d parts), "
+                          "clocks lost inside parts %d, parts losing clocks (index, decisions, before, lost) %s",
+                          label, k, len(fires), span, len(fires) / max(span, 1), limit, count,
+                          sum(g[3] for g in gaps), slow[:6])
+    report(dut, [("decoder", build_name(), *row) for row in rows])
+    over = [row for row in rows if float(row[4]) < float(row[5])]
+    assert not over, f"lanes below the limit (segment, lane, decisions, span, rate, limit, parts, lost, slow): {over}"
+
+
 async def decode_cut_then_narrow(env, dut, seed):
     width = full_width()
     coef, top, final = texture(width, 4, seed, 4)
@@ -409,8 +477,8 @@ async def decoder_phase_ends(dut):
         await dec_lane.check_decode(env, hdr, passes)
 
 
-DECODER_TESTS = ("decoder_rates_sparse", "decoder_rates_dense", "decoder_rates_queue", "decoder_stale_tables",
-                 "decoder_phase_ends")
+DECODER_TESTS = ("decoder_rates_sparse", "decoder_rates_dense", "decoder_rates_queue", "decoder_rates_throughput",
+                 "decoder_stale_tables", "decoder_phase_ends")
 
 
 # runs
@@ -449,15 +517,22 @@ BUILDS = ("large", "small")
 ENCODER_QUEUE_GAP = ("the encoder lane loses clocks on the queue-full segment at L = 3: idle runs of 7 clocks fall "
                      "between the one-decision group words of band 2 in plane 4, after every seventh group from 22, "
                      "which is 184 clocks beyond the refill on the large build and 11 on the small build")
-DECODER_DENSE_GAP = ("the decoder lane takes 9 clocks (L = 3) and 11 clocks (L = 4) to refill the plane-4 parts of the "
-                     "chunk-all-split segment, against 8, on both builds (4 clocks before the first decision and 5 "
-                     "or 7 after the last)")
-DECODER_QUEUE_GAP = ("the decoder lane loses one clock between two decisions in 20 of the 24 parts of the queue-full "
-                     "segment at L = 3 and 4, on both builds")
+DECODER_DENSE_GAP = ("the decoder lane takes up to 13 clocks (L = 3 and 4, chunk-all-split) and 14 clocks (L = 2, "
+                     "groups-all-split, large build) to refill a part, against 8. Most of it falls after a part's last "
+                     "decision: the limit lifts a clock after that decision, every sorting level phase left without "
+                     "work takes 2 clocks to pass, a chunk whose second-level bit stayed set after its work was done is "
+                     "read for 2 clocks, and the end of the part and the start of the next take a clock each (at L = 4 "
+                     "on the small build, 4 clocks before the first decision and 7 or 9 after the last)")
+
+DECODER_THROUGHPUT_GAP = ("on the large build lanes 2 and 3 lose 13 clocks in the group phase of periodic64 seed 1, "
+                          "where one-decision group words split one after another and the sorting summary's queue of "
+                          "pending sets, whose merges take 3 clocks each, leaves no room for 13 clocks, at 0.9990 "
+                          "decisions per clock against 0.9991")
 
 KNOWN = {"encoder_rates_queue": ENCODER_QUEUE_GAP, "decoder_rates_dense": DECODER_DENSE_GAP,
-         "decoder_rates_queue": DECODER_QUEUE_GAP}
-SLOW = {"encoder_rates_dense", "encoder_rates_queue", "decoder_rates_dense", "decoder_rates_queue"}
+         ("decoder_rates_throughput", "large"): DECODER_THROUGHPUT_GAP}
+SLOW = {"encoder_rates_dense", "encoder_rates_queue", "decoder_rates_dense", "decoder_rates_queue",
+        "decoder_rates_throughput"}
 
 
 def items(tests):
@@ -465,8 +540,9 @@ def items(tests):
     for testcase in tests:
         for build in BUILDS:
             marks = [pytest.mark.slow] if testcase in SLOW else []
-            if testcase in KNOWN:
-                marks.append(pytest.mark.xfail(strict=True, reason=KNOWN[testcase]))
+            known = KNOWN.get(testcase, KNOWN.get((testcase, build)))
+            if known:
+                marks.append(pytest.mark.xfail(strict=True, reason=known))
             out.append(pytest.param(build, testcase, marks=marks, id=f"{testcase}-{build}"))
     return out
 

@@ -14,11 +14,12 @@ from icu_tb.samples import flat
 
 HERE = Path(__file__).resolve().parent
 
-DECODER_LANE_WAITS = ("the large build's decoder lanes, searching their summary in RAM, fall below their part limits "
-                      "on three of the four segments, at 0.9768 to 0.9993 decisions per clock against 0.9983 to "
-                      "0.9993 (lane 3 of the last segment, periodic64 seed 3, at 0.9768 against 0.9988)")
-SMALL_LANE_RATE = ("the small build's decoder lane, searching its summary in RAM, codes 0.9958 to 0.9973 decisions per "
-                   "clock on four of the run's segments, where their parts allow 0.9975 to 0.9982")
+DECODER_LANE_WAITS = ("two pairs of decoder lanes of the large build fall below their part limits: on the last "
+                      "segment (periodic64 seed 3) lanes 2 and 3 wait 90 and 452 clocks between their first and second "
+                      "part, which the decoder front end sends only after the parts ahead of it in the stream, at "
+                      "0.9966 and 0.9771 decisions per clock against 0.9991 and 0.9988, and on the second segment "
+                      "(periodic64 seed 1) lanes 2 and 3 lose 13 clocks in the group phase while the sorting "
+                      "summary's queue of pending sets has no room, at 0.9990 against 0.9991")
 
 CASES = {
     "top_decode_prefix": Case(builds=("small", "large")),
@@ -29,7 +30,7 @@ CASES = {
     "top_abort_mid_segment": Case(),
     "top_budget_ladder": Case(builds=("small", "large")),
     "top_throughput": Case(builds=("large",), known=DECODER_LANE_WAITS, slow=True, watchdog=20_000_000),
-    "top_throughput_small": Case(builds=("small",), known=SMALL_LANE_RATE, slow=True, watchdog=20_000_000),
+    "top_throughput_small": Case(builds=("small",), slow=True, watchdog=20_000_000),
 }
 
 

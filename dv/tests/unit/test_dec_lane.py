@@ -655,16 +655,21 @@ def run_build(build, name, testcase, extra_env=None):
         testcase=testcase, seed=13, checkers=False, extra_env={"ICU_BUILD": build, **(extra_env or {})})
 
 
-RATE_GAPS = ("a group split activates member words whose state must be read from the table, and the search waits a "
-             "clock at the start of a sorting level phase for its registered limit, so texture parts lose 3 clocks at "
-             "32 by 16 and L = 2, 1 at L = 3, and 2 at 32 by 128 and L = 4 (small build)")
+# A word reaches the decisions 3 clocks after the search takes it, 4 for a sorting level-1 word, which passes the
+# pick stage, so the lane idles where the words ahead of it carry fewer decisions.
+RATE_GAPS = ("a word needs 3 clocks from the search to its decisions, 4 for a sorting level-1 word: after a group split "
+             "only the first member word is queued at once, so a one-decision first member costs 2 clocks at 32 by 16 "
+             "and L = 2, and a part whose refinement root phase holds one one-decision word costs 1 clock at 32 by 128 "
+             "and L = 4 (small build)")
 
-SEARCH_GAPS = ("the search waits a clock at the start of a sorting level phase for its registered limit, and level-1 "
-               "words pass a pick stage, so parts lose 3 clocks at L = 3 and 6 at L = 4 (texture at 32 by 16)")
+SEARCH_GAPS = ("a word needs 3 clocks from the search to its decisions: a sorting level phase whose only work is the "
+               "child of the last word of the phase before can take it only once that word has split, so one part of "
+               "texture at 32 by 16 and L = 4 loses 1 clock")
 
-
-NOISE_GAPS = ("the noise case (5/3, 8 bits per sample) loses 2 clocks in one part at L = 2 to 4 at 16 and 128 "
-              "columns; the cause is not traced yet")
+NOISE_GAPS = ("the noise case (5/3, 8 bits per sample) at 32 by 16: after a group split only the first member word is "
+              "queued at once and the next needs 4 clocks from the search to its decisions, so a one-decision first "
+              "member costs 3 clocks in one part at L = 2 and in one part on each of two lanes at L = 3, and at L = 4 "
+              "a sorting level phase whose only work is the child of the last word of the phase before costs 1 clock")
 
 
 def rate_builds(large_gap=None):

@@ -157,8 +157,8 @@ Throughput and PSNR are measured on the segments of `dv/tests/cases/cases.py`.
 
 | Target (requirements) | Measured | Command | Met |
 |---|---|---|---|
-| Large build sustains 1 sample per clock at 2 bits per sample, decode-back on, 100-cycle read latency | 1.278 samples per clock on texture and 64-column-periodic segments in turn (51,289 cycles per 32 by 2048 segment, 16-bit), 2026-12-21; the run is a strict xfail because decoder lanes fall below the decisions per clock their parts allow (known issues) | `make test-slow` (`top_throughput`) | samples per clock yes, lane check no |
-| Small build sustains 0.25 samples per clock under the same conditions | 0.600 samples per clock (54,589 cycles per 32 by 1024 segment), 2026-12-21; a strict xfail for the same reason | `make test-slow` (`top_throughput_small`) | samples per clock yes, lane check no |
+| Large build sustains 1 sample per clock at 2 bits per sample, decode-back on, 100-cycle read latency | 1.278 samples per clock on texture and 64-column-periodic segments in turn (51,284 cycles per 32 by 2048 segment, 16-bit), 2026-12-21; the run is a strict xfail because two pairs of decoder lanes fall below the decisions per clock their parts allow (known issues) | `make test-slow` (`top_throughput`) | samples per clock yes, lane check no |
+| Small build sustains 0.25 samples per clock under the same conditions | 0.600 samples per clock (54,574 cycles per 32 by 1024 segment), 2026-12-21 | `make test-slow` (`top_throughput_small`) | yes |
 | 9/7 fixed point within 0.05 dB of double precision at 0.5, 1 and 2 bits per sample | largest difference 0.017 dB (16-bit, 32 by 2048, 2 bits per sample), 2026-12-21 | `make psnr` | yes |
 | Tree-order scan within 0.3 dB of classic SPIHT at the same budgets | met at 32 by 2048 (largest loss 0.19 dB); missed at 32 by 128 (up to 1.35 dB), 2026-12-21 | `make psnr` | no |
 | 5/3 bit-exact on every test segment | every lossless case of the model, unit and top-level tests decodes exactly, 2026-12-21 | `make test` | yes |
@@ -189,7 +189,7 @@ Further top-level figures, from `make test-slow` on 2026-12-21:
 | Case | Measured |
 |---|---|
 | alternating encode and decode-only jobs, large build, 32 by 2048, 2 bits per sample (`top_alternating_throughput`) | 83,411 cycles per pair of jobs (1.571 samples per clock) against the 131,072 that stages of 65,536 cycles allow when S3 and S4 serve both jobs |
-| lane decisions counted in the throughput runs | each decoder lane's count equals the model's, and each encoder lane codes at least the model's decisions up to the cut and runs on until the stage ends; large build encoder lanes at 0.9998 to 0.9999 and decoder lanes at 0.9768 to 0.9996 decisions per clock against limits of 0.9983 to 0.9993 (`top_throughput`), small build encoder lane at 0.9996 to 0.9997 and decoder lane at 0.9958 to 0.9973 against 0.9975 to 0.9982 (`top_throughput_small`) |
+| lane decisions counted in the throughput runs | each decoder lane's count equals the model's, and each encoder lane codes at least the model's decisions up to the cut and runs on until the stage ends; large build encoder lanes at 0.9998 to 0.9999 and decoder lanes at 0.9771 to 0.9996 decisions per clock against limits of 0.9983 to 0.9993 (`top_throughput`), small build encoder lane at 0.9996 to 0.9997 and decoder lane at 0.9977 to 0.9986 against 0.9975 to 0.9982 (`top_throughput_small`) |
 | worst-case parts, 32 by 2048 and 32 by 1024, every coefficient and set coded in the first pass (18,928 and 37,856 bits per part) (`top_worst_part`) | a decode of the stream and an encode of the segment with decode-back match the model on both builds |
 | a decode job's uncorrectable reconstruction word | the first sample computed from a reconstruction word leaves the inverse transform at least 52 clocks (large) and 72 clocks (small) after the word's return, and the sample path stops 1 clock after an uncorrectable word (`make test`, `inv_word_to_sample_clocks` of `test_inv_dwt`); `top_ecc_decode_destination` checks every written byte against the model on both builds |
 
@@ -289,9 +289,9 @@ No top-level case of the default set is marked as known to fail. The cases that 
 - Both builds miss their area budget after two attempts (`make synth`, 2026-12-21): the small build has 612,716 logic cells outside the RAM macros against 300,000, and the large build 1,112,087 against 700,000. The largest units are the decoder front end with its lanes, the encoder lanes and the transforms. The encoder lane's summary in RAM would take about 35,000 cells out of the small build.
 - The encoder lane keeps its search maps in flip-flops, against the architecture's rule that arrays over 4,096 bits sit behind the RAM wrappers: each of its two searches holds its three maps as one 6,144-bit vector on the small build. The two-level summary in RAM was built and passed the lane's tests and proofs, but missed 480 MHz by 267.8 ps after two attempts and lost rate (Synthesis above), so this release keeps the flip-flop maps, which meet 480 MHz at +316.0 ps (small) and +261.8 ps (large).
 - On sparse segments at L = 3 and 4 the encoder lane's level phase waits for undecided entries of the phase before, about 9 clocks per part (one coefficient at 16 columns and L = 3: 88 clocks without a decision over 9 parts, where a refill of 10 clocks per segment and 2L + 2 per part would give 82, measured with the flip-flop maps). The rate tests allow 10 + 2L + 1 clocks per part and pass. Lanes 1 to 3 of the large build run in the top-level tests; their own unit cases are marked slow.
-- The decoder lane loses clocks beyond its refill: on the small build behind a one-decision member word after a group split, because the member words after the first need a table read (3 clocks at 32 by 16 and L = 2, 1 at L = 3, 2 at 32 by 128 and L = 4), and on both builds at 32 by 16 and L = 3 and 4 because its search waits a clock at the start of each sorting level phase and level-1 words pass a pick stage (3 and 6 clocks on the large build); `test_dec_lane_rate[large]` and `[small]`, strict xfail. On the large build one part of the noise case at 8 bits per sample and L = 2 to 4 loses clocks, cause not traced (`test_dec_lane_rate_full[large]`, strict xfail, `make test-slow`).
-- Three lane rate cases of `make test-slow` are known to fail (strict xfail): the encoder loses 7-clock runs between one-decision group words in a sparse group phase (`encoder_rates_queue`, 32 by 2048 and L = 3: 184 clocks beyond the refill on the large build, 11 on the small), the decoder needs 9 and 11 clocks to refill the parts of a chunk whose every word splits in one plane (`decoder_rates_dense`, L = 3 and 4), and it loses one clock inside 20 of the 24 parts of the queue-full segment (`decoder_rates_queue`).
-- The throughput runs of `make test-slow` are strict xfails because the decoder lanes, searching their summaries in RAM, fall below the decisions per clock that their parts allow, although both builds meet their samples-per-clock targets: on the large build on three of the four segments of `top_throughput`, at 0.9768 to 0.9993 against 0.9983 to 0.9993 (lane 3 of the last segment, periodic64 seed 3, at 0.9768 against 0.9988), and on the small build on all four segments of `top_throughput_small`, at 0.9958 to 0.9973 against 0.9975 to 0.9982. Cause not traced. `top_throughput_periodic` was not run on this release and keeps its earlier reason.
+- The decoder lane loses clocks inside a part where the words ahead of a word carry fewer decisions than the 3 clocks that word needs from the search to its decisions, or 4 for a sorting level-1 word, which passes the pick stage. After a group split only the first member word is queued at once, so a one-decision first member costs 2 clocks at 32 by 16 and L = 2 on the small build, and 3 clocks in one part at L = 2 and in two parts at L = 3 of the noise case at 8 bits per sample and 32 by 16 on the large build. A sorting level phase whose only work is the child of the last word of the phase before costs 1 clock at 32 by 16 and L = 4 (large build, texture and noise), and a part whose refinement root phase holds one one-decision word costs 1 clock at 32 by 128 and L = 4 (small build). `test_dec_lane_rate[large]` and `[small]` and `test_dec_lane_rate_full[large]` (`make test-slow`) are strict xfails for these.
+- Two lane rate cases of `make test-slow` are known to fail (strict xfail): the encoder loses 7-clock runs between one-decision group words in a sparse group phase (`encoder_rates_queue`, 32 by 2048 and L = 3: 184 clocks beyond the refill on the large build, 11 on the small), and the decoder needs up to 13 clocks to refill the parts of a chunk whose every word splits in one plane and 14 when every group set splits at L = 2 (`decoder_rates_dense`, against 8). Most of the decoder's refill falls after a part's last decision, where the limit lifts a clock late, every sorting level phase left without work takes 2 clocks to pass, and a chunk whose second-level bit stayed set after its work was done is read for 2 clocks.
+- The large build's throughput run (`top_throughput`, `make test-slow`) is a strict xfail, although it meets its samples-per-clock target, because two pairs of decoder lanes fall below the decisions per clock their parts allow. On the last segment (periodic64 seed 3) lanes 2 and 3 wait 90 and 452 clocks between their first and second part with no part offered, at 0.9966 and 0.9771 against 0.9991 and 0.9988. In those clocks the lanes hold no part header and no stream word, because the decoder front end feeds the lanes in stream order and sends a lane's part only after the parts ahead of it in the stream. The lane units were not changed for this, and the front end's read of the stream on that segment was not traced further. On the second segment (periodic64 seed 1) lanes 2 and 3 lose 13 clocks in the group phase, at 0.9990 against 0.9991. There one-decision group words split one after another, each sets member words in another chunk of the sorting summary, and its queue of pending sets, which merges one chunk every 3 clocks and keeps 10 of its 12 entries spare for the words in flight, has no room for 13 clocks. The lane alone shows the same figures (`test_decoder_lane_cases[decoder_rates_throughput-large]`, strict xfail). `top_throughput_periodic` was not run on this release and keeps its earlier reason.
 - The forward transform holds its input while a coarse beat waits for the output port, so that level 1 stays within the tree writer's child table. At L = 4 and full rate this holds the input for 5,477 of 49,221 cycles at 2048 columns (large) and 5,482 of 46,532 at 1024 (small), and a segment at L = 4 takes 7.7% to 18% more cycles than without the hold (`test_fwd_keeps_up`, strict xfail). The forward 5/3 path runs the 9/7 pass schedule, and the shared engine switches level a row at a time rather than a row pair.
 - The inverse level-1 engine starts only after the shared engine has produced the first LL rows through every coarser level, so the inverse transform gives 1.573 samples per clock at 2048 columns and L = 4 against 1.879 at L = 1 (large build).
 - No cover task reaches the encoder's re-read of a written state word (about 80 clocks from reset), which is shown only in simulation (`state_read_coherent` of the lane checker), and no cover task shows the encoder reading a child word that was activated but never written. The proofs themselves are unbounded (`make formal`).
@@ -301,6 +301,7 @@ No top-level case of the default set is marked as known to fail. The cases that 
 - Functions of `icu_enc_search` (`updated`) and `icu_dec_visit` (`pattern_next`, `pattern_after`, `successor`, `empty_phase` and `first_with_work`, also called with constant arguments for `start_target`) read module signals that are not among their arguments, so an event-driven simulator such as Icarus may not evaluate their continuous assignments again. Verilator and synthesis are unaffected. The decoder's functions were rewritten with every signal as an argument, but the rewrite moved the small build's decoder front end from +17.2 ps to -42.7 ps at the slow corner (`syn/run.sh design small`, 2026-12-21), so this release keeps the earlier form.
 - The worst-case part formula is written in `icu_desc_check`, `icu_hdr_check` and `icu_enc_geometry`, and as constants in `icu_top`, where the design review asks for one formula.
 - The decoder benches run about 28% slower in simulation with the summary in RAM than with the flip-flop maps.
+- The decoder lane's read-ahead of summary words, its entry into sorting level phases and its path for refinement level-1 words came after the last `make synth`, and the decoder front end that holds the lanes was not synthesized again. Its timing and area figures above are of the earlier lane.
 - The linked tops meet 480 MHz by 9.5 ps (large) and 17.2 ps (small) before placement, both in the decoder front end. That unit, the encoder lane and both transforms are too large to lay out on this machine, so their timing after route has not been measured.
 - The release was timed as a whole `.ci/run` on 8 cores only (19 minutes). The 2-core figure (56 minutes, about 66 with the seed-2 step timed alone) is of an earlier tree with 26 fewer top-level tests, and the release's 2-core time is estimated at 80 to 90 minutes from its processor seconds, close to the 100-minute limit of the requirement.
 

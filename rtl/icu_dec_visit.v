@@ -25,6 +25,7 @@ module icu_dec_visit #(
     input  wire                 limit_valid,
     input  wire [  WORD_BITS:0] limit,
     input  wire                 skip,
+    output wire                 level_entry,
     output reg                  wait_valid_reg,
     output reg  [WORD_BITS-1:0] wait_addr_reg,
     output wire                 wait_written,
@@ -87,7 +88,6 @@ module icu_dec_visit #(
   reg [CHUNK_BITS-1:0] chunk_reg;
   reg [WORD_BITS:0] pos_reg;
   reg after_reg;
-  reg settle_reg;
   wire issue;
 
   // lazy-initialisation bits, one per table word
@@ -183,6 +183,8 @@ module icu_dec_visit #(
   endfunction
 
   // summary of the kind searched, with the held word of the chunk searched
+  reg [1:0] ahead_valid_reg;
+  reg [2*CHUNK_BITS-1:0] ahead_chunk_reg;
   wire window_ready;
   wire [ROW_BITS-1:0] window_word;
   wire [ROW_BITS-1:0] window_pattern;
@@ -217,6 +219,8 @@ module icu_dec_visit #(
       .search_group        (level_group_reg),
       .search_load         (search_load),
       .search_chunk        (chunk_reg),
+      .ahead_req           (ahead_valid_reg),
+      .ahead_chunk         (ahead_chunk_reg),
       .prefetch            (running_reg && (phase_reg != PHASE_END)),
       .prefetch_state_chunk(chunk_of({1'b0, state_base})),
       .prefetch_group_chunk(chunk_of({1'b0, group_base})),
@@ -263,6 +267,32 @@ module icu_dec_visit #(
   wire next_chunk_valid = |later_chunks;
   wire [COL_BITS-1:0] found_col = found_col_wide[COL_BITS-1:0];
   wire chunk_work = window_level2[chunk_reg];
+
+  // The next two chunks with work are read ahead, and past the last one of a level phase the first
+  // chunk of the table, where the next level phase starts. Both requests come from registers, so the
+  // summary RAM address does.
+  localparam [CHUNKS-1:0] CHUNK_ONE = 1;
+  wire [CHUNKS-1:0] after_next_chunks = later_chunks & (later_chunks - CHUNK_ONE);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [5:0] after_next_wide = first_of_64(widen_chunks(after_next_chunks));
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire after_next_valid = |after_next_chunks;
+  wire [CHUNK_BITS-1:0] table_chunk = chunk_of({1'b0, state_base});
+  wire ahead_running = running_reg && (phase_reg != PHASE_END);
+
+  always @(posedge clk) begin
+    if (!rst_n || abort || start) begin
+      ahead_valid_reg <= 2'b00;
+    end else begin
+      ahead_valid_reg <= {ahead_running && next_chunk_valid && (after_next_valid || level_phase),
+                          ahead_running && (next_chunk_valid || level_phase)};
+    end
+  end
+
+  always @(posedge clk) begin
+    ahead_chunk_reg <= {after_next_valid ? after_next_wide[CHUNK_BITS-1:0] : table_chunk,
+                        next_chunk_valid ? next_chunk : table_chunk};
+  end
 
   wire found = window_ready && |window;
   wire chunk_empty = !chunk_in_range || (window_ready ? !(|window) : !chunk_work);
@@ -494,14 +524,13 @@ module icu_dec_visit #(
   wire pending_level = (pending_target[2:0] >= PHASE_LEVEL1) && (pending_target[2:0] != PHASE_END);
   wire start_level = (start_target[2:0] >= PHASE_LEVEL1) && (start_target[2:0] != PHASE_END);
 
-  // The limit arrives registered and was computed for the phase searched in the clock before, so a
-  // sorting level phase waits one clock after it is entered.
-  wire settling = settle_reg && step_reg && level_phase;
-  wire searching = running_reg && (phase_reg != PHASE_END) && !settling;
+  // The limit arrives registered and was computed for the phase searched in the clock before, so the
+  // fetch loads the start of the table as the limit when a sorting level phase is entered.
+  wire searching = running_reg && (phase_reg != PHASE_END);
 
-  // only a level-1 word needs the pick stage, for its group word, and a word that bypasses the stage
-  // waits while it is occupied so that words stay in order
-  wire needs_pick = (phase_reg == PHASE_LEVEL1);
+  // only a level-1 word of the sorting step needs the pick stage, for its group word, and a word that
+  // bypasses the stage waits while it is occupied so that words stay in order
+  wire needs_pick = step_reg && (phase_reg == PHASE_LEVEL1);
   wire order_free = !pick_valid_reg || needs_pick;
   assign issue = searching && credit && order_free && found && (!held || below_limit || next_has_work);
   wire advance = searching && !held && ((chunk_empty && !next_chunk_valid) || (issue && !more));
@@ -534,18 +563,15 @@ module icu_dec_visit #(
       phase_reg <= PHASE_END;
       step_reg <= 1'b0;
       after_reg <= 1'b0;
-      settle_reg <= 1'b0;
       pick_valid_reg <= 1'b0;
     end else if (start) begin
       running_reg <= 1'b1;
       step_reg <= start_target[3];
       phase_reg <= start_target[2:0];
       after_reg <= 1'b0;
-      settle_reg <= 1'b1;
       pick_valid_reg <= 1'b0;
     end else begin
       pick_valid_reg <= issue && needs_pick;
-      settle_reg <= advance;
       if (skip) begin
         after_reg <= 1'b1;
       end else if (advance) begin
@@ -641,6 +667,7 @@ module icu_dec_visit #(
   end
 
   assign finished = running_reg && (phase_reg == PHASE_END);
+  assign level_entry = advance && next_step && next_level;
   assign sorting = step_reg;
   assign phase = phase_reg;
   assign issue_state_written = state_written_reg[issue_addr_reg];

@@ -521,6 +521,7 @@ module icu_dec_visit #(
   wire [3:0] advance_target = (phase_issued_reg || issue || skip) ? pending_target : idle_target;
   wire next_step = advance_target[3];
   wire [2:0] next_phase = advance_target[2:0];
+  wire next_level = (next_phase >= PHASE_LEVEL1) && (next_phase != PHASE_END);
   wire pending_level = (pending_target[2:0] >= PHASE_LEVEL1) && (pending_target[2:0] != PHASE_END);
   wire start_level = (start_target[2:0] >= PHASE_LEVEL1) && (start_target[2:0] != PHASE_END);
 

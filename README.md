@@ -90,25 +90,21 @@ The simulation models compile their evaluation code at -O1 and their constructio
 | row tests outside the default set, then `make mutants` | 8 rows at a time | 2 rows at a time |
 | unit tests, seed 2 | 8 workers | 2 workers (left out, with the reason printed, on 1 core) |
 
-Whole runs of `.ci/run` on clean clones (`env -u HOME .ci/run`), 2026-12-21, on this machine while other work ran on it:
+Whole runs of `.ci/run` on clean clones (`env -u HOME .ci/run`), 2026-12-21, on this machine:
 
-| Step | 2 cores (`taskset -c 0,1`, cores kept free of other work) | 8 cores (shared with other work, under `nice`) |
+| Step | 2 cores (`taskset -c 0,1`) | 8 cores (no other work) |
 |---|---|---|
-| tools and Python environment | 27 s | 18 s |
-| `make lint`, beside the tests | 85 s, pass | 151 s, pass |
-| `make elab`, beside the tests | 145 s, pass | 206 s, pass |
-| `make formal`, beside the tests | 1,437 s, 22 of 22 proofs | 1,129 s, 22 of 22 proofs |
-| `make test`, coverage, seed 1 | 2,962 s, 285 passed | 1,901 s, 285 passed |
-| `make coverage-report` | 6 s, pass | pass |
-| row tests outside the default set, then `make mutants` | 419 s (114 s of it the two row tests), 30 killed, 4 proved equivalent, none survived | 234 s, the same counts |
-| unit tests, seed 2 | 593 s, 54 passed, timed alone after the whole run on the same two cores | 232 s, 54 passed |
-| whole run | 56 minutes, pass, without the seed-2 step; with it about 66 minutes | 39 minutes, pass |
+| `make lint`, beside the tests | 54 s, pass | 56 s, pass |
+| `make elab`, beside the tests | 85 s, pass | 82 s, pass |
+| `make formal`, beside the tests | 470 s, 28 of 28 (376 processor seconds) | 280 s, 28 of 28 (572 processor seconds) |
+| `make test`, coverage, seed 1 | 1,825 s, 311 passed | 807 s, 311 passed |
+| `make coverage-report` | pass | pass |
+| row tests outside the default set, then `make mutants` | 426 s, 31 killed, 1 survived and listed, 6 equivalent, none undecided | 177 s, the same counts |
+| unit tests, seed 2 | 453 s, 54 passed | 131 s, 54 passed |
+| whole run | 45 minutes 31 s, pass | 19 minutes, pass |
 
-These two runs are of an earlier tree, before the mutant rows 48 to 51, the formal speed-up, the RTL read-through and the `test_top_boundaries` cases (26 tests) came in.
-The machine's load average was 25 to 35 at the start of the 2-core run and 8 at its end, and 13 to 25 during the 8-core run, which slowed it by an amount not measured.
-In the 2-core run simulations took 3,461 processor seconds (2,161 of them at the top level) and compiles 1,526 (584 for the two top-level benches).
-A whole run of this release on 8 cores (`env -u HOME .ci/run` on a clean clone, 2026-12-21, no other work on the machine) passed in 19 minutes: `make lint` 56 s, `make elab` 82 s, `make formal` 280 s beside the tests (28 of 28, 572 processor seconds), `make test` with coverage 807 s (311 passed), `make coverage-report` passed, the row tests and `make mutants` 177 s (31 killed, 1 survived and listed, 6 equivalent, none undecided) and the unit tests with seed 2 131 s (54 passed).
-The release was not timed as a whole on 2 cores. Its test step used 7,028 processor seconds of compiles and simulations on an idle machine (`build/times.tsv`), which with the proofs beside it comes to about 64 minutes on two cores, and with the mutants and the seed-2 step to about 80 to 90 minutes for the whole run; this is an estimate, not a measurement.
+Both runs are of the tree before this release's last changes to the decoder lane and its front end, the encoder search, the Icarus runs and the proof of mutant row 51. Those changes leave the default set at 311 tests, and `make mutants` now counts row 51 as equivalent where it ran it before.
+During the 2-core run the other six cores ran layouts, syntheses and simulations at a load average of about 25, and every other process was moved off cores 0 and 1 every 5 seconds.
 
 ### Default and slow test sets
 
@@ -210,11 +206,8 @@ Further top-level figures, from `make test-slow` on 2026-12-21:
 | worst-case parts, 32 by 2048 and 32 by 1024, every coefficient and set coded in the first pass (18,928 and 37,856 bits per part) (`top_worst_part`) | a decode of the stream and an encode of the segment with decode-back match the model on both builds |
 | a decode job's uncorrectable reconstruction word | the first sample computed from a reconstruction word leaves the inverse transform at least 52 clocks (large) and 72 clocks (small) after the word's return, and the sample path stops 1 clock after an uncorrectable word (`make test`, `inv_word_to_sample_clocks` of `test_inv_dwt`); `top_ecc_decode_destination` checks every written byte against the model on both builds |
 
-`make test-icarus` fails on both builds on this release (2026-12-21, Icarus Verilog 13.0), and both cases are strict xfails.
-Every encode job writes a stream of its header, a zero width code for each pass and the CRC (26 bytes for the lossless texture segment, where the model writes 1,399), and its decode-back reports `LOSSLESS_FAULT`.
-The decode-only jobs of both builds match the model, the reset check passes from X on both builds, and no run hung.
-The target took 3 min 25 s with the two builds side by side on a machine at a load average of about 20 from other work, where the runs used 67 s (small) and 58 s (large) of processor time for 18,838 and 7,822 simulated cycles.
-The same cocotb test, started through the runner on Verilator, passes on both builds in 38,116 (small) and 12,445 (large) cycles, so a passing Icarus run should take up to about twice as long as the failing one (an estimate, not a measurement).
+`make test-icarus` passes on both builds (2026-12-21, Icarus Verilog 13.0): both encode jobs with decode-back and both decode-only jobs of each build match the model, and the reset check passes from X. The target took 6 min 41 s with the two builds side by side on a machine at a load average of about 25 from other work.
+On the RTL before the encoder search's chunk update took its signals as arguments, the target failed on both builds: every encode job wrote a stream of its header, a zero width code for each pass and the CRC (26 bytes for the lossless texture segment, where the model writes 1,399), and its decode-back reported `LOSSLESS_FAULT`, while the decode-only jobs matched the model.
 
 ### Synthesis
 
@@ -304,7 +297,7 @@ Every layout above is of a design before the RTL read-through, and `icu_job_queu
 
 This is release 1.0 of Chimes-ICU. The `VERSION` register reads 0x00010000, and `doc/interface.rst` specifies this release.
 Both builds run the whole path at the top level: descriptor fetch and checks, 5/3 and 9/7 encoding at one to four levels, budget cuts, the output ring, decode-back with the quality figures, decode-only jobs (also of streams written by the other build), SECDED correction and uncorrectable errors, AXI errors and abort at each stage, and reset in mid-traffic.
-No top-level case of the default set is marked as known to fail. The cases that are (strict xfail), the throughput runs of `make test-slow`, the Icarus runs of `make test-icarus` and some unit and lane rate cases, are listed below with the targets this release misses.
+No top-level case of the default set is marked as known to fail. The cases that are (strict xfail), the large build's throughput run of `make test-slow` and some unit and lane rate cases, are listed below with the targets this release misses.
 
 ## Known issues
 

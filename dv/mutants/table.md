@@ -74,7 +74,7 @@ killed, survived, equivalent and not decided. Equivalent rows are reported from 
 | 37 | icu_dec_front.v:238 | data | plus_to_minus | `` for (b = 0; b < 16; b = b + 1) swap_bytes[(15-b)*8+:8] = word[b*8+:8]; `` | `` for (b = 0; b < 16; b = b - 1) swap_bytes[(15-b)*8+:8] = word[b*8+:8]; `` | dv/tests/unit/test_dec_front.py::test_dec_front[lossless_round_trip-small] |
 | 38 | icu_hdr_check.v:177 | data | off_by_one | `` 3'd1: high = n << 3; `` | `` 3'd2: high = n << 3; `` | dv/tests/unit/test_dec_front.py::test_dec_front[part_bounds-small] |
 | 39 | icu_read_port.v:77 | data | swap_constant | `` assign row_len = (beats_left_reg < {{(ROW_BEAT_BITS - LEN_BITS) {1'b0}}, MAX_LEN}) ? `` | `` assign row_len = (beats_left_reg < {{(ROW_BEAT_BITS - LEN_BITS) {1'b1}}, MAX_LEN}) ? `` | dv/tests/unit/test_read_dma.py::test_read_dma[small] |
-| 40 | icu_dec_decide.v:213 | data | ne_to_eq | `` (split_set && (sig != 4'b1111)); `` | `` (split_set && (sig == 4'b1111)); `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[small] |
+| 40 | icu_dec_decide.v:230 | data | ne_to_eq | `` (split_set && (sig != 4'b1111)); `` | `` (split_set && (sig == 4'b1111)); `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[small] |
 | 41 | icu_scheduler.v:478 | data | swap_constant | `` x_busy_reg[xbuf_reg[s2_slot_reg]] <= 1'b0; `` | `` x_busy_reg[xbuf_reg[s2_slot_reg]] <= 1'b1; `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
 | 42 | icu_inv_engine.v:193 | data | drop_term | `` assign kind[KIND_EMIT_ODD] = pass_odd && pass_late; `` | `` assign kind[KIND_EMIT_ODD] = pass_odd; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
 | 43 | icu_quality.v:163 | control | or_to_and | `` if (!rst_n \|\| start) begin `` | `` if (!rst_n && start) begin `` | dv/tests/unit/test_quality.py::test_quality[small] |
@@ -83,7 +83,7 @@ killed, survived, equivalent and not decided. Equivalent rows are reported from 
 | 47 | icu_enc_visit.v:61 | data | plus_to_minus | `` for (n = 0; n < MAG_BITS; n = n + 1) begin `` | `` for (n = 0; n < MAG_BITS; n = n - 1) begin `` | dv/tests/unit/test_enc_lane.py::test_enc_visit_bit_length[small] |
 | 48 | icu_enc_search.v:107 | data | off_by_one | `` wire [63:0] later_padded = {{(64 - SLOT_CHUNKS) {1'b0}}, later_chunks}; `` | `` wire [63:0] later_padded = {{(65 - SLOT_CHUNKS) {1'b0}}, later_chunks}; `` | dv/tests/unit/test_enc_lane.py::test_enc_lane[small0] |
 | 49 | icu_inv_col.v:90 | data | drop_term | `` wire write = valid_reg[USE_STAGE] && use_kind[WRITE_KIND]; `` | `` wire write = valid_reg[USE_STAGE]; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
-| 50 | icu_dec_visit.v:250 | data | less_to_less_equal | `` for (chunk_index = 0; chunk_index < CHUNKS; chunk_index = chunk_index + 1) begin `` | `` for (chunk_index = 0; chunk_index <= CHUNKS; chunk_index = chunk_index + 1) begin `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[small] |
+| 50 | icu_dec_visit.v:255 | data | less_to_less_equal | `` for (chunk_index = 0; chunk_index < CHUNKS; chunk_index = chunk_index + 1) begin `` | `` for (chunk_index = 0; chunk_index <= CHUNKS; chunk_index = chunk_index + 1) begin `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[small] |
 | 51 | icu_inv_engine.v:191 | data | drop_term | `` assign kind[KIND_WRITE_ODD] = !pass_odd && pass_late; `` | `` assign kind[KIND_WRITE_ODD] = !pass_odd; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
 
 ## Draws

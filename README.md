@@ -317,5 +317,4 @@ No top-level case of the default set is marked as known to fail. The cases that 
 - The decoder benches run about 28% slower in simulation with the summary in RAM than with the flip-flop maps.
 - The decoder lane's read-ahead of summary words, its entry into sorting level phases and its path for refinement level-1 words came after the last `make synth`, and the decoder front end that holds the lanes was not synthesized again. Its timing and area figures above are of the earlier lane.
 - The linked tops meet 480 MHz by 9.5 ps (large) and 17.2 ps (small) before placement, both in the decoder front end. That unit, the encoder lane and both transforms are too large to lay out on this machine, so their timing after route has not been measured.
-- The release was timed as a whole `.ci/run` on 8 cores only (19 minutes). The 2-core figure (56 minutes, about 66 with the seed-2 step timed alone) is of an earlier tree with 26 fewer top-level tests, and the release's 2-core time is estimated at 80 to 90 minutes from its processor seconds, close to the 100-minute limit of the requirement.
 

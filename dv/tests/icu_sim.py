@@ -168,7 +168,8 @@ def build_bench(toplevel, sources, parameters, build_args):
 
 
 def run(name, toplevel, sources, test_module, module_dir, parameters=None, testcase=None,
-        seed=1, checkers=True, plusargs=(), extra_env=None, timeout_cycles=None, clock="clk", reset="rst_n"):
+        seed=1, checkers=True, plusargs=(), extra_env=None, timeout_cycles=None, clock="clk", reset="rst_n",
+        build_args=()):
     """Compile `sources` (plus the bound checkers) and run `test_module` found in `module_dir`.
 
     Assertions stay off until the first clock edge with reset asserted has passed. A toplevel
@@ -184,6 +185,7 @@ def run(name, toplevel, sources, test_module, module_dir, parameters=None, testc
     if clock is not None:
         srcs += [ASSERT_GATE, _gate_bind(BENCHES / "binds", toplevel, clock, reset)]
     build_args = [
+        *build_args,
         "--assert",
         "--x-assign", "unique",
         "--x-initial", "unique",

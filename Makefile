@@ -112,11 +112,18 @@ coverage-report: tools-test
 psnr:
 	@status=0; for bits in 12 16; do $(PYTHON) dv/model/psnr_report.py --bits $$bits || status=1; done; exit $$status
 
-# Units of the small build laid out on these machines, smallest first, then the RAM stores. The decoder
-# front end, the encoder lane and both transforms are too large for their memory (about 60,000 cells take
-# 18 GB), and the whole top is far larger.
+# Units of the small build laid out whole, smallest first, then the RAM stores
 PNR_UNITS ?= icu_regs icu_quality icu_sample_pack icu_job_queue icu_assembler icu_read_dma icu_scheduler \
   icu_tree_writer icu_write_dma icu_coef_store icu_recon_store
+
+# The decoder front end, the encoder lane and both transforms are past 40,000 cells and are laid out as one
+# sub-block or at fewer columns, with these parameters in place of the small build's own. About 60,000 cells
+# take 18 GB in layout, and the whole top is far larger.
+PNR_REDUCED ?= icu_enc_lane icu_fwd_col icu_inv_col icu_dec_front
+PNR_PARAMS_icu_enc_lane := MAX_COLUMNS=128
+PNR_PARAMS_icu_fwd_col := FIRST_LEVEL=1 LAST_LEVEL=1 NODE_BITS=25 COEF_BITS=18
+PNR_PARAMS_icu_inv_col := NODE_BITS=27 FIRST_LEVEL=1 CONTEXTS=1 CONTEXT_BITS=1 KIND_BITS=11 BYPASS=0
+PNR_PARAMS_icu_dec_front := MAX_COLUMNS=128
 
 synth:
 	@for tool in yosys openroad; do command -v $$tool >/dev/null || { echo "synth: $$tool not found" >&2; exit 1; }; done
@@ -127,7 +134,9 @@ pnr:
 	@for tool in yosys openroad; do command -v $$tool >/dev/null || { echo "pnr: $$tool not found" >&2; exit 1; }; done
 	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
 	@status=0; for unit in $(PNR_UNITS); do syn/run.sh pnr $$unit small || status=1; done; \
+	$(foreach unit,$(PNR_REDUCED),syn/run.sh pnr $(unit) small $(PNR_PARAMS_$(unit)) || status=1;) \
 	python3 syn/report.py --layout $(foreach unit,$(PNR_UNITS),$(unit)=$(ICU_BUILD_DIR)/syn/reports/asap7/$(unit)/small/figures.json) \
+	  $(foreach unit,$(PNR_REDUCED),$(unit)=$(ICU_BUILD_DIR)/syn/reports/asap7/$(unit)/small_reduced/figures.json) \
 	  || status=1; exit $$status
 
 MUTANT_ARGS ?=

@@ -1,15 +1,18 @@
 #!/usr/bin/env bash
-# usage: syn/run.sh synth|pnr|timing|report|breakdown <unit|top> <small|large>
+# usage: syn/run.sh synth|pnr|timing|report <unit|top> <small|large> [NAME=VALUE...]
+#        syn/run.sh breakdown <unit> <small|large>
 #        syn/run.sh design|arrival <small|large>
 # timing repeats the post-synthesis timing report on the last synthesis result, and report the post-route
 # figures of the last layout; design synthesizes every unit of the top alone and times the unit netlists
 # linked under the top; breakdown counts a unit's cells per submodule with the parameters of its first
 # instance in the top; arrival prints the earliest arrival at every RAM macro input pin of the last linked
-# top, which sets the SDC's minimum input delay
+# top, which sets the SDC's minimum input delay; parameters after the build replace the build's own for a
+# reduced run, whose results go to the variant <build>_reduced
 set -euo pipefail
 
 usage() {
-  echo "usage: $0 synth|pnr|timing|report|breakdown <unit|top> <small|large>" >&2
+  echo "usage: $0 synth|pnr|timing|report <unit|top> <small|large> [NAME=VALUE...]" >&2
+  echo "       $0 breakdown <unit> <small|large>" >&2
   echo "       $0 design|arrival <small|large>" >&2
   exit 2
 }
@@ -24,11 +27,15 @@ units=(icu_dec_front icu_enc_lane icu_inv_dwt icu_fwd_dwt icu_tree_writer icu_as
 
 mode=${1:-}
 case $mode in
-  synth | pnr | timing | report | breakdown) [ $# -eq 3 ] || usage ;;
+  synth | pnr | timing | report) [ $# -ge 3 ] || usage ;;
+  breakdown) [ $# -eq 3 ] || usage ;;
   design | arrival) [ $# -eq 2 ] || usage ;;
   *) usage ;;
 esac
-build=${!#}
+case $mode in
+  design | arrival) build=$2 ;;
+  *) build=$3 ;;
+esac
 [ -f "$repo/rtl/icu_$build.f" ] || { echo "no file list rtl/icu_$build.f" >&2; exit 2; }
 
 # yosys abc can hang on a long TMPDIR
@@ -36,6 +43,13 @@ export TMPDIR=/tmp
 export ICU_BUILD=$build
 build_params=$(make -s --no-print-directory -C "$repo" "params-$build" | sed -E 's/-G([A-Za-z0-9_]+)=/\1 /g')
 [ -n "$build_params" ] || { echo "no parameters for build $build" >&2; exit 2; }
+
+variant=$build
+for setting in "${@:4}"; do
+  [[ $setting =~ ^([A-Z][A-Z0-9_]*)=([0-9]+)$ ]] || usage
+  build_params="$(sed -E "s/(^| )${BASH_REMATCH[1]} [^ ]+//" <<<"$build_params") ${BASH_REMATCH[1]} ${BASH_REMATCH[2]}"
+  variant=${build}_reduced
+done
 
 work=$ICU_BUILD_DIR/syn
 mkdir -p "$work"
@@ -220,17 +234,17 @@ if [ "$mode" != design ]; then
   export ICU_TOP_PARAMS=$build_params
   case $mode in
     synth)
-      flow "$unit" "$build" clean_synth >/dev/null
-      flow "$unit" "$build" synth
+      flow "$unit" "$variant" clean_synth >/dev/null
+      flow "$unit" "$variant" synth
       ;;
     pnr)
-      flow "$unit" "$build" clean_all >/dev/null
-      flow "$unit" "$build" finish
+      flow "$unit" "$variant" clean_all >/dev/null
+      flow "$unit" "$variant" finish
       ;;
   esac
   case $mode in
-    pnr | report) timing "$unit" "$build" pnr ;;
-    *) timing "$unit" "$build" synth ;;
+    pnr | report) timing "$unit" "$variant" pnr ;;
+    *) timing "$unit" "$variant" synth ;;
   esac
   exit
 fi

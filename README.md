@@ -67,7 +67,7 @@ Both builds write the same stream for the same segment.
 | `make mutants` | the mutation run of `dv/mutants/table.md`, which ends with the counts of killed, surviving, equivalent and undecided rows |
 | `make psnr` | the PSNR and bit-count reports of the model; it fails while a PSNR target is missed |
 | `make synth` | every unit of both builds synthesized alone on ASAP7, linked under the top and timed at 480 MHz (`syn/run.sh design <build>`) |
-| `make pnr` | the OpenROAD flow through layout for the units in `PNR_UNITS` |
+| `make pnr` | the OpenROAD flow through layout for the units in `PNR_UNITS`, and for the sub-blocks and narrower variants of the largest units in `PNR_REDUCED` |
 
 The test command is `make test`.
 
@@ -249,17 +249,33 @@ The encoder lane was also built with its search maps as a two-level summary in R
 
 ### Layout
 
-`make pnr` runs the stock OpenROAD flow through detailed route on ASAP7 at 480 MHz for each unit of `PNR_UNITS` (small build), from `syn/config.mk` and `syn/constraint.sdc` with the RAM macros placed, and `syn/report.py --layout` reads the flow's reports and fails on a missing report, an unparsed line or a flow that stopped early. Slack is worst and total negative in ps after route.
+`make pnr` runs the stock OpenROAD flow through detailed route on ASAP7 at 480 MHz from `syn/config.mk` and `syn/constraint.sdc`, with the RAM macros placed. It lays out each unit of `PNR_UNITS` whole, with the small build's parameters, and each module of `PNR_REDUCED` with the parameters of `PNR_PARAMS_<module>` in place of the build's own (`syn/run.sh pnr <module> small NAME=VALUE...`, results under the variant `small_reduced`). `syn/report.py --layout` then reads the flow's reports and fails on a missing report, an unparsed line or a flow that stopped early. The SDC gives every data input a maximum delay of 30% of the cycle and a minimum of 74 ps, and every output a maximum of 30% of the cycle and a minimum of 0 ps.
 
-| Unit (small build) | Cells | Area (µm²) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Command, date |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `icu_regs` | 3,536 | 523.0 | 44% | 369.5 / 0 | 9.0 / 0 | 608.1 / 0 | 21.2 / 0 | 0 | 0 | `syn/run.sh pnr icu_regs small`, 2026-12-21 |
-| `icu_quality` | 2,093 | 278.0 | 44% | 671.3 / 0 | 8.3 / 0 | 784.7 / 0 | 26.1 / 0 | 0 | 0 | `syn/run.sh pnr icu_quality small`, 2026-12-21, before its unused output was removed |
-| `icu_sample_pack` | 3,345 | 497.0 | 42% | 657.8 / 0 | 12.8 / 0 | 1051.5 / 0 | 24.9 / 0 | 0 | 0 | `syn/run.sh pnr icu_sample_pack small`, 2026-12-21 |
-| `icu_job_queue` | 9,014 | 1604.0 | 48% | 119.5 / 0 | 29.5 / 0 | 504.8 / 0 | 23.9 / 0 | 0 | 0 | `syn/run.sh pnr icu_job_queue small`, 2026-12-21, 2 h 09 min |
-| `icu_assembler` | 11,614 | 1510.0 | 42% | 89.7 / 0 | 24.0 / 0 | 494.2 / 0 | 33.6 / 0 | 0 | 0 | `syn/run.sh pnr icu_assembler small`, 2026-12-21, 1 h 18 min on 2 cores |
+Cells are counted after synthesis. Slack is worst and total negative in ps after route. Run time is the whole flow, synthesis included, on a machine shared with other builds, three threads per run.
 
-Every layout above is of a design before the RTL read-through, and `icu_job_queue`'s also before the descriptor-ring fix. Not laid out: `icu_read_dma`, `icu_scheduler`, `icu_tree_writer`, `icu_write_dma`, `icu_coef_store` and `icu_recon_store` (in `PNR_UNITS`, not run), and `icu_dec_front`, `icu_enc_lane`, `icu_inv_dwt`, `icu_fwd_dwt` and the whole top, which do not fit this machine's memory (about 60,000 cells take 18 GB in layout); splitting them into their largest sub-blocks was not attempted.
+| Unit (small build) | Cells | Area (µm²) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Run time | Sources | Command, date |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `icu_read_dma` | 23,883 | 5139.0 | 44% | 370.7 / 0 | 64.8 / 0 | 623.8 / 0 | 2.9 / 0 | 0 | 0 | 2 h 18 min | 791e48c | `syn/run.sh pnr icu_read_dma small`, 2026-12-21 |
+| `icu_regs` | 3,536 | 523.0 | 44% | 369.5 / 0 | 9.0 / 0 | 608.1 / 0 | 21.2 / 0 | 0 | 0 | | before the RTL read-through | `syn/run.sh pnr icu_regs small`, 2026-12-21 |
+| `icu_quality` | 2,093 | 278.0 | 44% | 671.3 / 0 | 8.3 / 0 | 784.7 / 0 | 26.1 / 0 | 0 | 0 | | before the RTL read-through and the removal of its unused output | `syn/run.sh pnr icu_quality small`, 2026-12-21 |
+| `icu_sample_pack` | 3,345 | 497.0 | 42% | 657.8 / 0 | 12.8 / 0 | 1051.5 / 0 | 24.9 / 0 | 0 | 0 | | before the RTL read-through | `syn/run.sh pnr icu_sample_pack small`, 2026-12-21 |
+| `icu_job_queue` | 9,014 | 1604.0 | 48% | 119.5 / 0 | 29.5 / 0 | 504.8 / 0 | 23.9 / 0 | 0 | 0 | 2 h 09 min | before the RTL read-through and the descriptor-ring fix | `syn/run.sh pnr icu_job_queue small`, 2026-12-21 |
+| `icu_assembler` | 11,614 | 1510.0 | 42% | 89.7 / 0 | 24.0 / 0 | 494.2 / 0 | 33.6 / 0 | 0 | 0 | 1 h 18 min on 2 cores | before the RTL read-through | `syn/run.sh pnr icu_assembler small`, 2026-12-21 |
+
+The rows with sources 791e48c are of this release. The other rows are of earlier sources of their units, which the RTL read-through and later changes touched (`git log` over the files that `syn/units.py sources` lists), so they stand only until those units are laid out again.
+
+`icu_coef_store` stopped at clock tree synthesis (`syn/run.sh pnr icu_coef_store small`, sources 791e48c, 2026-12-21, 16 min). Its 88 macros fill a die of 486 µm square, and the clock tree reaches their clock pins 2.5 ns after the clock port at BC and 2.9 ns at WC, of which the leaf nets into the macro pins take about 1 ns. Its inputs drive macro pins with only the SDC's minimum input delay of 74 ps before them, so the hold repair inserted 1,957 buffers into 1,989 failing port-to-macro paths, left hold at -2,122.6 ps, and then could not place five of its buffers (DPL-0036). With those buffers in place, setup at WC is -743.4 ps on an input path into a maximum-plane macro, from OpenSTA on the stopped database with placement parasitics. This is the first attempt at the unit, and the fix (the SDC's input budget, the clock tree's set-up or input registers) is not decided.
+
+The decoder front end, the encoder lane and both transforms are past 40,000 cells, so each is laid out as one of its sub-blocks or at fewer columns. A sub-block alone sees its neighbours only through the SDC's port budgets, so a path that crosses its boundary is timed against 30% of the cycle at each end instead of its real neighbour.
+
+| Unit (small build cells) | Laid out (cells) | Parameters | Paths at full logic depth | Paths shortened or left out |
+|---|---|---|---|---|
+| `icu_enc_lane` (126,128) | the whole lane at 128 columns (33,021) | `MAX_COLUMNS=128` | control, word decode, prescan, records, entry visit, emit and lane buffer | Each of the two searches holds 256 words per map instead of 2,048, so it picks among 4 chunks of 64 words (one per sub-stream) instead of 32, and the search for the next chunk within a sub-stream (8 chunks) drops out. The map write and read decode is 8 times narrower. |
+| `icu_fwd_dwt` (97,884) | the column engine of the level-1 engine, `icu_fwd_col` (34,103) | `FIRST_LEVEL=1 LAST_LEVEL=1 NODE_BITS=25 COEF_BITS=18` | every path inside the column engine at the instance's own parameters: word issue, line-buffer forwarding, and the vertical lifting and scaling with their pipelined multiplies | The row engine, the pack stage, the shared engine of levels 2 to 4, the input hold and the output register are not laid out. Paths from the row engine and into the pack stage end at the ports. |
+| `icu_inv_dwt` (98,074) | the column engine of the level-1 engine, `icu_inv_col` (22,572) | `NODE_BITS=27 FIRST_LEVEL=1 CONTEXTS=1 CONTEXT_BITS=1 KIND_BITS=11 BYPASS=0` | every path inside the column engine at the instance's own parameters: line buffers and the vertical lifting with its pipelined multiplies | The coefficient fetch, the row engine, the shared engine of levels 2 to 4, saturation and the tree address stage are not laid out. Paths from the issue logic and into the row engine end at the ports. |
+| `icu_dec_front` (123,312) | the visit of the decoder lane, `icu_dec_visit`, with the table of 128 columns (57,334) | `WORDS=256 WORD_BITS=8` | the visit's phase, pattern and range logic, where both ends of the front end's worst path before placement lie (phase to range end, logic depth 52) | The summary covers 256 table words instead of 2,048. The header check, bit reader, fetch, decision and update stages are not laid out. The level count and table bounds come from lane registers but reach the visit's ports with 30% of the cycle gone, and fail there by 321.1 ps before placement (`syn/run.sh synth icu_dec_visit small WORDS=256 WORD_BITS=8`, 2026-12-21). |
+
+The visit alone falls only from 86,904 cells at 2,048 words to 57,334 at 256 words (`syn/run.sh synth icu_dec_visit small WORDS=... WORD_BITS=...`, 2026-12-21), so it is laid out past 40,000 cells. Setting `MAX_COLUMNS=128` on the whole decoder front end still gives 91,816 cells. The whole top (613,349 cells in the small build) is not laid out, because it does not fit these machines: about 60,000 cells take 18 GB in layout, and a machine has 24 GB.
 
 ### Formal proofs
 

@@ -179,7 +179,7 @@ Throughput and PSNR are measured on the segments of `dv/tests/cases/cases.py`.
 | 9/7 fixed point within 0.05 dB of double precision at 0.5, 1 and 2 bits per sample | largest difference 0.017 dB (16-bit, 32 by 2048, 2 bits per sample), 2026-12-21 | `make psnr` | yes |
 | Tree-order scan within 0.3 dB of classic SPIHT at the same budgets | met at 32 by 2048 (largest loss 0.19 dB); missed at 32 by 128 (up to 1.35 dB), 2026-12-21 | `make psnr` | no |
 | 5/3 bit-exact on every test segment | every lossless case of the model, unit and top-level tests decodes exactly, 2026-12-21 | `make test` | yes |
-| 480 MHz at the slow corner, positive hold at both corners | met before placement by every unit and by both linked tops (+17.2 ps small, +9.5 ps large), 2026-12-21, the large build on the design before the RTL read-through; after route only for the five units laid out | `make synth`, `make pnr` | yes before placement |
+| 480 MHz at the slow corner, positive hold at both corners | met before placement by every unit and by both linked tops (+17.2 ps small, +9.5 ps large), 2026-12-21, the large build on the design before the RTL read-through; after route @@ROUTE@@ | `make synth`, `make pnr` | yes before placement |
 | Area about 300,000 cells outside the macros (small) and 700,000 (large) | 612,716 (small) and 1,112,087 (large), 2026-12-21 | `make synth` | no |
 
 Scan-order loss in dB (classic SPIHT minus tree order, same header and CRC, mean over the texture, gradient, edge, periodic and noise cases, 4 levels), with the part caused by the width codes and length fields in brackets, from `make psnr` (2026-12-21; the model is unchanged since):
@@ -279,7 +279,7 @@ Cells are counted after synthesis. Slack is worst and total negative in ps after
 | Unit (small build) | Cells | Area (µm²) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Run time | Sources | Command, date |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `icu_read_dma` | 23,883 | 5139.0 | 44% | 370.7 / 0 | 64.8 / 0 | 623.8 / 0 | 2.9 / 0 | 0 | 0 | 2 h 18 min | 791e48c | `syn/run.sh pnr icu_read_dma small`, 2026-12-21 |
-| `icu_regs` | 3,536 | 523.0 | 44% | 369.5 / 0 | 9.0 / 0 | 608.1 / 0 | 21.2 / 0 | 0 | 0 | | before the RTL read-through | `syn/run.sh pnr icu_regs small`, 2026-12-21 |
+| `icu_regs` | 3,536 | 517.0 | 43% | 376.4 / 0 | 6.5 / 0 | 612.9 / 0 | 37.1 / 0 | 0 | 0 | 9 min | 791e48c | `syn/run.sh pnr icu_regs small`, 2026-12-22 |
 | `icu_quality` | 2,093 | 278.0 | 44% | 671.3 / 0 | 8.3 / 0 | 784.7 / 0 | 26.1 / 0 | 0 | 0 | | before the RTL read-through and the removal of its unused output | `syn/run.sh pnr icu_quality small`, 2026-12-21 |
 | `icu_sample_pack` | 3,345 | 497.0 | 42% | 657.8 / 0 | 12.8 / 0 | 1051.5 / 0 | 24.9 / 0 | 0 | 0 | | before the RTL read-through | `syn/run.sh pnr icu_sample_pack small`, 2026-12-21 |
 | `icu_job_queue` | 9,014 | 1604.0 | 48% | 119.5 / 0 | 29.5 / 0 | 504.8 / 0 | 23.9 / 0 | 0 | 0 | 2 h 09 min | before the RTL read-through and the descriptor-ring fix | `syn/run.sh pnr icu_job_queue small`, 2026-12-21 |
@@ -289,16 +289,18 @@ The rows with sources 791e48c are of this release. The other rows are of earlier
 
 `icu_coef_store` stopped at clock tree synthesis (`syn/run.sh pnr icu_coef_store small`, sources 791e48c, 2026-12-21, 16 min). Its 88 macros fill a die of 486 µm square, and the clock tree reaches their clock pins 2.5 ns after the clock port at BC and 2.9 ns at WC, of which the leaf nets into the macro pins take about 1 ns. Its inputs drive macro pins with only the SDC's minimum input delay of 74 ps before them, so the hold repair inserted 1,957 buffers into 1,989 failing port-to-macro paths, left hold at -2,122.6 ps, and then could not place five of its buffers (DPL-0036). With those buffers in place, setup at WC is -743.4 ps on an input path into a maximum-plane macro, from OpenSTA on the stopped database with placement parasitics. This is the first attempt at the unit, and the fix (the SDC's input budget, the clock tree's set-up or input registers) is not decided.
 
-The decoder front end, the encoder lane and both transforms are past 40,000 cells, so each is laid out as one of its sub-blocks or at fewer columns. A sub-block alone sees its neighbours only through the SDC's port budgets, so a path that crosses its boundary is timed against 30% of the cycle at each end instead of its real neighbour.
+Two runs were stopped from outside the flow on the shared machine. The detailed route of `icu_scheduler` was stopped by the kernel when the machine ran out of memory (6.4 GB peak, 2026-12-21, sources 791e48c), and was started again from the run's own global route with the same flow set-up (@@SCHED@@). The detailed route of `icu_inv_col` was stopped by a termination signal in its second iteration with 1,217 violations left, after 71 min of its flow (sources 791e48c, 2026-12-22), so it has no figures after route. Its clock tree synthesis had repaired hold with 2,648 buffers.
+
+The decoder front end, the encoder lane and both transforms are past 40,000 cells, so each is laid out as one of its sub-blocks or at fewer columns. The cell counts in brackets below are after synthesis, on sources 791e48c. A sub-block alone sees its neighbours only through the SDC's port budgets, so a path that crosses its boundary is timed against 30% of the cycle at each end instead of its real neighbour.
 
 | Unit (small build cells) | Laid out (cells) | Parameters | Paths at full logic depth | Paths shortened or left out |
 |---|---|---|---|---|
 | `icu_enc_lane` (126,128) | the whole lane at 128 columns (33,021) | `MAX_COLUMNS=128` | control, word decode, prescan, records, entry visit, emit and lane buffer | Each of the two searches holds 256 words per map instead of 2,048, so it picks among 4 chunks of 64 words (one per sub-stream) instead of 32, and the search for the next chunk within a sub-stream (8 chunks) drops out. The map write and read decode is 8 times narrower. |
 | `icu_fwd_dwt` (97,884) | the column engine of the level-1 engine, `icu_fwd_col` (34,103) | `FIRST_LEVEL=1 LAST_LEVEL=1 NODE_BITS=25 COEF_BITS=18` | every path inside the column engine at the instance's own parameters: word issue, line-buffer forwarding, and the vertical lifting and scaling with their pipelined multiplies | The row engine, the pack stage, the shared engine of levels 2 to 4, the input hold and the output register are not laid out. Paths from the row engine and into the pack stage end at the ports. |
 | `icu_inv_dwt` (98,074) | the column engine of the level-1 engine, `icu_inv_col` (22,572) | `NODE_BITS=27 FIRST_LEVEL=1 CONTEXTS=1 CONTEXT_BITS=1 KIND_BITS=11 BYPASS=0` | every path inside the column engine at the instance's own parameters: line buffers and the vertical lifting with its pipelined multiplies | The coefficient fetch, the row engine, the shared engine of levels 2 to 4, saturation and the tree address stage are not laid out. Paths from the issue logic and into the row engine end at the ports. |
-| `icu_dec_front` (123,312) | the visit of the decoder lane, `icu_dec_visit`, with the table of 128 columns (57,334) | `WORDS=256 WORD_BITS=8` | the visit's phase, pattern and range logic, where both ends of the front end's worst path before placement lie (phase to range end, logic depth 52) | The summary covers 256 table words instead of 2,048. The header check, bit reader, fetch, decision and update stages are not laid out. The level count and table bounds come from lane registers but reach the visit's ports with 30% of the cycle gone, and fail there by 321.1 ps before placement (`syn/run.sh synth icu_dec_visit small WORDS=256 WORD_BITS=8`, 2026-12-21). |
+| `icu_dec_front` (123,312) | the visit of the decoder lane, `icu_dec_visit`, with the table of 128 columns (57,334) | `WORDS=256 WORD_BITS=8` | the visit's phase, pattern and range logic, where both ends of the front end's worst path before placement lie (phase to range end, logic depth 52) | The summary covers 256 table words instead of 2,048. The header check, bit reader, fetch, decision and update stages are not laid out. The level count and table bounds come from lane registers but reach the visit's ports with 30% of the cycle gone, and fail there by 321.1 ps before placement (`syn/run.sh synth icu_dec_visit small WORDS=256 WORD_BITS=8` on sources 791e48c, 2026-12-21). |
 
-The visit alone falls only from 86,904 cells at 2,048 words to 57,334 at 256 words (`syn/run.sh synth icu_dec_visit small WORDS=... WORD_BITS=...`, 2026-12-21), so it is laid out past 40,000 cells. Setting `MAX_COLUMNS=128` on the whole decoder front end still gives 91,816 cells. The whole top (613,349 cells in the small build) is not laid out, because it does not fit these machines: about 60,000 cells take 18 GB in layout, and a machine has 24 GB.
+The visit alone falls only from 86,904 cells at 2,048 words to 57,334 at 256 words (`syn/run.sh synth icu_dec_visit small WORDS=... WORD_BITS=...` on sources 791e48c, 2026-12-21), so it is laid out past 40,000 cells. Setting `MAX_COLUMNS=128` on the whole decoder front end still gives 91,816 cells. The whole top (613,349 cells in the small build) is not laid out, because it does not fit these machines: about 60,000 cells take 18 GB in layout, and a machine has 24 GB.
 
 ### Formal proofs
 
@@ -310,8 +312,8 @@ The visit alone falls only from 86,904 cells at 2,048 words to 57,334 at 256 wor
 
 ## Checks not run on this release
 
-- `make synth` of the large build and `make pnr` after the RTL read-through and the descriptor-ring fix. The read-through merged copies of logic into shared functions and includes and renamed signals, and the fix adds one comparison to the descriptor fetch condition.
-- `make pnr` of `icu_read_dma`, `icu_scheduler`, `icu_tree_writer`, `icu_write_dma`, `icu_coef_store` and `icu_recon_store`, and layout of the four largest units or their largest sub-blocks. The whole top does not fit these machines.
+- `make synth` of the large build after the RTL read-through and the descriptor-ring fix. The read-through merged copies of logic into shared functions and includes and renamed signals, and the fix adds one comparison to the descriptor fetch condition.
+- `make pnr` as a whole. On this release @@DONE@@ `icu_coef_store` stopped at clock tree synthesis (section Layout). `icu_tree_writer`, `icu_write_dma`, `icu_recon_store`, `icu_enc_lane` at 128 columns, `icu_fwd_col` and `icu_dec_visit` were not laid out, and `icu_regs`, `icu_quality`, `icu_sample_pack`, `icu_job_queue` and `icu_assembler` were not laid out again after the RTL read-through. The whole top is not laid out, because it does not fit these machines.
 - The gate-level checks of a release in the requirements: one top-level test on the synthesized netlist, and the reset check of a netlist started from X in Icarus.
 - `make test-slow` as a whole: only the throughput runs, `top_alternating_throughput` and `top_worst_part` ran on this release, and the lane rate figures above were not measured again.
 - `make coverage` with the slow cases.
@@ -339,6 +341,7 @@ No top-level case of the default set is marked as known to fail. The cases that 
 - The worst-case part formula is written in `icu_desc_check`, `icu_hdr_check` and `icu_enc_geometry`, and as constants in `icu_top`, where the design review asks for one formula.
 - The decoder benches run about 28% slower in simulation with the summary in RAM than with the flip-flop maps.
 - The decoder lane's read-ahead of summary words, its entry into sorting level phases and its path for refinement level-1 words came after the last `make synth`, and the decoder front end that holds the lanes was not synthesized again. Its timing and area figures above are of the earlier lane.
-- The linked tops meet 480 MHz by 9.5 ps (large) and 17.2 ps (small) before placement, both in the decoder front end. That unit, the encoder lane and both transforms are too large to lay out on this machine, so their timing after route has not been measured.
+- The linked tops meet 480 MHz by 9.5 ps (large) and 17.2 ps (small) before placement, both in the decoder front end. The decoder's visit, which holds that path, has not been laid out, so the front end's timing after route has not been measured. Laid out alone, the visit is expected to fail setup on its input ports, because the level count and table bounds that reach them from lane registers are given 30% of the cycle.
+- `icu_coef_store` does not pass layout: its flow stops at clock tree synthesis, where the clock reaches its 88 macros 2.5 ns (BC) to 2.9 ns (WC) late and the hold repair of its port-to-macro paths leaves -2,122.6 ps and fails placement (section Layout). The fix is not decided.
 - The release was timed as a whole `.ci/run` on 8 cores only (19 minutes). The 2-core figure (56 minutes, about 66 with the seed-2 step timed alone) is of an earlier tree with 26 fewer top-level tests, and the release's 2-core time is estimated at 80 to 90 minutes from its processor seconds, close to the 100-minute limit of the requirement.
 

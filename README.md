@@ -179,7 +179,7 @@ Throughput and PSNR are measured on the segments of `dv/tests/cases/cases.py`.
 | 9/7 fixed point within 0.05 dB of double precision at 0.5, 1 and 2 bits per sample | largest difference 0.017 dB (16-bit, 32 by 2048, 2 bits per sample), 2026-12-21 | `make psnr` | yes |
 | Tree-order scan within 0.3 dB of classic SPIHT at the same budgets | met at 32 by 2048 (largest loss 0.19 dB); missed at 32 by 128 (up to 1.35 dB), 2026-12-21 | `make psnr` | no |
 | 5/3 bit-exact on every test segment | every lossless case of the model, unit and top-level tests decodes exactly, 2026-12-21 | `make test` | yes |
-| 480 MHz at the slow corner, positive hold at both corners | met before placement by every unit and by both linked tops (+17.2 ps small, +9.5 ps large), 2026-12-21, the large build on the design before the RTL read-through; after route @@ROUTE@@ | `make synth`, `make pnr` | yes before placement |
+| 480 MHz at the slow corner, positive hold at both corners | met before placement by every unit and by both linked tops (+17.2 ps small, +9.5 ps large), 2026-12-21, the large build on the design before the RTL read-through; after route on this release by `icu_read_dma` and `icu_regs`, while `icu_coef_store` stops at clock tree synthesis with hold at -2,122.6 ps and the largest units have no layout of this release | `make synth`, `make pnr` | yes before placement |
 | Area about 300,000 cells outside the macros (small) and 700,000 (large) | 612,716 (small) and 1,112,087 (large), 2026-12-21 | `make synth` | no |
 
 Scan-order loss in dB (classic SPIHT minus tree order, same header and CRC, mean over the texture, gradient, edge, periodic and noise cases, 4 levels), with the part caused by the width codes and length fields in brackets, from `make psnr` (2026-12-21; the model is unchanged since):
@@ -289,7 +289,7 @@ The rows with sources 791e48c are of this release. The other rows are of earlier
 
 `icu_coef_store` stopped at clock tree synthesis (`syn/run.sh pnr icu_coef_store small`, sources 791e48c, 2026-12-21, 16 min). Its 88 macros fill a die of 486 µm square, and the clock tree reaches their clock pins 2.5 ns after the clock port at BC and 2.9 ns at WC, of which the leaf nets into the macro pins take about 1 ns. Its inputs drive macro pins with only the SDC's minimum input delay of 74 ps before them, so the hold repair inserted 1,957 buffers into 1,989 failing port-to-macro paths, left hold at -2,122.6 ps, and then could not place five of its buffers (DPL-0036). With those buffers in place, setup at WC is -743.4 ps on an input path into a maximum-plane macro, from OpenSTA on the stopped database with placement parasitics. This is the first attempt at the unit, and the fix (the SDC's input budget, the clock tree's set-up or input registers) is not decided.
 
-Two runs were stopped from outside the flow on the shared machine. The detailed route of `icu_scheduler` was stopped by the kernel when the machine ran out of memory (6.4 GB peak, 2026-12-21, sources 791e48c), and was started again from the run's own global route with the same flow set-up (@@SCHED@@). The detailed route of `icu_inv_col` was stopped by a termination signal in its second iteration with 1,217 violations left, after 71 min of its flow (sources 791e48c, 2026-12-22), so it has no figures after route. Its clock tree synthesis had repaired hold with 2,648 buffers.
+Two runs were stopped from outside the flow on the shared machine. The detailed route of `icu_scheduler` was stopped by the kernel when the machine ran out of memory (6.4 GB peak, 2026-12-21, sources 791e48c), and was started again from the run's own global route with the same flow set-up (it had not finished when these figures were taken). The detailed route of `icu_inv_col` was stopped by a termination signal in its second iteration with 1,217 violations left, after 71 min of its flow (sources 791e48c, 2026-12-22), so it has no figures after route. Its clock tree synthesis had repaired hold with 2,648 buffers.
 
 The decoder front end, the encoder lane and both transforms are past 40,000 cells, so each is laid out as one of its sub-blocks or at fewer columns. The cell counts in brackets below are after synthesis, on sources 791e48c. A sub-block alone sees its neighbours only through the SDC's port budgets, so a path that crosses its boundary is timed against 30% of the cycle at each end instead of its real neighbour.
 
@@ -313,7 +313,7 @@ The visit alone falls only from 86,904 cells at 2,048 words to 57,334 at 256 wor
 ## Checks not run on this release
 
 - `make synth` of the large build after the RTL read-through and the descriptor-ring fix. The read-through merged copies of logic into shared functions and includes and renamed signals, and the fix adds one comparison to the descriptor fetch condition.
-- `make pnr` as a whole. On this release @@DONE@@ `icu_coef_store` stopped at clock tree synthesis (section Layout). `icu_tree_writer`, `icu_write_dma`, `icu_recon_store`, `icu_enc_lane` at 128 columns, `icu_fwd_col` and `icu_dec_visit` were not laid out, and `icu_regs`, `icu_quality`, `icu_sample_pack`, `icu_job_queue` and `icu_assembler` were not laid out again after the RTL read-through. The whole top is not laid out, because it does not fit these machines.
+- `make pnr` as a whole. On this release `icu_read_dma` and `icu_regs` passed layout, the resumed detailed route of `icu_scheduler` had not finished, the detailed route of `icu_inv_col` was stopped from outside the flow, and `icu_coef_store` stopped at clock tree synthesis (section Layout). `icu_tree_writer`, `icu_write_dma`, `icu_recon_store`, `icu_enc_lane` at 128 columns, `icu_fwd_col` and `icu_dec_visit` were not laid out, and `icu_regs`, `icu_quality`, `icu_sample_pack`, `icu_job_queue` and `icu_assembler` were not laid out again after the RTL read-through. The whole top is not laid out, because it does not fit these machines.
 - The gate-level checks of a release in the requirements: one top-level test on the synthesized netlist, and the reset check of a netlist started from X in Icarus.
 - `make test-slow` as a whole: only the throughput runs, `top_alternating_throughput` and `top_worst_part` ran on this release, and the lane rate figures above were not measured again.
 - `make coverage` with the slow cases.

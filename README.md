@@ -179,7 +179,7 @@ Throughput and PSNR are measured on the segments of `dv/tests/cases/cases.py`.
 | 9/7 fixed point within 0.05 dB of double precision at 0.5, 1 and 2 bits per sample | largest difference 0.017 dB (16-bit, 32 by 2048, 2 bits per sample), 2026-12-21 | `make psnr` | yes |
 | Tree-order scan within 0.3 dB of classic SPIHT at the same budgets | met at 32 by 2048 (largest loss 0.19 dB); missed at 32 by 128 (up to 1.35 dB), 2026-12-21 | `make psnr` | no |
 | 5/3 bit-exact on every test segment | every lossless case of the model, unit and top-level tests decodes exactly, 2026-12-21 | `make test` | yes |
-| 480 MHz at the slow corner, positive hold at both corners | met before placement by every unit and by both linked tops (+17.2 ps small, +9.5 ps large), 2026-12-21, the large build on the design before the RTL read-through; after route on this release by `icu_read_dma`, `icu_regs` and `icu_sample_pack`, while `icu_coef_store` stops at clock tree synthesis with hold at -2,122.6 ps and the largest units have no layout of this release | `make synth`, `make pnr` | yes before placement |
+| 480 MHz at the slow corner, positive hold at both corners | met before placement by every unit and by both linked tops (+17.2 ps small, +9.5 ps large), 2026-12-21, the large build on the design before the RTL read-through; after route on this release by `icu_read_dma`, `icu_scheduler`, `icu_regs`, `icu_quality` and `icu_sample_pack`, while `icu_coef_store` stops at clock tree synthesis with hold at -2,122.6 ps, `icu_tree_writer` stops at its power grid, and the largest units have no layout of this release | `make synth`, `make pnr` | yes before placement |
 | Area about 300,000 cells outside the macros (small) and 700,000 (large) | 612,716 (small) and 1,112,087 (large), 2026-12-21 | `make synth` | no |
 
 Scan-order loss in dB (classic SPIHT minus tree order, same header and CRC, mean over the texture, gradient, edge, periodic and noise cases, 4 levels), with the part caused by the width codes and length fields in brackets, from `make psnr` (2026-12-21; the model is unchanged since):
@@ -279,8 +279,9 @@ Cells are counted after synthesis. Slack is worst and total negative in ps after
 | Unit (small build) | Cells | Area (µm²) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Run time | Sources | Command, date |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `icu_read_dma` | 23,883 | 5139.0 | 44% | 370.7 / 0 | 64.8 / 0 | 623.8 / 0 | 2.9 / 0 | 0 | 0 | 2 h 18 min | 791e48c | `syn/run.sh pnr icu_read_dma small`, 2026-12-21 |
+| `icu_scheduler` | 26,711 | 3663.0 | 45% | 271.4 / 0 | 45.9 / 0 | 721.9 / 0 | 38.3 / 0 | 0 | 0 | 1 h 07 min, then 52 min for the resumed detailed route | 791e48c | `syn/run.sh pnr icu_scheduler small`, 2026-12-22 |
 | `icu_regs` | 3,536 | 517.0 | 43% | 376.4 / 0 | 6.5 / 0 | 612.9 / 0 | 37.1 / 0 | 0 | 0 | 9 min | 791e48c | `syn/run.sh pnr icu_regs small`, 2026-12-22 |
-| `icu_quality` | 2,093 | 278.0 | 44% | 671.3 / 0 | 8.3 / 0 | 784.7 / 0 | 26.1 / 0 | 0 | 0 | | before the RTL read-through and the removal of its unused output | `syn/run.sh pnr icu_quality small`, 2026-12-21 |
+| `icu_quality` | 2,094 | 279.0 | 44% | 674.0 / 0 | 15.3 / 0 | 779.8 / 0 | 49.0 / 0 | 0 | 0 | 3 min | 791e48c | `syn/run.sh pnr icu_quality small`, 2026-12-22 |
 | `icu_sample_pack` | 3,345 | 496.0 | 42% | 655.2 / 0 | 15.3 / 0 | 1047.9 / 0 | 41.6 / 0 | 0 | 0 | 10 min | 791e48c | `syn/run.sh pnr icu_sample_pack small`, 2026-12-22 |
 | `icu_job_queue` | 9,014 | 1604.0 | 48% | 119.5 / 0 | 29.5 / 0 | 504.8 / 0 | 23.9 / 0 | 0 | 0 | 2 h 09 min | before the RTL read-through and the descriptor-ring fix | `syn/run.sh pnr icu_job_queue small`, 2026-12-21 |
 | `icu_assembler` | 11,614 | 1510.0 | 42% | 89.7 / 0 | 24.0 / 0 | 494.2 / 0 | 33.6 / 0 | 0 | 0 | 1 h 18 min on 2 cores | before the RTL read-through | `syn/run.sh pnr icu_assembler small`, 2026-12-21 |
@@ -289,7 +290,9 @@ The rows with sources 791e48c are of this release, and the sources of those unit
 
 `icu_coef_store` stopped at clock tree synthesis (`syn/run.sh pnr icu_coef_store small`, sources 791e48c, 2026-12-21, 16 min). Its 88 macros fill a die of 486 µm square, and the clock tree reaches their clock pins 2.5 ns after the clock port at BC and 2.9 ns at WC, of which the leaf nets into the macro pins take about 1 ns. Its inputs drive macro pins with only the SDC's minimum input delay of 74 ps before them, so the hold repair inserted 1,957 buffers into 1,989 failing port-to-macro paths, left hold at -2,122.6 ps, and then could not place five of its buffers (DPL-0036). With those buffers in place, setup at WC is -743.4 ps on an input path into a maximum-plane macro, from OpenSTA on the stopped database with placement parasitics. This is the first attempt at the unit, and the fix (the SDC's input budget, the clock tree's set-up or input registers) is not decided.
 
-Two runs were stopped from outside the flow on the shared machine. The detailed route of `icu_scheduler` was stopped by the kernel when the machine ran out of memory (6.4 GB peak, 2026-12-21, sources 791e48c), and was started again from the run's own global route with the same flow set-up (it had not finished when these figures were taken). The detailed route of `icu_inv_col` was stopped by a termination signal in its second iteration with 1,217 violations left, after 71 min of its flow (sources 791e48c, 2026-12-22), so it has no figures after route. Its clock tree synthesis had repaired hold with 2,648 buffers.
+`icu_tree_writer` stopped at its power grid after 1 min (`syn/run.sh pnr icu_tree_writer small`, sources 791e48c, 2026-12-22). The grid of one pairing RAM macro (`fakeram_512x8`) received no shapes (PDN-0232), so the flow could not finish the grid (PDN-0233). This is the first attempt at the unit.
+
+Two runs were stopped from outside the flow on the shared machine. The detailed route of `icu_scheduler` was stopped by the kernel when the machine ran out of memory (6.4 GB peak, 2026-12-21, sources 791e48c), and was started again from the run's own global route with the same flow set-up (table above). The detailed route of `icu_inv_col` was stopped by a termination signal in its second iteration with 1,217 violations left, after 71 min of its flow (sources 791e48c, 2026-12-22), so it has no figures after route. Its clock tree synthesis had repaired hold with 2,648 buffers.
 
 The decoder front end, the encoder lane and both transforms are past 40,000 cells, so each is laid out as one of its sub-blocks or at fewer columns. The cell counts in brackets below are after synthesis, on sources 791e48c. A sub-block alone sees its neighbours only through the SDC's port budgets, so a path that crosses its boundary is timed against 30% of the cycle at each end instead of its real neighbour.
 
@@ -313,7 +316,7 @@ The visit alone falls only from 86,904 cells at 2,048 words to 57,334 at 256 wor
 ## Checks not run on this release
 
 - `make synth` of the large build after the RTL read-through and the descriptor-ring fix. The read-through merged copies of logic into shared functions and includes and renamed signals, and the fix adds one comparison to the descriptor fetch condition.
-- `make pnr` as a whole. On this release `icu_read_dma`, `icu_regs` and `icu_sample_pack` passed layout, the resumed detailed route of `icu_scheduler` had not finished, the detailed route of `icu_inv_col` was stopped from outside the flow, and `icu_coef_store` stopped at clock tree synthesis (section Layout). `icu_tree_writer`, `icu_write_dma`, `icu_recon_store`, `icu_enc_lane` at 128 columns, `icu_fwd_col` and `icu_dec_visit` were not laid out, and `icu_quality`, `icu_job_queue` and `icu_assembler` were not laid out again after the RTL read-through. The whole top is not laid out, because it does not fit these machines.
+- `make pnr` as a whole. On this release `icu_read_dma`, `icu_scheduler`, `icu_regs`, `icu_quality` and `icu_sample_pack` passed layout, the detailed route of `icu_inv_col` was stopped from outside the flow, `icu_coef_store` stopped at clock tree synthesis and `icu_tree_writer` at its power grid (section Layout). `icu_write_dma`, `icu_recon_store`, `icu_enc_lane` at 128 columns, `icu_fwd_col` and `icu_dec_visit` have no finished layout, and `icu_job_queue` and `icu_assembler` were not laid out again after the RTL read-through. The whole top is not laid out, because it does not fit these machines.
 - The gate-level checks of a release in the requirements: one top-level test on the synthesized netlist, and the reset check of a netlist started from X in Icarus.
 - `make test-slow` as a whole: only the throughput runs, `top_alternating_throughput` and `top_worst_part` ran on this release, and the lane rate figures above were not measured again.
 - `make coverage` with the slow cases.

@@ -346,5 +346,6 @@ No top-level case of the default set is marked as known to fail. The cases that 
 - The decoder lane's read-ahead of summary words, its entry into sorting level phases and its path for refinement level-1 words came after the last `make synth`, and the decoder front end that holds the lanes was not synthesized again. Its timing and area figures above are of the earlier lane.
 - The linked tops meet 480 MHz by 9.5 ps (large) and 17.2 ps (small) before placement, both in the decoder front end. The decoder's visit, which holds that path, has not been laid out, so the front end's timing after route has not been measured. Synthesized alone with the table of 128 columns, the visit fails setup by 321.1 ps on paths from its input ports, because the level count and table bounds that come from lane registers are given 30% of the cycle there (sources 791e48c).
 - `icu_coef_store` does not pass layout: its flow stops at clock tree synthesis, where the clock reaches its 88 macros 2.5 ns (BC) to 2.9 ns (WC) late and the hold repair of its port-to-macro paths leaves -2,122.6 ps and fails placement (section Layout). The fix is not decided.
+- `icu_tree_writer` does not pass layout: its flow stops at the power grid, which cannot reach one of its pairing RAM macros (section Layout). The fix is not decided.
 - The release was timed as a whole `.ci/run` on 8 cores only (19 minutes). The 2-core figure (56 minutes, about 66 with the seed-2 step timed alone) is of an earlier tree with 26 fewer top-level tests, and the release's 2-core time is estimated at 80 to 90 minutes from its processor seconds, close to the 100-minute limit of the requirement.
 

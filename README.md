@@ -303,7 +303,7 @@ The decoder front end, the encoder lane and both transforms are past 40,000 cell
 | `icu_inv_dwt` (98,074) | the column engine of the level-1 engine, `icu_inv_col` (22,572) | `NODE_BITS=27 FIRST_LEVEL=1 CONTEXTS=1 CONTEXT_BITS=1 KIND_BITS=11 BYPASS=0` | every path inside the column engine at the instance's own parameters: line buffers and the vertical lifting with its pipelined multiplies | The coefficient fetch, the row engine, the shared engine of levels 2 to 4, saturation and the tree address stage are not laid out. Paths from the issue logic and into the row engine end at the ports. |
 | `icu_dec_front` (123,312) | the visit of the decoder lane, `icu_dec_visit`, with the table of 128 columns (57,334) | `WORDS=256 WORD_BITS=8` | the visit's phase, pattern and range logic, where both ends of the front end's worst path before placement lie (phase to range end, logic depth 52) | The summary covers 256 table words instead of 2,048. The header check, bit reader, fetch, decision and update stages are not laid out. The level count and table bounds come from lane registers but reach the visit's ports with 30% of the cycle gone, and fail there by 321.1 ps before placement (`syn/run.sh synth icu_dec_visit small WORDS=256 WORD_BITS=8` on sources 791e48c, 2026-12-21). |
 
-The visit alone falls only from 86,904 cells at 2,048 words to 57,334 at 256 words (`syn/run.sh synth icu_dec_visit small WORDS=... WORD_BITS=...` on sources 791e48c, 2026-12-21), so it is laid out past 40,000 cells. Setting `MAX_COLUMNS=128` on the whole decoder front end still gives 91,816 cells. The whole top (613,349 cells in the small build) is not laid out, because it does not fit these machines: about 60,000 cells take 18 GB in layout, and a machine has 24 GB.
+The visit alone falls only from 86,904 cells at 2,048 words to 57,334 at 256 words (`syn/run.sh synth icu_dec_visit small WORDS=... WORD_BITS=...` on sources 791e48c, 2026-12-21), so it is laid out past 40,000 cells. Setting `MAX_COLUMNS=128` on the whole decoder front end still gives 91,816 cells. None of the four has a finished layout on this release (section Checks not run). The whole top (613,349 cells in the small build) is not laid out, because it does not fit these machines: about 60,000 cells take 18 GB in layout, and a machine has 24 GB.
 
 ### Formal proofs
 
@@ -316,7 +316,7 @@ The visit alone falls only from 86,904 cells at 2,048 words to 57,334 at 256 wor
 ## Checks not run on this release
 
 - `make synth` of the large build after the RTL read-through and the descriptor-ring fix. The read-through merged copies of logic into shared functions and includes and renamed signals, and the fix adds one comparison to the descriptor fetch condition.
-- `make pnr` as a whole. On this release `icu_read_dma`, `icu_scheduler`, `icu_regs`, `icu_quality` and `icu_sample_pack` passed layout, the detailed route of `icu_inv_col` was stopped from outside the flow, `icu_coef_store` stopped at clock tree synthesis and `icu_tree_writer` at its power grid (section Layout). `icu_write_dma`, `icu_recon_store`, `icu_enc_lane` at 128 columns, `icu_fwd_col` and `icu_dec_visit` have no finished layout, and `icu_job_queue` and `icu_assembler` were not laid out again after the RTL read-through. The whole top is not laid out, because it does not fit these machines.
+- `make pnr` as a whole. On this release `icu_read_dma`, `icu_scheduler`, `icu_regs`, `icu_quality` and `icu_sample_pack` passed layout, the detailed route of `icu_inv_col` was stopped from outside the flow, `icu_coef_store` stopped at clock tree synthesis and `icu_tree_writer` at its power grid (section Layout). `icu_write_dma` and `icu_enc_lane` at 128 columns were still in their flows when these figures were taken, `icu_recon_store`, `icu_fwd_col` and `icu_dec_visit` were not run, and `icu_job_queue` and `icu_assembler` were not laid out again after the RTL read-through. The whole top is not laid out, because it does not fit these machines.
 - The gate-level checks of a release in the requirements: one top-level test on the synthesized netlist, and the reset check of a netlist started from X in Icarus.
 - `make test-slow` as a whole: only the throughput runs, `top_alternating_throughput` and `top_worst_part` ran on this release, and the lane rate figures above were not measured again.
 - `make coverage` with the slow cases.

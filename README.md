@@ -285,7 +285,7 @@ The rows with sources 791e48c are of this release, and the sources of those unit
 
 `icu_tree_writer` stopped at its power grid after 1 min (`syn/run.sh pnr icu_tree_writer small`, sources 791e48c, 2026-12-22). The grid of one pairing RAM macro (`fakeram_512x8`) received no shapes (PDN-0232), so the flow could not finish the grid (PDN-0233). This is the first attempt at the unit.
 
-Two runs were stopped from outside the flow on the shared machine. The detailed route of `icu_scheduler` was stopped by the kernel when the machine ran out of memory (6.4 GB peak, 2026-12-21, sources 791e48c), and was started again from the run's own global route with the same flow set-up (table above). The detailed route of `icu_inv_col` was stopped by a termination signal in its second iteration with 1,217 violations left, after 71 min of its flow (sources 791e48c, 2026-12-22), so it has no figures after route. Its clock tree synthesis had repaired hold with 2,648 buffers.
+Two runs were stopped from outside the flow on the shared machine. The detailed route of `icu_scheduler` was stopped by the kernel when the machine ran out of memory (6.4 GB peak, 2026-12-21, sources 791e48c), and was started again from the run's own global route with the same flow set-up (table above). The detailed route of `icu_inv_col` was stopped in its second iteration with 1,217 violations left, after 71 min of its flow (sources 791e48c, 2026-12-22), to free its 10.7 GB for the decoder front end's synthesis, so it has no figures after route. Its clock tree synthesis had repaired hold with 2,648 buffers.
 
 The decoder front end, the encoder lane and both transforms are past 40,000 cells, so each is laid out as one of its sub-blocks or at fewer columns. The cell counts in brackets below are after synthesis, on sources 791e48c. A sub-block alone sees its neighbours only through the SDC's port budgets, so a path that crosses its boundary is timed against 30% of the cycle at each end instead of its real neighbour.
 
@@ -309,7 +309,7 @@ The visit alone falls only from 86,904 cells at 2,048 words to 57,334 at 256 wor
 ## Checks not run on this release
 
 - `make synth` of the large build after the RTL read-through and the descriptor-ring fix. The read-through merged copies of logic into shared functions and includes and renamed signals, and the fix adds one comparison to the descriptor fetch condition.
-- `make pnr` as a whole. On this release `icu_read_dma`, `icu_scheduler`, `icu_regs`, `icu_quality` and `icu_sample_pack` passed layout, the detailed route of `icu_inv_col` was stopped from outside the flow, `icu_coef_store` stopped at clock tree synthesis and `icu_tree_writer` at its power grid (section Layout). `icu_write_dma` and `icu_enc_lane` at 128 columns were still in their flows when these figures were taken, `icu_recon_store`, `icu_fwd_col` and `icu_dec_visit` were not run, and `icu_job_queue` and `icu_assembler` were not laid out again after the RTL read-through. The whole top is not laid out, because it does not fit these machines.
+- `make pnr` as a whole. On this release `icu_read_dma`, `icu_scheduler`, `icu_regs`, `icu_quality` and `icu_sample_pack` passed layout, the detailed route of `icu_inv_col` was stopped to free memory, `icu_coef_store` stopped at clock tree synthesis and `icu_tree_writer` at its power grid (section Layout). `icu_write_dma` and `icu_enc_lane` at 128 columns were still in their flows when these figures were taken, `icu_recon_store`, `icu_fwd_col` and `icu_dec_visit` were not run, and `icu_job_queue` and `icu_assembler` were not laid out again after the RTL read-through. The whole top is not laid out, because it does not fit these machines.
 - The gate-level checks of a release in the requirements: one top-level test on the synthesized netlist, and the reset check of a netlist started from X in Icarus.
 - `make test-slow` as a whole: only the throughput runs, `top_alternating_throughput` and `top_worst_part` ran on this release, and the lane rate figures above were not measured again.
 - `make coverage` with the slow cases.

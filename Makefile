@@ -30,8 +30,8 @@ params = $(shell $(PYTHON) -c 'import ast, sys; \
     getattr(n.targets[0], "id", "") == "BUILD_PARAMS"); \
   print(" ".join(f"-G{k}={v}" for k, v in table[sys.argv[1]].items()))' $(1))
 
-.PHONY: all lint test test-slow test-icarus elab coverage coverage-report formal mutants synth pnr psnr clean tools-lint \
-  tools-elab tools-test tools-icarus
+.PHONY: all lint test test-slow test-icarus elab coverage coverage-report formal mutants synth gate pnr psnr clean \
+  tools-lint tools-elab tools-test tools-icarus
 
 all: lint test elab
 
@@ -133,6 +133,16 @@ synth:
 	@for tool in yosys openroad; do command -v $$tool >/dev/null || { echo "synth: $$tool not found" >&2; exit 1; }; done
 	@test -n "$${FLOW_HOME:-}" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
 	@status=0; for build in $(BUILDS); do syn/run.sh design $$build || status=1; done; exit $$status
+
+# the synthesized top of GATE_BUILD, from syn/run.sh design, on the ASAP7 cell models: one top-level job on
+# Verilator and the reset check from X in Icarus
+GATE_BUILD ?= small
+GATE_NETLIST ?= $(ICU_BUILD_DIR)/syn/netlists/$(GATE_BUILD)/linked
+
+gate: tools-test
+	@for tool in iverilog vvp; do command -v $$tool >/dev/null || { echo "gate: $$tool not found" >&2; exit 1; }; done
+	@test -n "$${FLOW_HOME:-}" || { echo "gate: FLOW_HOME is not set" >&2; exit 1; }
+	@$(PYTHON) dv/gate/run.py --build $(GATE_BUILD) --netlist $(GATE_NETLIST)
 
 pnr:
 	@for tool in yosys openroad; do command -v $$tool >/dev/null || { echo "pnr: $$tool not found" >&2; exit 1; }; done

@@ -172,7 +172,7 @@ def build_bench(toplevel, sources, parameters, build_args, simulator="verilator"
 
 def run(name, toplevel, sources, test_module, module_dir, parameters=None, testcase=None,
         seed=1, checkers=True, plusargs=(), extra_env=None, timeout_cycles=None, clock="clk", reset="rst_n",
-        simulator="verilator"):
+        simulator="verilator", build_args=()):
     """Compile `sources` (plus the bound checkers) and run `test_module` found in `module_dir`.
 
     Assertions stay off until the first clock edge with reset asserted has passed. A toplevel
@@ -198,9 +198,10 @@ def run(name, toplevel, sources, test_module, module_dir, parameters=None, testc
     if clock is not None and not icarus:
         srcs += [ASSERT_GATE, _gate_bind(BENCHES / "binds", toplevel, clock, reset)]
     if icarus:
-        build_args = []
+        build_args = [*build_args]
     else:
         build_args = [
+            *build_args,
             "--assert",
             "--x-assign", "unique",
             "--x-initial", "unique",

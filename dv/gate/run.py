@@ -1,0 +1,228 @@
+#!/usr/bin/env python3
+"""Gate-level checks of a synthesized top netlist on the ASAP7 cell models.
+
+test: one encode job with decode-back (test_gate.py) against the reference model, on Verilator from a random
+  initial state, or in Icarus from X.
+reset: the netlist started from X in Icarus leaves reset with every control output known
+  (icu_gate_reset_tb.v).
+
+The netlist folder holds the unit netlists linked under the top, as syn/run.sh design writes them. The RAM
+macros are simulated by icu_gate_fakeram.v and icu_gate_fakeregfile.v behind a shell of each macro's name,
+written into the build folder. Each check prints PASS or FAIL, and a check that cannot run fails.
+"""
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+GATE = Path(__file__).resolve().parent
+ROOT = GATE.parents[1]
+sys.path.insert(0, str(ROOT / "dv" / "tests"))
+import icu_sim  # noqa: E402
+from cocotb_tools.check_results import get_results  # noqa: E402
+from cocotb_tools.runner import get_runner  # noqa: E402
+
+CELL_FILES = ("asap7sc7p5t_AO_RVT_TT_201020.v", "asap7sc7p5t_INVBUF_RVT_TT_201020.v",
+              "asap7sc7p5t_OA_RVT_TT_201020.v", "asap7sc7p5t_SEQ_RVT_TT_220101.v",
+              "asap7sc7p5t_SIMPLE_RVT_TT_201020.v", "empty.v")
+
+MACRO = re.compile(r"^\s*((fakeram7?|fakeregfile)_(\d+)x(\d+))\s+\S+\s*\(", re.M)
+
+RAM_SHELL = """module {name} (
+    input  wire clk,
+    input  wire ce_in,
+    input  wire we_in,
+    input  wire [{address}:0] addr_in,
+    input  wire [{data}:0] wd_in,
+    output wire [{data}:0] rd_out
+);
+
+  icu_gate_fakeram #(
+      .DEPTH({depth}),
+      .WIDTH({width})
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule
+"""
+
+REGFILE_SHELL = """module {name} (
+    input  wire rclk,
+    input  wire wclk,
+    input  wire ren_in,
+    input  wire [{address}:0] raddr_in,
+    output wire [{data}:0] rdata_out,
+    input  wire wen_in,
+    input  wire [{address}:0] waddr_in,
+    input  wire [{data}:0] wdata_in,
+    input  wire [{data}:0] wmask_in
+);
+
+  icu_gate_fakeregfile #(
+      .DEPTH({depth}),
+      .WIDTH({width})
+  ) u_model (
+      .rclk     (rclk),
+      .wclk     (wclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
+
+endmodule
+"""
+
+
+class GateError(Exception):
+    pass
+
+
+def cell_dir():
+    flow = os.environ.get("FLOW_HOME")
+    if not flow:
+        raise GateError("FLOW_HOME is not set")
+    path = Path(flow) / "platforms" / "asap7" / "verilog" / "stdcell"
+    for name in CELL_FILES:
+        if not (path / name).is_file():
+            raise GateError(f"no cell model {path / name}")
+    return path
+
+
+def netlist_files(folder):
+    files = sorted(Path(folder).glob("*.v"))
+    if not any(path.name == "icu_top.v" for path in files):
+        raise GateError(f"no icu_top.v in {folder}, run syn/run.sh design first")
+    return files
+
+
+def macro_shells(files, out):
+    """One shell per RAM macro the netlist instantiates, in front of the behavioural model of its kind."""
+    macros = {}
+    for path in files:
+        for match in MACRO.finditer(path.read_text()):
+            macros[match.group(1)] = (match.group(2), int(match.group(3)), int(match.group(4)))
+    out.mkdir(parents=True, exist_ok=True)
+    shells = []
+    for name, (kind, depth, width) in sorted(macros.items()):
+        template = REGFILE_SHELL if kind == "fakeregfile" else RAM_SHELL
+        address = max(1, (depth - 1).bit_length())
+        text = template.format(name=name, depth=depth, width=width, address=address - 1, data=width - 1)
+        shell = out / f"{name}.v"
+        if not shell.exists() or shell.read_text() != text:
+            shell.write_text(text)
+        shells.append(shell)
+    return shells
+
+
+def run_test_verilator(build, sources, cells, out, watchdog):
+    # every net public, as the cocotb runner asks, made Verilator run out of memory on the small build's netlist
+    icu_sim.run(f"gate_{build}", "icu_top", sources + [cells / name for name in CELL_FILES] + [GATE / "icu_gate.vlt"],
+                "test_gate", GATE, checkers=False, extra_env={"ICU_BUILD": build}, timeout_cycles=watchdog,
+                build_args=["--no-public-flat-rw", "-Wno-SPECIFYIGN", "-Wno-TIMESCALEMOD"])
+
+
+def run_test_icarus(build, sources, cells, out, watchdog):
+    # the runner hands this process's sys.path to the simulator as PYTHONPATH
+    for path in reversed([GATE, *icu_sim.PYTHON_DIRS]):
+        if str(path) not in sys.path:
+            sys.path.insert(0, str(path))
+    runner = get_runner("icarus")
+    runner.build(sources=sources + [cells / name for name in CELL_FILES], includes=[ROOT / "rtl"],
+                 hdl_toplevel="icu_top", build_dir=out / "icarus", timescale=("1ns", "1ps"), always=True)
+    results = runner.test(hdl_toplevel="icu_top", hdl_toplevel_lang="verilog", test_module="test_gate",
+                          test_dir=out / "test", build_dir=out / "icarus", seed=1,
+                          extra_env={"ICU_BUILD": build, "ICU_WATCHDOG_CYCLES": str(watchdog),
+                                     "COCOTB_USER_COVERAGE": "0"},
+                          results_xml=str(out / "test" / "results.xml"))
+    tests, failures = get_results(results)
+    if tests == 0 or failures:
+        raise GateError(f"{failures} of {tests} cocotb tests failed")
+
+
+def run_reset(build, sources, cells, out, limit):
+    out.mkdir(parents=True, exist_ok=True)
+    image = out / "reset.vvp"
+    log = out / "reset.log"
+    with open(log, "w") as handle:
+        command = ["iverilog", "-g2005", "-I", str(ROOT / "rtl"), "-s", "icu_gate_reset_tb", "-o", str(image),
+                   str(GATE / "icu_gate_reset_tb.v"), *map(str, sources + [cells / name for name in CELL_FILES])]
+        if subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode != 0:
+            raise GateError(f"iverilog stopped, see {log}")
+    try:
+        result = subprocess.run(["vvp", "-n", str(image)], capture_output=True, text=True, timeout=limit)
+    except subprocess.TimeoutExpired:
+        raise GateError(f"vvp did not finish in {limit} s") from None
+    (out / "reset_run.log").write_text(result.stdout + result.stderr)
+    verdicts = [line for line in result.stdout.splitlines() if line.startswith("reset check: ")]
+    for line in result.stdout.splitlines():
+        if not line.startswith(("reset check: ", "VCD", "warning: ce_in")):
+            print(f"  {line}")
+    if result.returncode != 0 or len(verdicts) != 1:
+        raise GateError(f"vvp exit code {result.returncode} with {len(verdicts)} verdict lines")
+    if not verdicts[0].startswith("reset check: PASS"):
+        raise GateError(verdicts[0].removeprefix("reset check: "))
+    return verdicts[0].removeprefix("reset check: PASS ").strip("()")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("--build", default="small", choices=tuple(icu_sim.BUILD_PARAMS))
+    parser.add_argument("--netlist", help="folder of the linked netlist (default: the build folder's)")
+    parser.add_argument("--checks", default="test,reset", help="comma-separated checks to run")
+    parser.add_argument("--simulator", default="verilator", choices=("verilator", "icarus"),
+                        help="simulator of the top-level test")
+    parser.add_argument("--watchdog", type=int, default=400_000, help="cycle limit of the top-level test")
+    parser.add_argument("--reset-limit", type=int, default=7200, help="seconds allowed for the reset check run")
+    args = parser.parse_args()
+
+    folder = Path(args.netlist or icu_sim.BUILD_ROOT / "syn" / "netlists" / args.build / "linked")
+    out = icu_sim.BUILD_ROOT / "gate" / args.build
+    checks = args.checks.split(",")
+    unknown = set(checks) - {"test", "reset"}
+    if unknown:
+        parser.error(f"unknown check {', '.join(sorted(unknown))}")
+
+    try:
+        cells = cell_dir()
+        files = netlist_files(folder)
+        sources = files + macro_shells(files, out / "macros") + [GATE / "icu_gate_fakeram.v",
+                                                                 GATE / "icu_gate_fakeregfile.v"]
+    except GateError as error:
+        print(f"gate: FAIL ({error})")
+        return 1
+    print(f"gate {args.build}: netlist {folder} ({len(files)} files)")
+
+    status = 0
+    for check in checks:
+        start = time.monotonic()
+        try:
+            if check == "test":
+                runner = run_test_icarus if args.simulator == "icarus" else run_test_verilator
+                runner(args.build, sources, cells, out, args.watchdog)
+                detail = f"encode job with decode-back on {args.simulator}"
+            else:
+                detail = run_reset(args.build, sources, cells, out, args.reset_limit) + " in Icarus"
+        except (GateError, AssertionError, SystemExit) as error:
+            print(f"gate {args.build} {check}: FAIL ({error}, {time.monotonic() - start:.0f} s)")
+            status = 1
+            continue
+        print(f"gate {args.build} {check}: PASS ({detail}, {time.monotonic() - start:.0f} s)")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -129,10 +129,15 @@ def macro_shells(files, out):
 
 
 def run_test_verilator(build, sources, cells, out, watchdog):
-    # every net public, as the cocotb runner asks, made Verilator run out of memory on the small build's netlist
-    icu_sim.run(f"gate_{build}", "icu_top", sources + [cells / name for name in CELL_FILES] + [GATE / "icu_gate.vlt"],
+    # Each unit is verilated on its own as a hierarchical block, because the flat netlist of the small build
+    # held 6.3 GB for over 30 minutes without getting through Verilator. Only the top's ports are public.
+    blocks = out / "hier_blocks.vlt"
+    units = sorted(path.stem for path in sources if re.fullmatch(r"icu_\w+_v\d+", path.stem))
+    blocks.write_text("`verilator_config\n" + "".join(f'hier_block -module "{unit}"\n' for unit in units))
+    icu_sim.run(f"gate_{build}", "icu_top",
+                sources + [cells / name for name in CELL_FILES] + [GATE / "icu_gate.vlt", blocks],
                 "test_gate", GATE, checkers=False, extra_env={"ICU_BUILD": build}, timeout_cycles=watchdog,
-                build_args=["--no-public-flat-rw", "-Wno-SPECIFYIGN", "-Wno-TIMESCALEMOD"])
+                build_args=["--hierarchical", "--no-public-flat-rw", "-Wno-SPECIFYIGN", "-Wno-TIMESCALEMOD"])
 
 
 def run_test_icarus(build, sources, cells, out, watchdog):

@@ -69,6 +69,7 @@ Both builds write the same stream for the same segment.
 | `make psnr` | the PSNR and bit-count reports of the model; it fails while a PSNR target is missed |
 | `make synth` | every unit of both builds synthesized alone on ASAP7, linked under the top and timed at 480 MHz (`syn/run.sh design <build>`) |
 | `make pnr` | the OpenROAD flow through layout for the units in `PNR_UNITS` |
+| `make gate` | the small build's synthesized netlist on the ASAP7 cell models: one top-level job on Verilator and the reset check from X in Icarus (`dv/gate/run.py`) |
 
 The test command is `make test`.
 
@@ -179,8 +180,8 @@ Throughput and PSNR are measured on the segments of `dv/tests/cases/cases.py`.
 | 9/7 fixed point within 0.05 dB of double precision at 0.5, 1 and 2 bits per sample | largest difference 0.017 dB (16-bit, 32 by 2048, 2 bits per sample), 2026-12-21 | `make psnr` | yes |
 | Tree-order scan within 0.3 dB of classic SPIHT at the same budgets | met at 32 by 2048 (largest loss 0.19 dB); missed at 32 by 128 (up to 1.35 dB), 2026-12-21 | `make psnr` | no |
 | 5/3 bit-exact on every test segment | every lossless case of the model, unit and top-level tests decodes exactly, 2026-12-21 | `make test` | yes |
-| 480 MHz at the slow corner, positive hold at both corners | met before placement by every unit and by both linked tops (+17.2 ps small, +9.5 ps large), 2026-12-21, the large build on the design before the RTL read-through; after route only for the five units laid out | `make synth`, `make pnr` | yes before placement |
-| Area about 300,000 cells outside the macros (small) and 700,000 (large) | 612,716 (small) and 1,112,087 (large), 2026-12-21 | `make synth` | no |
+| 480 MHz at the slow corner, positive hold at both corners | met before placement by every unit and the linked top of the small build (+316.9 ps), 2026-12-22, and by every unit of the large build but the decoder front end, whose synthesis did not finish; after route only for the five units laid out | `make synth`, `make pnr` | small build yes before placement, large build not measured |
+| Area about 300,000 cells outside the macros (small) and 700,000 (large) | 644,367 (small), 2026-12-22; the large build not measured on this release (1,112,087 on the design before the RTL read-through, 2026-12-21) | `make synth` | no |
 
 Scan-order loss in dB (classic SPIHT minus tree order, same header and CRC, mean over the texture, gradient, edge, periodic and noise cases, 4 levels), with the part caused by the width codes and length fields in brackets, from `make psnr` (2026-12-21; the model is unchanged since):
 
@@ -220,55 +221,95 @@ The same cocotb test, started through the runner on Verilator, passes on both bu
 
 `make synth` (`syn/run.sh design <build>`) first synthesizes the top with its fifteen units as black boxes, which gives the parameters of every unit instance. Each unit variant is then synthesized alone by the OpenROAD flow on ASAP7, `ICU_SYN_JOBS` at a time (two by default), and timed by OpenSTA at the slow (WC) and fast (BC) corners at 480 MHz with `syn/constraint.sdc`. The unit netlists are linked under the top and timed as one design, because the whole top does not fit the machine's memory in one synthesis. Before placement the reset is not timed and high-fanout nets are buffered as placement would buffer them. ABC maps with the flow's area script: the speed script took 2 h 20 min on the small `icu_dec_front` alone and had not finished the large one after 2 h 21 min. `ICU_SYN_REUSE=1` keeps a unit netlist whose parameters, own sources (`syn/units.py sources`) and flow set-up are unchanged.
 
-`make synth` ran to the end on both builds on 2026-12-21 (`syn/run.sh design small` and `syn/run.sh design large`): the small build on this release, the large build on the design before the RTL read-through and the descriptor-ring fix, which change no unit's function. Every unit and both linked tops meet 480 MHz with positive hold at both corners. Both builds miss their area budget, so both runs report FAIL. The small run took the unit netlists from a run of the same sources a few minutes earlier (`ICU_SYN_REUSE=1`) apart from the decoder front end, which it synthesized again. The large run took the decoder front end's netlist from `syn/run.sh synth icu_dec_front large` of the same sources; a second synthesis with the instance's parameters gave a byte-identical netlist.
+`syn/run.sh design small` ran to the end on this release on 2026-12-22, after the decoder's front-end timing and lane rate changes and the encoder search change had reached it. It synthesized the decoder front end and the encoder lane again and reused the netlists of the other thirteen units from `syn/run.sh design small` of the design before those changes (2026-12-21, 21:20 to 21:46), whose sources, parameters and flow set-up are unchanged (`ICU_SYN_REUSE=1`, "reused" in the table). That earlier run had reproduced every figure of the previous release's table. Every unit and the linked top meet 480 MHz with positive hold at both corners. The build misses its area budget, so the run reports FAIL.
 
-| Unit (small build, this release) | Cells | Flip-flops | Macros | Macro bits | WC setup | WC hold | BC setup | BC hold |
-|---|---|---|---|---|---|---|---|---|
-| `icu_enc_lane` | 126,128 | 15,606 | 48 | 393,216 | 316.0 | 24.0 | 911.5 | 24.0 |
-| `icu_dec_front` (with the decoder lane) | 123,312 | 14,222 | 45 | 348,160 | 17.2 | 73.8 | 822.0 | 11.8 |
-| `icu_inv_dwt` | 98,074 | 18,563 | 82 | 614,720 | 736.9 | 73.8 | 1090.1 | 10.8 |
-| `icu_fwd_dwt` | 97,884 | 14,393 | 51 | 393,216 | 831.4 | 75.3 | 1160.5 | 11.0 |
-| `icu_write_dma` | 31,022 | 5,636 | 4 | 5,888 | 729.7 | 24.0 | 783.1 | 24.0 |
-| `icu_tree_writer` | 27,478 | 4,839 | 46 | 286,720 | 474.5 | 73.8 | 823.7 | 10.9 |
-| `icu_scheduler` | 26,711 | 3,279 | 0 | 0 | 565.9 | 86.7 | 806.1 | 43.2 |
-| `icu_recon_store` | 25,662 | 1,058 | 260 | 2,129,920 | 811.5 | 24.0 | 1155.4 | 24.0 |
-| `icu_read_dma` | 23,883 | 3,017 | 9 | 28,992 | 569.5 | 75.0 | 710.2 | 10.8 |
-| `icu_assembler` | 11,614 | 977 | 0 | 0 | 171.3 | 85.6 | 510.4 | 43.2 |
-| `icu_job_queue` | 9,267 | 1,842 | 0 | 0 | 198.6 | 56.6 | 525.9 | 36.7 |
-| `icu_regs` | 3,536 | 479 | 0 | 0 | 525.8 | 71.0 | 682.0 | 43.4 |
-| `icu_sample_pack` | 3,345 | 584 | 0 | 0 | 1038.0 | 104.0 | 1253.8 | 50.9 |
-| `icu_coef_store` | 3,312 | 185 | 88 | 2,179,072 | 734.9 | 56.6 | 1093.3 | 36.7 |
-| `icu_quality` | 2,094 | 183 | 0 | 0 | 785.0 | 85.6 | 808.7 | 43.2 |
-| top-level glue | 27 | 0 | 0 | 0 | | | | |
-| linked top | 613,349 | 84,863 | 633 | 6,379,904 | 17.2 | 73.8 | 819.3 | 10.8 |
+| Unit (small build, this release) | Cells | Flip-flops | Macros | Macro bits | WC setup | WC hold | BC setup | BC hold | Netlist |
+|---|---|---|---|---|---|---|---|---|---|
+| `icu_dec_front` (with the decoder lane) | 152,336 | 14,928 | 45 | 348,160 | 415.3 | 73.8 | 822.0 | 24.7 | this run |
+| `icu_enc_lane` | 128,755 | 15,606 | 48 | 393,216 | 316.9 | 24.0 | 910.2 | 24.0 | this run |
+| `icu_inv_dwt` | 98,074 | 18,563 | 82 | 614,720 | 736.9 | 73.8 | 1090.1 | 10.8 | reused |
+| `icu_fwd_dwt` | 97,884 | 14,393 | 51 | 393,216 | 831.4 | 75.3 | 1160.5 | 11.0 | reused |
+| `icu_write_dma` | 31,022 | 5,636 | 4 | 5,888 | 729.7 | 24.0 | 783.1 | 24.0 | reused |
+| `icu_tree_writer` | 27,478 | 4,839 | 46 | 286,720 | 474.5 | 73.8 | 823.7 | 10.9 | reused |
+| `icu_scheduler` | 26,711 | 3,279 | 0 | 0 | 565.9 | 86.7 | 806.1 | 43.2 | reused |
+| `icu_recon_store` | 25,662 | 1,058 | 260 | 2,129,920 | 811.5 | 24.0 | 1155.4 | 24.0 | reused |
+| `icu_read_dma` | 23,883 | 3,017 | 9 | 28,992 | 569.5 | 75.0 | 710.2 | 10.8 | reused |
+| `icu_assembler` | 11,614 | 977 | 0 | 0 | 171.3 | 85.6 | 510.4 | 43.2 | reused |
+| `icu_job_queue` | 9,267 | 1,842 | 0 | 0 | 198.6 | 56.6 | 525.9 | 36.7 | reused |
+| `icu_regs` | 3,536 | 479 | 0 | 0 | 525.8 | 71.0 | 682.0 | 43.4 | reused |
+| `icu_sample_pack` | 3,345 | 584 | 0 | 0 | 1038.0 | 104.0 | 1253.8 | 50.9 | reused |
+| `icu_coef_store` | 3,312 | 185 | 88 | 2,179,072 | 734.9 | 56.6 | 1093.3 | 36.7 | reused |
+| `icu_quality` | 2,094 | 183 | 0 | 0 | 785.0 | 85.6 | 808.7 | 43.2 | reused |
+| top-level glue | 27 | 0 | 0 | 0 | | | | | |
+| linked top | 645,000 | 85,569 | 633 | 6,379,904 | 316.9 | 73.8 | 819.3 | 10.8 | this run |
 
-| Unit (large build, before the read-through) | Cells | Flip-flops | Macros | Macro bits | WC setup | WC hold | BC setup | BC hold |
-|---|---|---|---|---|---|---|---|---|
-| `icu_dec_front` (with four decoder lanes) | 369,404 | 42,341 | 116 | 868,352 | 45.9 | 73.8 | 797.9 | 11.6 |
-| `icu_fwd_dwt` | 120,045 | 17,157 | 96 | 786,432 | 836.5 | 75.8 | 1164.7 | 11.3 |
-| `icu_inv_dwt` | 106,841 | 19,000 | 161 | 1,298,432 | 677.6 | 73.8 | 1066.8 | 10.8 |
-| `icu_enc_lane`, lanes 0 to 3 | 71,614 to 72,907 each | 8,834 each | 24 each | 196,608 each | 261.8 to 318.0 | 24.0 | 880.5 to 941.2 | 11.6 |
-| `icu_recon_store` | 66,218 | 3,738 | 528 | 4,259,840 | 664.9 | 24.0 | 1119.7 | 24.0 |
-| `icu_tree_writer` | 32,744 | 5,597 | 68 | 671,744 | 473.8 | 73.8 | 823.7 | 12.6 |
-| `icu_write_dma` | 31,458 | 5,636 | 4 | 5,888 | 729.5 | 24.0 | 783.3 | 24.0 |
-| `icu_scheduler` | 26,901 | 3,282 | 0 | 0 | 628.7 | 86.7 | 806.1 | 43.2 |
-| `icu_read_dma` | 24,707 | 3,095 | 9 | 28,992 | 579.9 | 75.0 | 710.3 | 10.8 |
-| `icu_assembler` | 12,555 | 1,018 | 0 | 0 | 86.0 | 85.6 | 466.3 | 43.2 |
-| `icu_coef_store` | 9,670 | 857 | 176 | 4,358,144 | 692.9 | 56.6 | 1073.5 | 36.7 |
-| `icu_job_queue` | 8,966 | 1,842 | 0 | 0 | 285.4 | 56.6 | 572.1 | 36.7 |
-| `icu_quality` | 7,100 | 323 | 0 | 0 | 698.6 | 87.2 | 766.1 | 43.2 |
-| `icu_sample_pack` | 3,788 | 583 | 0 | 0 | 976.9 | 104.0 | 1226.3 | 50.9 |
-| `icu_regs` | 3,561 | 479 | 0 | 0 | 520.7 | 85.6 | 680.5 | 43.4 |
-| top-level glue | 27 | 0 | 0 | 0 | | | | |
-| linked top | 1,113,341 | 140,284 | 1,254 | 13,064,256 | 9.5 | 73.8 | 819.3 | 10.8 |
+`syn/run.sh design large` ran on this release on 2026-12-22 (`ICU_SYN_REUSE=1`) and had synthesized and timed every unit but the decoder front end when this section was written, so the decoder front end and the linked top have no figures of this release. It reused the netlists of six units from runs of the same sources, parameters and flow set-up on the design before the decoder and encoder changes (2026-12-21, 23:37 to 23:50, "reused" in the table). The decoder front end's ABC mapping peaks at 6.8 GB, and in four earlier runs that evening the kernel stopped it for lack of memory while layouts and other synthesis runs shared the machine.
 
-The small build has 612,716 logic cells outside the RAM macros against its budget of 300,000, and the large build 1,112,087 against 700,000. The worst path of each linked top is in the decoder front end, into lane 0's visit range end: on the small build from the visit phase (logic depth 52, +17.2 ps), on the large build from the header's level count (depth 57, +9.5 ps). The large `icu_dec_front`'s own worst path runs from lane 2's `u_decide.ltest_reg` into its summary's entry set at a depth of 60.
+| Unit (large build, this release) | Cells | Flip-flops | Macros | Macro bits | WC setup | WC hold | BC setup | BC hold | Netlist |
+|---|---|---|---|---|---|---|---|---|---|
+| `icu_dec_front` (with four decoder lanes) | not finished | | | | | | | | this run |
+| `icu_fwd_dwt` | 120,045 | 17,157 | 96 | 786,432 | 836.5 | 75.8 | 1164.7 | 11.3 | reused |
+| `icu_inv_dwt` | 106,736 | 19,000 | 161 | 1,298,432 | 690.0 | 68.1 | 1068.5 | 10.8 | reused |
+| `icu_enc_lane`, lane 0 | 71,520 | 8,834 | 24 | 196,608 | 268.0 | 24.0 | 909.5 | 11.6 | this run |
+| `icu_enc_lane`, lane 1 | 70,696 | 8,834 | 24 | 196,608 | 316.4 | 24.0 | 948.1 | 11.6 | this run |
+| `icu_enc_lane`, lane 2 | 72,239 | 8,834 | 24 | 196,608 | 239.2 | 24.0 | 870.8 | 11.6 | this run |
+| `icu_enc_lane`, lane 3 | 72,254 | 8,834 | 24 | 196,608 | 295.4 | 24.0 | 918.8 | 11.6 | this run |
+| `icu_recon_store` | 66,218 | 3,738 | 528 | 4,259,840 | 664.9 | 24.0 | 1119.7 | 24.0 | this run |
+| `icu_tree_writer` | 32,744 | 5,597 | 68 | 671,744 | 473.8 | 73.8 | 823.7 | 12.6 | reused |
+| `icu_write_dma` | 31,022 | 5,636 | 4 | 5,888 | 729.7 | 24.0 | 783.1 | 24.0 | reused |
+| `icu_scheduler` | 26,794 | 3,282 | 0 | 0 | 616.0 | 86.7 | 806.1 | 43.2 | this run |
+| `icu_read_dma` | 24,669 | 3,095 | 9 | 28,992 | 584.5 | 75.0 | 710.9 | 10.8 | reused |
+| `icu_assembler` | 12,555 | 1,018 | 0 | 0 | 86.0 | 85.6 | 466.3 | 43.2 | reused |
+| `icu_coef_store` | 9,670 | 857 | 176 | 4,358,144 | 692.9 | 56.6 | 1073.5 | 36.7 | this run |
+| `icu_job_queue` | 9,064 | 1,842 | 0 | 0 | 187.4 | 56.6 | 520.0 | 36.7 | this run |
+| `icu_quality` | 7,100 | 323 | 0 | 0 | 698.6 | 87.2 | 766.1 | 43.2 | this run |
+| `icu_sample_pack` | 3,788 | 583 | 0 | 0 | 976.9 | 104.0 | 1226.3 | 50.9 | this run |
+| `icu_regs` | 3,561 | 479 | 0 | 0 | 520.7 | 85.6 | 680.5 | 43.4 | this run |
+| linked top | not timed | | | | | | | | |
+
+Below 200 ps of setup slack at the slow corner are `icu_assembler` (+171.3 ps small, +86.0 ps large) and `icu_job_queue` (+198.6 ps small, +187.4 ps large). Each worst path is a port budget of the SDC, from an input to an output through the unit's handshake logic: `lane_part_bits` to `lane_part_ready` in the assembler (logic depth 18 small, 21 large) and `cq_size` to `ret_ready` in the job queue (depth 21 small, 22 large). Both units were laid out on the small build and met 480 MHz after route (section Layout). Every other unit with figures keeps more than 200 ps.
+
+The small build has 644,367 logic cells outside the RAM macros against its budget of 300,000. The decoder changes added 29,024 cells to `icu_dec_front` and moved its worst path from +17.2 ps to +415.3 ps: it now runs from lane 0's `u_decide.test_reg` into a summary entry of `u_visit.u_summary` (logic depth 44). The linked top's worst path is the encoder lane's own, from `u_control.sort` to `u_control.position` (depth 49, +316.9 ps).
 
 The SDC's minimum input delay of 74 ps is the earliest arrival at a RAM macro pin from another unit in the linked tops: the sample packer into the write DMA's buffer, 74.6 ps (small) and 74.9 ps (large) at BC and 155.9 and 156.3 ps at WC, before placement and with ideal clocks (`syn/run.sh arrival <build>`, 2026-12-21). With it every unit's hold is positive, the lowest at +24.0 ps.
 
 The encoder lane was also built with its search maps as a two-level summary in RAM, as the architecture's section Coding describes, and passed its unit, lane, top-level and formal runs. In per-unit synthesis of the small build (`syn/run.sh synth icu_enc_lane small`, 2026-12-21) it gave 91,569 cells, 7,877 flip-flops and 50 macros (405,504 bits) with WC setup -267.8 ps (total -88,761.5 ps) at a logic depth of 65, from a register of the decision stage through the state search's choice of lines to its second-level bits, after a first attempt at 84,657 cells and -1,255.9 ps. It also coded texture at 16 columns and L = 3 at 0.975 decisions per clock on the large build, against 0.977 with the flip-flop maps. The lane therefore keeps its flip-flop maps in this release.
 
-`syn/run.sh breakdown <unit> <build>` gives a unit's generic cells per submodule from a separate Yosys run that keeps the hierarchy. On the large build of the design before the decoder's summary moved into RAM, the four decoder lanes took 95.0% of `icu_dec_front` and `icu_dec_visit` alone 79.5% (29,076 of its 39,646 flip-flops); `icu_fwd_col` took 69.2% of `icu_fwd_dwt`; `icu_inv_col` 52.1% of `icu_inv_dwt`; the 24 read muxes of `icu_ram_1r1w` 63.8% of `icu_recon_store`; and the two `icu_enc_search` instances 67.9% of `icu_enc_lane`. The breakdown was not run on this release.
+`syn/run.sh breakdown <unit> <build>` gives a unit's generic cells per submodule from a separate Yosys run that keeps the hierarchy, with the parameters of the unit's first instance. Its counts are taken before ABC, so only the shares compare with the mapped cells above. It ran on the five largest units of each build on 2026-12-21 and 2026-12-22, on this release for the decoder front end and the encoder lane and on sources identical to this release for the others.
+
+| Unit | Build | Generic cells | Where they go (share of the unit's generic cells) |
+|---|---|---|---|
+| `icu_dec_front` | small | 138,007 | `icu_dec_visit` 79.6% (10,961 of the unit's 14,927 flip-flops), the rest of the lane 9.2%, `icu_hdr_check` 3.9% |
+| `icu_enc_lane` | small | 85,411 | the two `icu_enc_search` 77.1% (12,624 of 15,824 flip-flops), `icu_enc_records` 6.5%, `icu_enc_emit` 5.7% |
+| `icu_inv_dwt` | small | 94,313 | the two `icu_inv_engine` 70.9% (`icu_inv_col` 49.6%, `icu_inv_row` 19.3%), the four `icu_inv_fetch` 18.0% |
+| `icu_fwd_dwt` | small | 71,670 | the two `icu_fwd_engine` 99.8% (`icu_fwd_col` 69.7%, `icu_fwd_row` 24.1%) |
+| `icu_write_dma` | small | 14,634 | `icu_write_ring` 73.8%, of which its `icu_fifo` 56.4% (4,117 of 5,636 flip-flops) |
+| `icu_dec_front` | large | 448,025 | the four `icu_dec_lane` 96.5%, of which `icu_dec_visit` 85.8% (34,480 of 45,162 flip-flops) |
+| `icu_inv_dwt` | large | 106,402 | the two `icu_inv_engine` 73.4% (`icu_inv_col` 52.1%, `icu_inv_row` 19.4%), the four `icu_inv_fetch` 14.9% |
+| `icu_fwd_dwt` | large | 86,115 | the two `icu_fwd_engine` 99.7% (`icu_fwd_col` 69.2%, `icu_fwd_row` 22.8%) |
+| `icu_enc_lane` | large, lane 0 | 53,777 | the two `icu_enc_search` 67.9% (6,324 of 9,102 flip-flops), `icu_enc_records` 10.4% |
+| `icu_recon_store` | large | 40,515 | the 24 `icu_ram_1r1w` wrappers 63.8% (their read muxes, 40 flip-flops), its own logic 26.0% (3,698 flip-flops) |
+
+The decoder's visit, the encoder's searches and the column engines of both transforms hold most of the logic of both builds, and the write DMA's FIFO is held in flip-flops. No unit was redesigned for area in this release.
+
+### Gate-level checks
+
+`make gate` simulates the small build's synthesized top, the unit netlists of `syn/run.sh design small` linked under the top (`$ICU_BUILD_DIR/syn/netlists/small/linked`, or another folder in `GATE_NETLIST`). The cells are the platform's models `*RVT*.v` and `empty.v`, read where they lie in `$FLOW_HOME/platforms/asap7/verilog/stdcell`. The platform's own RAM models in `verilog/` OR each written word into the old one and give the register files a one-port interface, so the RAM macros are simulated by `dv/gate/icu_gate_fakeram.v` and `dv/gate/icu_gate_fakeregfile.v`, which behave as the RTL's RAM models do. `dv/gate/run.py` writes a shell for each macro name that the netlist instantiates into the build folder. Each check prints PASS or FAIL, and a missing tool, netlist or cell model fails it.
+
+| Check | Simulator | What is checked |
+|---|---|---|
+| top-level test (`dv/gate/test_gate.py`) | Verilator from a random initial state, each unit verilated as its own hierarchical block (`dv/gate/run.py --simulator icarus` runs it in Icarus from X) | one 32 by 16 texture segment, 9/7 at three levels, cut at a budget of 200 bytes with decode-back; the record, the stream in the output ring and the decode-back error against the model |
+| reset check (`dv/gate/icu_gate_reset_tb.v`) | Icarus, every flip-flop and RAM word X at the start | after 16 cycles of reset, in every cycle of 400 idle cycles, a read of `ID`, a write and read-back of `INT_ENABLE`, a read of an unmapped offset and 200 idle cycles, the AXI valid and ready outputs, `PREADY`, `PSLVERR` and `irq` are known; it also fails when no control output was X in reset, because the run then did not start from X |
+
+Both checks ran on the netlist of `syn/run.sh design small` of 2026-12-21 (21:20 to 21:46), the design before this release's decoder and encoder changes, whose thirteen other unit netlists the table above reuses. It was copied out of the build folder so that later runs could not change it under them.
+
+| Check | Result | Run time | Command, date |
+|---|---|---|---|
+| reset check | PASS: every control output known in each of the 612 cycles after reset, `ID` read back, `INT_ENABLE` written and read back, PSLVERR on the unmapped offset (run with the testbench before its start-from-X check was added) | 11 min, of which 4.5 min for the compile (6.5 GB) | `dv/gate/run.py --checks reset`, 2026-12-21 |
+| top-level test, Verilator | no result: on the flat netlist Verilator held 6.3 GB without getting through verilation, and was stopped by the kernel for lack of memory after 27 and 14 minutes and stopped by hand after 30; in hierarchical mode the top held 6.4 GB while the encoder lane's block reached 4.7 GB, and it was stopped by hand when the shared machine ran out of memory | | `dv/gate/run.py --checks test`, 2026-12-21 |
+| top-level test, Icarus from X | FAIL at cycle 80: an AXI handshake signal is X, so the AXI model stops | 3.7 min | `dv/gate/run.py --checks test --simulator icarus`, 2026-12-21 |
+
+In the Icarus run the first valid or ready net between the units to turn X after reset is the forward transform's `out_valid` (`coef_valid` in `icu_top`), in cycle 43, while the test writes the configuration registers and before any descriptor is queued. Its cause was not traced, and X pessimism of the cell models has not been told apart from a register that is left unreset. The same test passes on the RTL in Verilator (4,096 cycles for the job, 2026-12-21). Icarus ran the netlist at about 1.7 cycles per second on the loaded machine, where the test needs about 4,130 cycles.
 
 ### Layout
 
@@ -294,9 +335,10 @@ Every layout above is of a design before the RTL read-through, and `icu_job_queu
 
 ## Checks not run on this release
 
-- `make synth` of the large build and `make pnr` after the RTL read-through and the descriptor-ring fix. The read-through merged copies of logic into shared functions and includes and renamed signals, and the fix adds one comparison to the descriptor fetch condition.
+- `make synth` of the large build to its end: the decoder front end and the linked top have no figures of this release (section Synthesis).
+- `make pnr` after the RTL read-through, the descriptor-ring fix and the decoder and encoder changes of this release.
 - `make pnr` of `icu_read_dma`, `icu_scheduler`, `icu_tree_writer`, `icu_write_dma`, `icu_coef_store` and `icu_recon_store`, and layout of the four largest units or their largest sub-blocks. The whole top does not fit these machines.
-- The gate-level checks of a release in the requirements: one top-level test on the synthesized netlist, and the reset check of a netlist started from X in Icarus.
+- The gate-level top-level test of `make gate` to a result: Verilator ran out of memory on the synthesized small build, and in Icarus from X it stops at cycle 80 (section Gate-level checks). Neither gate-level check ran on the netlist of this release's decoder and encoder changes, only on the netlist before them.
 - `make test-slow` as a whole: only the throughput runs, `top_alternating_throughput` and `top_worst_part` ran on this release, and the lane rate figures above were not measured again.
 - `make coverage` with the slow cases.
 
@@ -309,7 +351,7 @@ No top-level case of the default set is marked as known to fail. The cases that 
 ## Known issues
 
 - The scan-order target of 0.3 dB against classic SPIHT is met at 32 by 2048 and missed at 32 by 128 (1.25, 0.80 and 0.43 dB at 12 bits, 1.35, 0.39 and 0.49 dB at 16 bits, table above). Width codes and length fields cause 0.16 to 0.88 dB of it. In the model, a four-way tree of sets above the groups of four blocks measured 0.15 dB better at 16 bits and 0.03 dB at 12 bits (`make psnr`); it is not built.
-- Both builds miss their area budget after two attempts (`make synth`, 2026-12-21): the small build has 612,716 logic cells outside the RAM macros against 300,000, and the large build 1,112,087 against 700,000. The largest units are the decoder front end with its lanes, the encoder lanes and the transforms. The encoder lane's summary in RAM would take about 35,000 cells out of the small build.
+- Both builds miss their area budget after two attempts (`make synth`): the small build has 644,367 logic cells outside the RAM macros against 300,000 (2026-12-22), and the large build 1,112,087 against 700,000 on the design before the RTL read-through (2026-12-21). The largest units are the decoder front end with its lanes, the encoder lanes and the transforms (section Synthesis). The encoder lane's summary in RAM would take about 35,000 cells out of the small build.
 - The encoder lane keeps its search maps in flip-flops, against the architecture's rule that arrays over 4,096 bits sit behind the RAM wrappers: each of its two searches holds its three maps as one 6,144-bit vector on the small build. The two-level summary in RAM was built and passed the lane's tests and proofs, but missed 480 MHz by 267.8 ps after two attempts and lost rate (Synthesis above), so this release keeps the flip-flop maps, which meet 480 MHz at +316.0 ps (small) and +261.8 ps (large).
 - On sparse segments at L = 3 and 4 the encoder lane's level phase waits for undecided entries of the phase before, about 9 clocks per part (one coefficient at 16 columns and L = 3: 88 clocks without a decision over 9 parts, where a refill of 10 clocks per segment and 2L + 2 per part would give 82, measured with the flip-flop maps). The rate tests allow 10 + 2L + 1 clocks per part and pass. Lanes 1 to 3 of the large build run in the top-level tests; their own unit cases are marked slow.
 - The decoder lane loses clocks inside a part where the words ahead of a word carry fewer decisions than the 3 clocks that word needs from the search to its decisions, or 4 for a sorting level-1 word, which passes the pick stage. After a group split only the first member word is queued at once, so a one-decision first member costs 2 clocks at 32 by 16 and L = 2 on the small build, and 3 clocks in one part at L = 2 and in two parts at L = 3 of the noise case at 8 bits per sample and 32 by 16 on the large build. A sorting level phase whose only work is the child of the last word of the phase before costs 1 clock at 32 by 16 and L = 4 (large build, texture and noise), and a part whose refinement root phase holds one one-decision word costs 1 clock at 32 by 128 and L = 4 (small build). `test_dec_lane_rate[large]` and `[small]` and `test_dec_lane_rate_full[large]` (`make test-slow`) are strict xfails for these.
@@ -323,6 +365,7 @@ No top-level case of the default set is marked as known to fail. The cases that 
 - The worst-case part formula is written in `icu_desc_check`, `icu_hdr_check` and `icu_enc_geometry`, and as constants in `icu_top`, where the design review asks for one formula.
 - The decoder benches run about 28% slower in simulation with the summary in RAM than with the flip-flop maps.
 - The decoder lane's read-ahead of summary words, its entry into sorting level phases and its path for refinement level-1 words came after the last `make synth`, and the decoder front end that holds the lanes was not synthesized again. Its timing and area figures above are of the earlier lane.
-- The linked tops meet 480 MHz by 9.5 ps (large) and 17.2 ps (small) before placement, both in the decoder front end. That unit, the encoder lane and both transforms are too large to lay out on this machine, so their timing after route has not been measured.
+- The linked small top meets 480 MHz by 316.9 ps before placement, in the encoder lane. The decoder front end, the encoder lane and both transforms are too large to lay out on this machine, so their timing after route has not been measured, and the large build's decoder front end has no synthesis figures of this release.
+- The gate-level top-level test of `make gate` has no result. Verilator was stopped by the kernel for lack of memory in each attempt on the small build's netlist, and the run in Icarus from X stops at cycle 80 on an AXI handshake signal that is X, after the forward transform's `out_valid` has turned X in cycle 43 with no job queued (section Gate-level checks). Whether that X is pessimism of the cell models or a register left unreset has not been traced.
 - The release was timed as a whole `.ci/run` on 8 cores only (19 minutes). The 2-core figure (56 minutes, about 66 with the seed-2 step timed alone) is of an earlier tree with 26 fewer top-level tests, and the release's 2-core time is estimated at 80 to 90 minutes from its processor seconds, close to the 100-minute limit of the requirement.
 

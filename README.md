@@ -180,7 +180,7 @@ Throughput and PSNR are measured on the segments of `dv/tests/cases/cases.py`.
 | 9/7 fixed point within 0.05 dB of double precision at 0.5, 1 and 2 bits per sample | largest difference 0.017 dB (16-bit, 32 by 2048, 2 bits per sample), 2026-12-21 | `make psnr` | yes |
 | Tree-order scan within 0.3 dB of classic SPIHT at the same budgets | met at 32 by 2048 (largest loss 0.19 dB); missed at 32 by 128 (up to 1.35 dB), 2026-12-21 | `make psnr` | no |
 | 5/3 bit-exact on every test segment | every lossless case of the model, unit and top-level tests decodes exactly, 2026-12-21 | `make test` | yes |
-| 480 MHz at the slow corner, positive hold at both corners | met before placement by every unit and the linked top of the small build (+316.9 ps), 2026-12-22, and by every unit of the large build but the decoder front end, whose synthesis did not finish; after route only for the five units laid out | `make synth`, `make pnr` | small build yes before placement, large build not measured |
+| 480 MHz at the slow corner, positive hold at both corners | met before placement by every unit and the linked top of the small build (+316.9 ps), 2026-12-22, and by every unit of the large build, whose linked top was not timed; after route only for the five units laid out | `make synth`, `make pnr` | small build yes before placement, large build not measured |
 | Area about 300,000 cells outside the macros (small) and 700,000 (large) | 644,367 (small), 2026-12-22; the large build not measured on this release (1,112,087 on the design before the RTL read-through, 2026-12-21) | `make synth` | no |
 
 Scan-order loss in dB (classic SPIHT minus tree order, same header and CRC, mean over the texture, gradient, edge, periodic and noise cases, 4 levels), with the part caused by the width codes and length fields in brackets, from `make psnr` (2026-12-21; the model is unchanged since):
@@ -243,11 +243,11 @@ The same cocotb test, started through the runner on Verilator, passes on both bu
 | top-level glue | 27 | 0 | 0 | 0 | | | | | |
 | linked top | 645,000 | 85,569 | 633 | 6,379,904 | 316.9 | 73.8 | 819.3 | 10.8 | this run |
 
-`syn/run.sh design large` ran on this release on 2026-12-22 (`ICU_SYN_REUSE=1`) and had synthesized and timed every unit but the decoder front end when this section was written, so the decoder front end and the linked top have no figures of this release. It reused the netlists of six units from runs of the same sources, parameters and flow set-up on the design before the decoder and encoder changes (2026-12-21, 23:37 to 23:50, "reused" in the table). The decoder front end's ABC mapping peaks at 6.8 GB, and in four earlier runs that evening the kernel stopped it for lack of memory while layouts and other synthesis runs shared the machine.
+`syn/run.sh design large` ran on this release on 2026-12-22 (`ICU_SYN_REUSE=1`) and had synthesized and timed every unit when this section was written, but the linked top had not been timed. It reused the netlists of six units from runs of the same sources, parameters and flow set-up on the design before the decoder and encoder changes (2026-12-21, 23:37 to 23:50, "reused" in the table). The decoder front end's synthesis took 12 min 35 s with a peak of 8.8 GB in ABC, and in four earlier runs that evening the kernel stopped that ABC step for lack of memory while layouts and other synthesis runs shared the machine. Its worst path runs from lane 0's `u_decide.refine_reg` into a summary entry of `u_visit.u_summary` (logic depth 46, +419.3 ps).
 
 | Unit (large build, this release) | Cells | Flip-flops | Macros | Macro bits | WC setup | WC hold | BC setup | BC hold | Netlist |
 |---|---|---|---|---|---|---|---|---|---|
-| `icu_dec_front` (with four decoder lanes) | not finished | | | | | | | | this run |
+| `icu_dec_front` (with four decoder lanes) | 474,365 | 45,149 | 116 | 868,352 | 419.3 | 73.8 | 797.9 | 11.6 | this run |
 | `icu_fwd_dwt` | 120,045 | 17,157 | 96 | 786,432 | 836.5 | 75.8 | 1164.7 | 11.3 | reused |
 | `icu_inv_dwt` | 106,736 | 19,000 | 161 | 1,298,432 | 690.0 | 68.1 | 1068.5 | 10.8 | reused |
 | `icu_enc_lane`, lane 0 | 71,520 | 8,834 | 24 | 196,608 | 268.0 | 24.0 | 909.5 | 11.6 | this run |
@@ -267,7 +267,7 @@ The same cocotb test, started through the runner on Verilator, passes on both bu
 | `icu_regs` | 3,561 | 479 | 0 | 0 | 520.7 | 85.6 | 680.5 | 43.4 | this run |
 | linked top | not timed | | | | | | | | |
 
-Below 200 ps of setup slack at the slow corner are `icu_assembler` (+171.3 ps small, +86.0 ps large) and `icu_job_queue` (+198.6 ps small, +187.4 ps large). Each worst path is a port budget of the SDC, from an input to an output through the unit's handshake logic: `lane_part_bits` to `lane_part_ready` in the assembler (logic depth 18 small, 21 large) and `cq_size` to `ret_ready` in the job queue (depth 21 small, 22 large). Both units were laid out on the small build and met 480 MHz after route (section Layout). Every other unit with figures keeps more than 200 ps.
+Below 200 ps of setup slack at the slow corner are `icu_assembler` (+171.3 ps small, +86.0 ps large) and `icu_job_queue` (+198.6 ps small, +187.4 ps large). Each worst path is a port budget of the SDC, from an input to an output through the unit's handshake logic: `lane_part_bits` to `lane_part_ready` in the assembler (logic depth 18 small, 21 large) and `cq_size` to `ret_ready` in the job queue (depth 21 small, 22 large). Both units were laid out on the small build and met 480 MHz after route (section Layout). Every other unit keeps more than 200 ps.
 
 The small build has 644,367 logic cells outside the RAM macros against its budget of 300,000. The decoder changes added 29,024 cells to `icu_dec_front` and moved its worst path from +17.2 ps to +415.3 ps: it now runs from lane 0's `u_decide.test_reg` into a summary entry of `u_visit.u_summary` (logic depth 44). The linked top's worst path is the encoder lane's own, from `u_control.sort` to `u_control.position` (depth 49, +316.9 ps).
 
@@ -301,11 +301,11 @@ The decoder's visit, the encoder's searches and the column engines of both trans
 | top-level test (`dv/gate/test_gate.py`) | Verilator from a random initial state, each unit verilated as its own hierarchical block (`dv/gate/run.py --simulator icarus` runs it in Icarus from X) | one 32 by 16 texture segment, 9/7 at three levels, cut at a budget of 200 bytes with decode-back; the record, the stream in the output ring and the decode-back error against the model |
 | reset check (`dv/gate/icu_gate_reset_tb.v`) | Icarus, every flip-flop and RAM word X at the start | after 16 cycles of reset, in every cycle of 400 idle cycles, a read of `ID`, a write and read-back of `INT_ENABLE`, a read of an unmapped offset and 200 idle cycles, the AXI valid and ready outputs, `PREADY`, `PSLVERR` and `irq` are known; it also fails when no control output was X in reset, because the run then did not start from X |
 
-Both checks ran on the netlist of `syn/run.sh design small` of 2026-12-21 (21:20 to 21:46), the design before this release's decoder and encoder changes, whose thirteen other unit netlists the table above reuses. It was copied out of the build folder so that later runs could not change it under them.
+The reset check ran on the netlist of `syn/run.sh design small` of this release (2026-12-22, the table in section Synthesis) and the top-level test on the netlist of the same command on the design before this release's decoder and encoder changes (2026-12-21, 21:20 to 21:46), whose other thirteen unit netlists that table reuses. Each netlist was copied out of the build folder so that later runs could not change it under them.
 
 | Check | Result | Run time | Command, date |
 |---|---|---|---|
-| reset check | PASS: every control output known in each of the 612 cycles after reset, `ID` read back, `INT_ENABLE` written and read back, PSLVERR on the unmapped offset (run with the testbench before its start-from-X check was added) | 11 min, of which 4.5 min for the compile (6.5 GB) | `dv/gate/run.py --checks reset`, 2026-12-21 |
+| reset check | PASS: every control output known in each of the 612 cycles after reset, from reset cycle 2 of 16 on, `ID` read back, `INT_ENABLE` written and read back, PSLVERR on the unmapped offset | 3 min 47 s, 6.9 GB at the peak of the Icarus compile | `dv/gate/run.py --checks reset`, 2026-12-22 |
 | top-level test, Verilator | no result: on the flat netlist Verilator held 6.3 GB without getting through verilation, and was stopped by the kernel for lack of memory after 27 and 14 minutes and stopped by hand after 30; in hierarchical mode the top held 6.4 GB while the encoder lane's block reached 4.7 GB, and it was stopped by hand when the shared machine ran out of memory | | `dv/gate/run.py --checks test`, 2026-12-21 |
 | top-level test, Icarus from X | FAIL at cycle 80: an AXI handshake signal is X, so the AXI model stops | 3.7 min | `dv/gate/run.py --checks test --simulator icarus`, 2026-12-21 |
 
@@ -335,10 +335,10 @@ Every layout above is of a design before the RTL read-through, and `icu_job_queu
 
 ## Checks not run on this release
 
-- `make synth` of the large build to its end: the decoder front end and the linked top have no figures of this release (section Synthesis).
+- The timing of the large build's linked top and its cell count (section Synthesis).
 - `make pnr` after the RTL read-through, the descriptor-ring fix and the decoder and encoder changes of this release.
 - `make pnr` of `icu_read_dma`, `icu_scheduler`, `icu_tree_writer`, `icu_write_dma`, `icu_coef_store` and `icu_recon_store`, and layout of the four largest units or their largest sub-blocks. The whole top does not fit these machines.
-- The gate-level top-level test of `make gate` to a result: Verilator ran out of memory on the synthesized small build, and in Icarus from X it stops at cycle 80 (section Gate-level checks). Neither gate-level check ran on the netlist of this release's decoder and encoder changes, only on the netlist before them.
+- The gate-level top-level test of `make gate` to a result: Verilator ran out of memory on the synthesized small build, and in Icarus from X it stops at cycle 80 (section Gate-level checks). The top-level test ran only on the netlist before this release's decoder and encoder changes.
 - `make test-slow` as a whole: only the throughput runs, `top_alternating_throughput` and `top_worst_part` ran on this release, and the lane rate figures above were not measured again.
 - `make coverage` with the slow cases.
 
@@ -365,7 +365,7 @@ No top-level case of the default set is marked as known to fail. The cases that 
 - The worst-case part formula is written in `icu_desc_check`, `icu_hdr_check` and `icu_enc_geometry`, and as constants in `icu_top`, where the design review asks for one formula.
 - The decoder benches run about 28% slower in simulation with the summary in RAM than with the flip-flop maps.
 - The decoder lane's read-ahead of summary words, its entry into sorting level phases and its path for refinement level-1 words came after the last `make synth`, and the decoder front end that holds the lanes was not synthesized again. Its timing and area figures above are of the earlier lane.
-- The linked small top meets 480 MHz by 316.9 ps before placement, in the encoder lane. The decoder front end, the encoder lane and both transforms are too large to lay out on this machine, so their timing after route has not been measured, and the large build's decoder front end has no synthesis figures of this release.
+- The linked small top meets 480 MHz by 316.9 ps before placement, in the encoder lane. The decoder front end, the encoder lane and both transforms are too large to lay out on this machine, so their timing after route has not been measured.
 - The gate-level top-level test of `make gate` has no result. Verilator was stopped by the kernel for lack of memory in each attempt on the small build's netlist, and the run in Icarus from X stops at cycle 80 on an AXI handshake signal that is X, after the forward transform's `out_valid` has turned X in cycle 43 with no job queued (section Gate-level checks). Whether that X is pessimism of the cell models or a register left unreset has not been traced.
 - The release was timed as a whole `.ci/run` on 8 cores only (19 minutes). The 2-core figure (56 minutes, about 66 with the seed-2 step timed alone) is of an earlier tree with 26 fewer top-level tests, and the release's 2-core time is estimated at 80 to 90 minutes from its processor seconds, close to the 100-minute limit of the requirement.
 

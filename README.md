@@ -180,8 +180,8 @@ Throughput and PSNR are measured on the segments of `dv/tests/cases/cases.py`.
 | 9/7 fixed point within 0.05 dB of double precision at 0.5, 1 and 2 bits per sample | largest difference 0.017 dB (16-bit, 32 by 2048, 2 bits per sample), 2026-12-21 | `make psnr` | yes |
 | Tree-order scan within 0.3 dB of classic SPIHT at the same budgets | met at 32 by 2048 (largest loss 0.19 dB); missed at 32 by 128 (up to 1.35 dB), 2026-12-21 | `make psnr` | no |
 | 5/3 bit-exact on every test segment | every lossless case of the model, unit and top-level tests decodes exactly, 2026-12-21 | `make test` | yes |
-| 480 MHz at the slow corner, positive hold at both corners | met before placement by every unit and the linked top of the small build (+316.9 ps), 2026-12-22, and by every unit of the large build, whose linked top was not timed; after route only for the five units laid out | `make synth`, `make pnr` | small build yes before placement, large build not measured |
-| Area about 300,000 cells outside the macros (small) and 700,000 (large) | 644,367 (small), 2026-12-22; the large build not measured on this release (1,112,087 on the design before the RTL read-through, 2026-12-21) | `make synth` | no |
+| 480 MHz at the slow corner, positive hold at both corners | met before placement by every unit and by both linked tops (+316.9 ps small, +268.0 ps large), 2026-12-22; after route only for the five units laid out | `make synth`, `make pnr` | yes before placement |
+| Area about 300,000 cells outside the macros (small) and 700,000 (large) | 644,367 (small) and 1,213,813 (large), 2026-12-22 | `make synth` | no |
 
 Scan-order loss in dB (classic SPIHT minus tree order, same header and CRC, mean over the texture, gradient, edge, periodic and noise cases, 4 levels), with the part caused by the width codes and length fields in brackets, from `make psnr` (2026-12-21; the model is unchanged since):
 
@@ -243,7 +243,7 @@ The same cocotb test, started through the runner on Verilator, passes on both bu
 | top-level glue | 27 | 0 | 0 | 0 | | | | | |
 | linked top | 645,000 | 85,569 | 633 | 6,379,904 | 316.9 | 73.8 | 819.3 | 10.8 | this run |
 
-`syn/run.sh design large` ran on this release on 2026-12-22 (`ICU_SYN_REUSE=1`) and had synthesized and timed every unit when this section was written, but the linked top had not been timed. It reused the netlists of six units from runs of the same sources, parameters and flow set-up on the design before the decoder and encoder changes (2026-12-21, 23:37 to 23:50, "reused" in the table). The decoder front end's synthesis took 12 min 35 s with a peak of 8.8 GB in ABC, and in four earlier runs that evening the kernel stopped that ABC step for lack of memory while layouts and other synthesis runs shared the machine. Its worst path runs from lane 0's `u_decide.refine_reg` into a summary entry of `u_visit.u_summary` (logic depth 46, +419.3 ps).
+`syn/run.sh design large` ran on this release on 2026-12-22 (`ICU_SYN_REUSE=1`) and ran to the end: every unit and the linked top meet 480 MHz with positive hold at both corners, and the run reports FAIL for the area budget. It reused the netlists of six units from runs of the same sources, parameters and flow set-up on the design before the decoder and encoder changes (2026-12-21, 23:37 to 23:50, "reused" in the table). The decoder front end's synthesis took 12 min 35 s with a peak of 8.8 GB in ABC, and in four earlier runs that evening the kernel stopped that ABC step for lack of memory while layouts and other synthesis runs shared the machine. Its worst path runs from lane 0's `u_decide.refine_reg` into a summary entry of `u_visit.u_summary` (logic depth 46, +419.3 ps).
 
 | Unit (large build, this release) | Cells | Flip-flops | Macros | Macro bits | WC setup | WC hold | BC setup | BC hold | Netlist |
 |---|---|---|---|---|---|---|---|---|---|
@@ -265,11 +265,11 @@ The same cocotb test, started through the runner on Verilator, passes on both bu
 | `icu_quality` | 7,100 | 323 | 0 | 0 | 698.6 | 87.2 | 766.1 | 43.2 | this run |
 | `icu_sample_pack` | 3,788 | 583 | 0 | 0 | 976.9 | 104.0 | 1226.3 | 50.9 | this run |
 | `icu_regs` | 3,561 | 479 | 0 | 0 | 520.7 | 85.6 | 680.5 | 43.4 | this run |
-| linked top | not timed | | | | | | | | |
+| linked top | 1,215,067 | 143,092 | 1,254 | 13,064,256 | 268.0 | 73.8 | 819.3 | 10.8 | this run |
 
 Below 200 ps of setup slack at the slow corner are `icu_assembler` (+171.3 ps small, +86.0 ps large) and `icu_job_queue` (+198.6 ps small, +187.4 ps large). Each worst path is a port budget of the SDC, from an input to an output through the unit's handshake logic: `lane_part_bits` to `lane_part_ready` in the assembler (logic depth 18 small, 21 large) and `cq_size` to `ret_ready` in the job queue (depth 21 small, 22 large). Both units were laid out on the small build and met 480 MHz after route (section Layout). Every other unit keeps more than 200 ps.
 
-The small build has 644,367 logic cells outside the RAM macros against its budget of 300,000. The decoder changes added 29,024 cells to `icu_dec_front` and moved its worst path from +17.2 ps to +415.3 ps: it now runs from lane 0's `u_decide.test_reg` into a summary entry of `u_visit.u_summary` (logic depth 44). The linked top's worst path is the encoder lane's own, from `u_control.sort` to `u_control.position` (depth 49, +316.9 ps).
+The small build has 644,367 logic cells outside the RAM macros against its budget of 300,000, and the large build 1,213,813 against 700,000 (its decoder front end alone grew by 104,961 cells with this release's decoder changes). The decoder changes added 29,024 cells to `icu_dec_front` and moved its worst path from +17.2 ps to +415.3 ps: it now runs from lane 0's `u_decide.test_reg` into a summary entry of `u_visit.u_summary` (logic depth 44). The worst path of each linked top is in an encoder lane's control, into `u_control.position`: on the small build from `u_control.sort` (depth 49, +316.9 ps), on the large build from lane 0's `u_control.phase` (depth 57, +268.0 ps).
 
 The SDC's minimum input delay of 74 ps is the earliest arrival at a RAM macro pin from another unit in the linked tops: the sample packer into the write DMA's buffer, 74.6 ps (small) and 74.9 ps (large) at BC and 155.9 and 156.3 ps at WC, before placement and with ideal clocks (`syn/run.sh arrival <build>`, 2026-12-21). With it every unit's hold is positive, the lowest at +24.0 ps.
 
@@ -335,7 +335,6 @@ Every layout above is of a design before the RTL read-through, and `icu_job_queu
 
 ## Checks not run on this release
 
-- The timing of the large build's linked top and its cell count (section Synthesis).
 - `make pnr` after the RTL read-through, the descriptor-ring fix and the decoder and encoder changes of this release.
 - `make pnr` of `icu_read_dma`, `icu_scheduler`, `icu_tree_writer`, `icu_write_dma`, `icu_coef_store` and `icu_recon_store`, and layout of the four largest units or their largest sub-blocks. The whole top does not fit these machines.
 - The gate-level top-level test of `make gate` to a result: Verilator ran out of memory on the synthesized small build, and in Icarus from X it stops at cycle 80 (section Gate-level checks). The top-level test ran only on the netlist before this release's decoder and encoder changes.
@@ -351,7 +350,7 @@ No top-level case of the default set is marked as known to fail. The cases that 
 ## Known issues
 
 - The scan-order target of 0.3 dB against classic SPIHT is met at 32 by 2048 and missed at 32 by 128 (1.25, 0.80 and 0.43 dB at 12 bits, 1.35, 0.39 and 0.49 dB at 16 bits, table above). Width codes and length fields cause 0.16 to 0.88 dB of it. In the model, a four-way tree of sets above the groups of four blocks measured 0.15 dB better at 16 bits and 0.03 dB at 12 bits (`make psnr`); it is not built.
-- Both builds miss their area budget after two attempts (`make synth`): the small build has 644,367 logic cells outside the RAM macros against 300,000 (2026-12-22), and the large build 1,112,087 against 700,000 on the design before the RTL read-through (2026-12-21). The largest units are the decoder front end with its lanes, the encoder lanes and the transforms (section Synthesis). The encoder lane's summary in RAM would take about 35,000 cells out of the small build.
+- Both builds miss their area budget after two attempts (`make synth`): the small build has 644,367 logic cells outside the RAM macros against 300,000 (2026-12-22), and the large build 1,213,813 against 700,000 (2026-12-22). The largest units are the decoder front end with its lanes, the encoder lanes and the transforms (section Synthesis). The encoder lane's summary in RAM would take about 35,000 cells out of the small build.
 - The encoder lane keeps its search maps in flip-flops, against the architecture's rule that arrays over 4,096 bits sit behind the RAM wrappers: each of its two searches holds its three maps as one 6,144-bit vector on the small build. The two-level summary in RAM was built and passed the lane's tests and proofs, but missed 480 MHz by 267.8 ps after two attempts and lost rate (Synthesis above), so this release keeps the flip-flop maps, which meet 480 MHz at +316.0 ps (small) and +261.8 ps (large).
 - On sparse segments at L = 3 and 4 the encoder lane's level phase waits for undecided entries of the phase before, about 9 clocks per part (one coefficient at 16 columns and L = 3: 88 clocks without a decision over 9 parts, where a refill of 10 clocks per segment and 2L + 2 per part would give 82, measured with the flip-flop maps). The rate tests allow 10 + 2L + 1 clocks per part and pass. Lanes 1 to 3 of the large build run in the top-level tests; their own unit cases are marked slow.
 - The decoder lane loses clocks inside a part where the words ahead of a word carry fewer decisions than the 3 clocks that word needs from the search to its decisions, or 4 for a sorting level-1 word, which passes the pick stage. After a group split only the first member word is queued at once, so a one-decision first member costs 2 clocks at 32 by 16 and L = 2 on the small build, and 3 clocks in one part at L = 2 and in two parts at L = 3 of the noise case at 8 bits per sample and 32 by 16 on the large build. A sorting level phase whose only work is the child of the last word of the phase before costs 1 clock at 32 by 16 and L = 4 (large build, texture and noise), and a part whose refinement root phase holds one one-decision word costs 1 clock at 32 by 128 and L = 4 (small build). `test_dec_lane_rate[large]` and `[small]` and `test_dec_lane_rate_full[large]` (`make test-slow`) are strict xfails for these.
@@ -365,7 +364,7 @@ No top-level case of the default set is marked as known to fail. The cases that 
 - The worst-case part formula is written in `icu_desc_check`, `icu_hdr_check` and `icu_enc_geometry`, and as constants in `icu_top`, where the design review asks for one formula.
 - The decoder benches run about 28% slower in simulation with the summary in RAM than with the flip-flop maps.
 - The decoder lane's read-ahead of summary words, its entry into sorting level phases and its path for refinement level-1 words came after the last `make synth`, and the decoder front end that holds the lanes was not synthesized again. Its timing and area figures above are of the earlier lane.
-- The linked small top meets 480 MHz by 316.9 ps before placement, in the encoder lane. The decoder front end, the encoder lane and both transforms are too large to lay out on this machine, so their timing after route has not been measured.
+- The linked tops meet 480 MHz by 316.9 ps (small) and 268.0 ps (large) before placement, both in an encoder lane. The decoder front end, the encoder lane and both transforms are too large to lay out on this machine, so their timing after route has not been measured.
 - The gate-level top-level test of `make gate` has no result. Verilator was stopped by the kernel for lack of memory in each attempt on the small build's netlist, and the run in Icarus from X stops at cycle 80 on an AXI handshake signal that is X, after the forward transform's `out_valid` has turned X in cycle 43 with no job queued (section Gate-level checks). Whether that X is pessimism of the cell models or a register left unreset has not been traced.
 - The release was timed as a whole `.ci/run` on 8 cores only (19 minutes). The 2-core figure (56 minutes, about 66 with the seed-2 step timed alone) is of an earlier tree with 26 fewer top-level tests, and the release's 2-core time is estimated at 80 to 90 minutes from its processor seconds, close to the 100-minute limit of the requirement.
 

@@ -243,7 +243,7 @@ The same cocotb test, started through the runner on Verilator, passes on both bu
 | top-level glue | 27 | 0 | 0 | 0 | | | | | |
 | linked top | 645,000 | 85,569 | 633 | 6,379,904 | 316.9 | 73.8 | 819.3 | 10.8 | this run |
 
-`syn/run.sh design large` ran on this release on 2026-12-22 (`ICU_SYN_REUSE=1`) and ran to the end: every unit and the linked top meet 480 MHz with positive hold at both corners, and the run reports FAIL for the area budget. It reused the netlists of six units from runs of the same sources, parameters and flow set-up on the design before the decoder and encoder changes (2026-12-21, 23:37 to 23:50, "reused" in the table). The decoder front end's synthesis took 12 min 35 s with a peak of 8.8 GB in ABC, and in four earlier runs that evening the kernel stopped that ABC step for lack of memory while layouts and other synthesis runs shared the machine. Its worst path runs from lane 0's `u_decide.refine_reg` into a summary entry of `u_visit.u_summary` (logic depth 46, +419.3 ps).
+`syn/run.sh design large` ran to the end on this release on 2026-12-22 (`ICU_SYN_REUSE=1`): every unit and the linked top meet 480 MHz with positive hold at both corners, and the run reports FAIL for the area budget. It reused the netlists of six units from runs of the same sources, parameters and flow set-up on the design before the decoder and encoder changes (2026-12-21, 23:37 to 23:50, "reused" in the table). The decoder front end's synthesis took 12 min 35 s with a peak of 8.8 GB in ABC, and in four earlier runs that evening the kernel stopped that ABC step for lack of memory while layouts and other synthesis runs shared the machine. Its worst path runs from lane 0's `u_decide.refine_reg` into a summary entry of `u_visit.u_summary` (logic depth 46, +419.3 ps).
 
 | Unit (large build, this release) | Cells | Flip-flops | Macros | Macro bits | WC setup | WC hold | BC setup | BC hold | Netlist |
 |---|---|---|---|---|---|---|---|---|---|

@@ -91,21 +91,23 @@ The simulation models compile their evaluation code at -O1 and their constructio
 | row tests outside the default set, then `make mutants` | 8 rows at a time | 2 rows at a time |
 | unit tests, seed 2 | 8 workers | 2 workers (left out, with the reason printed, on 1 core) |
 
-Whole runs of `.ci/run` on clean clones (`env -u HOME .ci/run`), 2026-12-21, on this machine:
+Whole runs of `.ci/run` on clean clones (`env -u HOME .ci/run`) on this machine:
 
-| Step | 2 cores (`taskset -c 0,1`) | 8 cores (no other work) |
-|---|---|---|
-| `make lint`, beside the tests | 54 s, pass | 56 s, pass |
-| `make elab`, beside the tests | 85 s, pass | 82 s, pass |
-| `make formal`, beside the tests | 470 s, 28 of 28 (376 processor seconds) | 280 s, 28 of 28 (572 processor seconds) |
-| `make test`, coverage, seed 1 | 1,825 s, 311 passed | 807 s, 311 passed |
-| `make coverage-report` | pass | pass |
-| row tests outside the default set, then `make mutants` | 426 s, 31 killed, 1 survived and listed, 6 equivalent, none undecided | 177 s, the same counts |
-| unit tests, seed 2 | 453 s, 54 passed | 131 s, 54 passed |
-| whole run | 45 minutes 31 s, pass | 19 minutes, pass |
+| Step | 2 cores (`taskset -c 0,1`), this release, 2026-12-22 | 2 cores, tree before the last decoder changes, 2026-12-21 | 8 cores (no other work), tree before the last decoder changes, 2026-12-21 |
+|---|---|---|---|
+| `make lint`, beside the tests | 52 s, pass | 54 s, pass | 56 s, pass |
+| `make elab`, beside the tests | 74 s, pass | 85 s, pass | 82 s, pass |
+| `make formal`, beside the tests | 319 s, 28 of 28 (326 processor seconds) | 470 s, 28 of 28 | 280 s, 28 of 28 |
+| `make test`, coverage, seed 1 | 1,850 s, 311 passed | 1,825 s, 311 passed | 807 s, 311 passed |
+| `make coverage-report` | pass | pass | pass |
+| row tests outside the default set, then `make mutants` | 251 s, 31 killed, none survived, 7 equivalent, none undecided | 426 s, 31 killed, 1 survived and listed, 6 equivalent | 177 s, as the middle column |
+| unit tests, seed 2 | 516 s, 54 passed | 453 s, 54 passed | 131 s, 54 passed |
+| whole run | 43 minutes 53 s, pass | 45 minutes 31 s, pass | 19 minutes, pass |
 
-Both runs are of the tree before this release's last changes to the decoder lane and its front end, the encoder search, the Icarus runs and the proof of mutant row 51. Those changes leave the default set at 311 tests, and `make mutants` now counts row 51 as equivalent where it ran it before.
-During the 2-core run the other six cores ran layouts, syntheses and simulations at a load average of about 25, and every other process was moved off cores 0 and 1 every 5 seconds.
+The first column is the code of this release; the README text changed after it.
+The tree of the other two columns is the same apart from the decoder lane's read-ahead and front-end timing, the function rewrites of the encoder search and the decoder visit, the Icarus and gate-level runners and the proof of mutant row 51.
+During both 2-core runs the other six cores ran layouts, syntheses and simulations at a load average of about 25, and every other process was moved off cores 0 and 1 every 5 seconds.
+The release was not timed on 8 cores.
 
 ### Default and slow test sets
 

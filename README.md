@@ -104,7 +104,7 @@ Whole runs of `.ci/run` on clean clones (`env -u HOME .ci/run`) on this machine:
 | unit tests, seed 2 | 516 s, 54 passed | 453 s, 54 passed | 131 s, 54 passed |
 | whole run | 43 minutes 53 s, pass | 45 minutes 31 s, pass | 19 minutes, pass |
 
-The first column is the code of this release; the README text changed after it.
+The first column is the code of this release apart from `dv/gate/run.py`, which CI does not run, and the README text, which changed after it.
 The tree of the other two columns is the same apart from the decoder lane's read-ahead and front-end timing, the function rewrites of the encoder search and the decoder visit, the Icarus and gate-level runners and the proof of mutant row 51.
 During both 2-core runs the other six cores ran layouts, syntheses and simulations at a load average of about 25, and every other process was moved off cores 0 and 1 every 5 seconds.
 The release was not timed on 8 cores.

@@ -7,8 +7,8 @@ reset: the netlist started from X in Icarus leaves reset with every control outp
   (icu_gate_reset_tb.v).
 
 The netlist folder holds the unit netlists linked under the top, as syn/run.sh design writes them. The RAM
-macros are simulated by icu_gate_fakeram.v and icu_gate_fakeregfile.v behind a shell of each macro's name,
-written into the build folder. Each check prints PASS or FAIL, and a check that cannot run fails.
+macros are simulated by the RTL's own RAM models (rtl/icu_ram_sp.v and rtl/icu_ram_1r1w.v) behind a shell of
+each macro's name, written into the build folder. Each check prints PASS or FAIL, and a check that cannot run fails.
 """
 
 import argparse
@@ -41,16 +41,16 @@ RAM_SHELL = """module {name} (
     output wire [{data}:0] rd_out
 );
 
-  icu_gate_fakeram #(
+  icu_ram_sp #(
       .DEPTH({depth}),
       .WIDTH({width})
   ) u_model (
-      .clk    (clk),
-      .ce_in  (ce_in),
-      .we_in  (we_in),
-      .addr_in(addr_in),
-      .wd_in  (wd_in),
-      .rd_out (rd_out)
+      .clk  (clk),
+      .en   (ce_in),
+      .we   (we_in),
+      .addr (addr_in),
+      .wdata(wd_in),
+      .rdata(rd_out)
   );
 
 endmodule
@@ -68,19 +68,18 @@ REGFILE_SHELL = """module {name} (
     input  wire [{data}:0] wmask_in
 );
 
-  icu_gate_fakeregfile #(
+  // the RAM wrapper ties both clocks to clk and every mask bit high, so neither is modelled
+  icu_ram_1r1w #(
       .DEPTH({depth}),
       .WIDTH({width})
   ) u_model (
-      .rclk     (rclk),
-      .wclk     (wclk),
-      .ren_in   (ren_in),
-      .raddr_in (raddr_in),
-      .rdata_out(rdata_out),
-      .wen_in   (wen_in),
-      .waddr_in (waddr_in),
-      .wdata_in (wdata_in),
-      .wmask_in (wmask_in)
+      .clk  (rclk),
+      .re   (ren_in),
+      .raddr(raddr_in),
+      .rdata(rdata_out),
+      .we   (wen_in),
+      .waddr(waddr_in),
+      .wdata(wdata_in)
   );
 
 endmodule
@@ -204,8 +203,8 @@ def main():
     try:
         cells = cell_dir()
         files = netlist_files(folder)
-        sources = files + macro_shells(files, out / "macros") + [GATE / "icu_gate_fakeram.v",
-                                                                 GATE / "icu_gate_fakeregfile.v"]
+        sources = files + macro_shells(files, out / "macros") + [icu_sim.RTL / "icu_ram_sp.v",
+                                                                 icu_sim.RTL / "icu_ram_1r1w.v"]
     except GateError as error:
         print(f"gate: FAIL ({error})")
         return 1

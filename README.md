@@ -289,7 +289,7 @@ The decoder's visit, the encoder's searches and the column engines of both trans
 
 ### Gate-level checks
 
-`make gate` simulates the small build's synthesized top, the unit netlists of `syn/run.sh design small` linked under the top (`$ICU_BUILD_DIR/syn/netlists/small/linked`, or another folder in `GATE_NETLIST`). The cells are the platform's models `*RVT*.v` and `empty.v`, read where they lie in `$FLOW_HOME/platforms/asap7/verilog/stdcell`. The platform's own RAM models in `verilog/` OR each written word into the old one and give the register files a one-port interface, so the RAM macros are simulated by `dv/gate/icu_gate_fakeram.v` and `dv/gate/icu_gate_fakeregfile.v`, which behave as the RTL's RAM models do. `dv/gate/run.py` writes a shell for each macro name that the netlist instantiates into the build folder. Each check prints PASS or FAIL, and a missing tool, netlist or cell model fails it.
+`make gate` simulates the small build's synthesized top, the unit netlists of `syn/run.sh design small` linked under the top (`$ICU_BUILD_DIR/syn/netlists/small/linked`, or another folder in `GATE_NETLIST`). The cells are the platform's models `*RVT*.v` and `empty.v`, read where they lie in `$FLOW_HOME/platforms/asap7/verilog/stdcell`. The platform's own RAM models in `verilog/` OR each written word into the old one and give the register files a one-port interface, so the RAM macros are simulated by the RTL's own RAM models, `rtl/icu_ram_sp.v` and `rtl/icu_ram_1r1w.v`. `dv/gate/run.py` writes a shell for each macro name that the netlist instantiates into the build folder. Each check prints PASS or FAIL, and a missing tool, netlist or cell model fails it.
 
 | Check | Simulator | What is checked |
 |---|---|---|

@@ -238,7 +238,13 @@ if [ "$mode" != design ]; then
       flow "$unit" "$variant" synth
       ;;
     pnr)
-      flow "$unit" "$variant" clean_all >/dev/null
+      # ICU_PNR_STOP=grt ends a layout after global route, and ICU_PNR_RESUME=1 carries on from the
+      # stages already built, so that detailed routes, the largest in memory, can run one at a time
+      [ "${ICU_PNR_RESUME:-0}" = 1 ] || flow "$unit" "$variant" clean_all >/dev/null
+      if [ "${ICU_PNR_STOP:-}" = grt ]; then
+        flow "$unit" "$variant" 5_1_grt
+        exit
+      fi
       flow "$unit" "$variant" finish
       ;;
   esac

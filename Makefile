@@ -58,6 +58,11 @@ lint: tools-lint
 	  slang -q -Werror -Irtl --top icu_top $$params $$files || { echo "lint $$build: FAIL (slang)" >&2; exit 1; }; \
 	  echo "lint $$build: PASS"; \
 	done
+	@builds=(); for build in $(BUILDS); do \
+	  params="$$($(MAKE) -s --no-print-directory params-$$build)"; \
+	  builds+=(--build "$$build" "$$params"); \
+	done; \
+	$(PYTHON) dv/lint/function_scope.py "$${builds[@]}"
 
 # COVERAGE=1 builds every simulation with line, branch and cover-point coverage
 test: tools-test

@@ -167,9 +167,23 @@ def check_subroutine(symbols, node, relative):
     return faults
 
 
+def header_end(code, start):
+    """Place of the semicolon or port list that ends a declaration's header, outside its range brackets."""
+    depth = 0
+    for place in range(start, len(code)):
+        character = code[place]
+        if character == "[":
+            depth += 1
+        elif character == "]":
+            depth -= 1
+        elif character in ";(" and depth == 0:
+            return place
+    return None
+
+
 def inventory(root):
     """Every function and task declared in rtl/*.v and rtl/*.vh, by name and line, so that a declaration
-    that no build elaborates fails instead of going unchecked."""
+    that no build elaborates fails instead of going unchecked. Conditional code must lie in a view."""
     found = {}
     folder = os.path.join(root, "rtl")
     for entry in sorted(os.listdir(folder)):
@@ -186,11 +200,11 @@ def inventory(root):
                 line = code.count("\n", 0, match.start()) + 1
                 raise CheckError(f"{path}:{line} depends on {macro}, which no view of the builds defines")
         for match in DECLARATION.finditer(code):
-            end = re.compile(r"[;(]").search(code, match.end())
+            end = header_end(code, match.end())
             if end is None:
                 raise CheckError(f"{path}: {match.group(1)} declaration without an end")
-            names = [word for word in IDENTIFIER.finditer(code, match.end(), end.start())
-                     if word.group(0) not in KEYWORDS]
+            names = [word for word in IDENTIFIER.finditer(code, match.end(), end)
+                     if word.group(0) not in KEYWORDS and code[word.start() - 1] not in "$`'"]
             if not names:
                 raise CheckError(f"{path}: {match.group(1)} declaration without a name")
             name = names[-1]

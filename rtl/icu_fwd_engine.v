@@ -51,9 +51,11 @@ module icu_fwd_engine #(
   reg [2:0] levels_reg;
   reg [BEAT_BITS-1:0] last_beat_reg[FIRST_LEVEL:LAST_LEVEL];
 
-  // no levels until the first start, so that no pass is chosen before it
+  // no levels after a reset or a flush, so that no pass is chosen until the
+  // next start; a flush wins over a start in the same cycle, whose segment
+  // does not run
   always @(posedge clk) begin
-    if (!rst_n) levels_reg <= 3'd0;
+    if (!rst_n || flush) levels_reg <= 3'd0;
     else if (start) levels_reg <= cfg_levels;
   end
 

@@ -549,8 +549,6 @@ def test_fwd_keeps_up(build):
     run_unit(build, f"fwd_dwt_keep_{build}", "fwd_keeps_up")
 
 
-@pytest.mark.xfail(strict=True, reason="a flush clears the engines' pass registers but not their level count, so "
-                   "each engine takes up a level-1 pass with no segment running and reports busy until the next start")
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_fwd_flush(build):
     run_unit(build, f"fwd_dwt_flush_{build}", "fwd_flush_then_idle")

@@ -21,7 +21,8 @@ module icu_fwd_engine_chk #(
     input logic unit_tail_reg,
     input logic row_busy,
     input logic row_valid,
-    input logic row_take
+    input logic row_take,
+    input logic busy
 );
 
   // samples or low-low rows from the finer engine
@@ -54,6 +55,12 @@ module icu_fwd_engine_chk #(
   tail_alone :
   assert property (@(posedge clk) disable iff (!rst_n || flush || start)
       unit_busy_reg && unit_tail_reg |-> !row_busy && !row_valid);
+
+  // a flush leaves the engine idle until the next start
+  flush_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> !busy);
+  idle_until_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy && !start |=> !busy);
 
   // row words wait in the last row stage until the column stage takes them
   row_held :

@@ -34,6 +34,8 @@ module icu_dec_summary_kind_chk #(
     input wire                     fresh,
     input wire [   CHUNK_BITS-1:0] load_chunk,
     input wire [              1:0] held_state_reg,
+    input wire [              1:0] merge_state_reg,
+    input wire                     merge_read_reg,
     input wire [              3:0] ahead_state,
     input wire [              1:0] ahead_ready,
     input wire [ 2*CHUNK_BITS-1:0] ahead_held_chunk,
@@ -110,6 +112,10 @@ module icu_dec_summary_kind_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || discard)
                    extra_push_new |-> (push_new ? second_free_any : free_any));
   assert property (@(posedge clk) disable iff (!rst_n) update_en && extra_en |-> update_chunk != extra_chunk);
+
+  // a merge that captures beside a load read nothing, because the load took the port
+  assert property (@(posedge clk) disable iff (!rst_n || discard)
+                   held_state_reg == 2'd2 && merge_state_reg == 2'd1 |-> !merge_read_reg);
 
   // a read-ahead word is its chunk's last word once captured, and no chunk has two copies in registers
   for (genvar slot = 0; slot < 2; slot++) begin : g_ahead

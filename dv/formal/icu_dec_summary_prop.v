@@ -48,7 +48,13 @@ module icu_dec_summary_prop #(
     input wire [             3:0] ahead_state,
     input wire [2*CHUNK_BITS-1:0] ahead_held_chunk,
     input wire [  2*ROW_BITS-1:0] ahead_held_word,
-    input wire [             1:0] ahead_read
+    input wire [             1:0] ahead_read,
+
+    input wire                  drop_held,
+    input wire [INDEX_BITS-1:0] held_entry_index,
+    input wire                  merge_cancel,
+    input wire                  merge_begins,
+    input wire                  absorb
 );
 
   localparam [1:0] HELD_CAPTURE = 2'd2;
@@ -165,6 +171,43 @@ module icu_dec_summary_prop #(
       end
       assert (!(slot_busy[0] && slot_busy[1] &&
                 (ahead_held_chunk[0+:CHUNK_BITS] == ahead_held_chunk[CHUNK_BITS+:CHUNK_BITS])));
+
+      // a merge that captures beside a load read nothing, because the load took the port
+      assert (!((merge_state_reg == MERGE_CAPTURE) && merge_read_reg && (held_state_reg == HELD_CAPTURE)));
+    end
+  end
+
+  // load of the watched chunk meeting its merge
+  // The queued entry must change the word, so a copy that left it out would fail the assertions above.
+  wire entry_changes = watch_entry && (queued_view != ram_view);
+  wire drop_in_write = capture_watch && drop_held && merge_watch && (merge_state_reg == MERGE_WRITE) &&
+      (held_entry_index == merge_index_reg) && entry_changes;
+  wire drop_in_capture = capture_watch && merge_cancel && merge_watch && entry_changes;
+  wire update_changes = update_en && (update_chunk == watch) && (((shadow_reg & ~clear_in) | set_in) != shadow_reg);
+
+  always @(*) begin
+    if (rst_n && !discard) begin
+      cover (drop_in_write && !merge_read_reg);
+      cover (drop_in_write && merge_read_reg && (ram_view != init_word));
+      cover (drop_in_write && update_changes && absorb);
+      cover (drop_in_write && merge_begins);
+      cover (drop_in_capture);
+      cover (drop_in_capture && update_changes && absorb);
+    end
+  end
+
+  // the clock after, with the merged word also in the RAM after a write
+  reg drop_in_write_reg;
+  reg drop_in_capture_reg;
+  always @(posedge clk) begin
+    drop_in_write_reg <= rst_n && !discard && drop_in_write;
+    drop_in_capture_reg <= rst_n && !discard && drop_in_capture;
+  end
+
+  always @(*) begin
+    if (rst_n && !discard) begin
+      cover (drop_in_write_reg && held_watch && chunk_valid_reg[watch] && (ram_word_reg == shadow_reg));
+      cover (drop_in_capture_reg && held_watch);
     end
   end
 

@@ -49,6 +49,8 @@ PROOFS = [
     ("icu_enc_table.sby", "reread"),
     ("icu_dec_summary.sby", "zero"),
     ("icu_dec_summary.sby", "ones"),
+    ("icu_dec_summary.sby", "cover_zero"),
+    ("icu_dec_summary.sby", "cover_ones"),
 ]
 
 TOOLS = ["sby", "yosys", "yosys-smtbmc", "bitwuzla", "yices-smt2"]

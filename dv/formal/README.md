@@ -98,6 +98,8 @@ A table word is well formed when its entries and group states keep these rules f
 | `icu_dec_lane.sby reach` | whole lane, as `rules` | smtbmc yices | cover, depth 24 | a load, a write-back and a split are reached |
 | `icu_dec_summary.sby zero` | `icu_dec_summary_kind` with 4 chunks of 4 bits, a queue of 4 entries, initial word all zeros, every input free | smtbmc bitwuzla | k-induction, depth 6 | the held word of a chunk equals the word last written to that chunk in the segment, or the initial word before any write, and the second-level bit of a chunk with work is set |
 | `icu_dec_summary.sby ones` | as `zero`, initial word all ones | smtbmc bitwuzla | k-induction, depth 6 | as `zero` |
+| `icu_dec_summary.sby cover_zero` | as `zero` | smtbmc bitwuzla | cover, depth 16 | a load of a chunk meets the merge of the chunk's queued entry in its write clock and in its capture clock, and the held word is ready the clock after |
+| `icu_dec_summary.sby cover_ones` | as `ones` | smtbmc bitwuzla | cover, depth 16 | as `cover_zero` |
 
 The `rules` proofs are unbounded and hold for any content of the state and group RAMs, so they cover every visit of every segment.
 They give the table invariants in every segment once every read returns the last word written to its address, or the initial word before the first write, which the table coherence proofs below show.
@@ -106,6 +108,13 @@ The harness watches one free chunk and keeps the word last written to it, and th
 It takes the RAM to return, one clock after a read that no write meets, the word last written to it, which is the contract of the `icu_ram_1r1w` model, and the lane never to fill the queue, which `room` and the bound checker hold in simulation.
 The harness keeps the clear masks (`CLEARS` 1). The refinement kinds of the lane, which never clear, are the same logic with every clear mask held at zero.
 The rule across words, that a child word leaves `IDLE` only after its parent's split, is proved with the table coherence of each lane below.
+
+A load of a chunk can meet the merge of that chunk's queued entry, because a merge does not pick a chunk while its load is under way, but a load can start while the merge is in flight.
+A load that starts in the clock in which the merge starts captures its word while the merge is in capture, and the merge is cancelled.
+The merge has then read nothing, because the load took the read port, which the proofs assert and the bound checker checks in simulation.
+A load that starts one clock later captures its word while the merge writes.
+The merge writes the entry into the RAM, the held word takes the same entry on top of the word read before that write, and the entry is freed by both.
+The cover tasks reach both cases with an entry that changes the word, the write case also with the merge's base read from the RAM, with an update absorbed in the same clock and with the next merge starting, so the `zero` and `ones` proofs hold through them at the harness's size.
 
 ## Table coherence
 

@@ -9,7 +9,7 @@ from pathlib import Path
 import cocotb
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
@@ -373,6 +373,69 @@ async def stage_worst_part(dut):
             _, info, cycles = await bench.encode(nodes, hdr, passes, budget)
             assert budget or info.pass_widths[0] == geo.w
             dut._log.info("width %d L %d budget %d: %d clocks", width, levels, budget, cycles)
+
+
+async def count_decisions(dut, lanes, counts):
+    """Decisions of every lane since the last start, one for each clock in which its emit stage fires."""
+    handles = [dut.g_lane[g].u_lane.u_emit.emit for g in range(lanes)]
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.start.value):
+            counts[:] = [0] * lanes
+        for g, handle in enumerate(handles):
+            value = handle.value
+            if value.is_resolvable and int(value):
+                counts[g] += 1
+
+
+def early_cuts(hdr, passes, pass_index, count):
+    """The smallest budgets whose cut falls in sub-stream 0 of pass pass_index, after its fields."""
+    starts, _ = pass_bounds(hdr, passes)
+    out = []
+    for budget in range(20 + starts[pass_index] // 8, 20 + -(-starts[pass_index + 1] // 8)):
+        _, info = build_stream(hdr, passes, budget)
+        if info.cut and info.cut_sub == 0 and info.passes_whole == pass_index:
+            out.append(budget)
+            if len(out) == count:
+                break
+    return out
+
+
+@cocotb.test()
+async def stage_stops_at_cut(dut):
+    """A cut early in sub-stream 0 of the longest pass ends the stage while a lane still has decisions of the cut
+    pass ahead, so the lanes are stopped at the cut rather than made to finish the cut pass."""
+    bench = StageBench(dut, 606)
+    await bench.setup()
+    counts = [0] * bench.lanes
+    cocotb.start_soon(count_decisions(dut, bench.lanes, counts))
+    bits = bench.sample_bits
+    for name, width, levels in (("texture", 128, 4), ("noise", 80, 2)):
+        nodes, hdr, passes = prepare(name, width, levels, bits, 11, bench.rng, final=0)
+        geo = tree.geometry(width, levels)
+        starts, _ = pass_bounds(hdr, passes)
+        longest = max(range(len(passes)), key=lambda k: starts[k + 1] - starts[k])
+        whole = coder.pass_decisions(passes, geo.counts, levels, hdr.n_top)
+        through = [sum(whole[k][v] for k in range(longest + 1) for v in range(g, 4, bench.lanes))
+                   for g in range(bench.lanes)]
+        budgets = early_cuts(hdr, passes, longest, 3)
+        assert budgets, f"{name} width {width} L {levels}: no budget cuts sub-stream 0 of pass {longest}"
+        for budget in budgets:
+            bench.sink.ready_rate = 1.0
+            stream, _, cycles = await bench.encode(nodes, hdr, passes, budget)
+            _, _, _, info = parse_stream(stream, complete=True, decode=False)
+            fit = coder.pass_decisions(info.passes, geo.counts, levels, hdr.n_top)
+            needed = [sum(pass_parts[v] for pass_parts in fit for v in range(g, 4, bench.lanes))
+                      for g in range(bench.lanes)]
+            where = f"{name} 32 by {width} L {levels} budget {budget} (cut in sub-stream 0 of pass {longest})"
+            dut._log.info("%s: %d clocks, lane decisions %s, needed up to the cut %s, through the cut pass %s",
+                          where, cycles, counts, needed, through)
+            assert all(made >= need for made, need in zip(counts, needed)), \
+                f"{where}: lane decisions {counts}, fewer than the {needed} up to the cut"
+            assert any(made < full for made, full in zip(counts, through)), \
+                f"{where}: every lane finished the cut pass before the stage ended (lane decisions {counts}, " \
+                f"{through} through the cut pass, {needed} needed up to the cut)"
 
 
 @cocotb.test()

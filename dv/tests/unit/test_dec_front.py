@@ -270,17 +270,16 @@ def part_limit(blocks, levels):
     return blocks * per_block + -(-blocks // 4) * per_group
 
 
-@cocotb.test()
-async def part_bounds(dut):
-    """Length fields exactly at the largest part and one above it, at L = 1 and 2. The field at the bound sits in
-    the last pass, where the check accepts it and the body then runs short."""
+async def check_part_bounds(dut, points):
+    """Length fields exactly at the largest part and one above it. The field at the bound sits in the last pass,
+    where the check accepts it and the body then runs short."""
     from icu_dec_env import DecEnv, make_segment
     from icu_model.spec import ST_STREAM_ERROR
     from icu_model.tree import geometry
     env = DecEnv(dut, 12)
     await env.reset()
     bits = env.p["SAMPLE_BITS"]
-    for levels, width in ((1, 32), (1, 128), (2, 48), (2, 128)):
+    for levels, width in points:
         _, hdr, passes = make_segment("noise", width, bits, "53", levels, 20 + width + levels)
         geo = geometry(width, levels)
         last = len(passes) - 1
@@ -301,7 +300,21 @@ async def part_bounds(dut):
             limit = part_limit(geo.counts[at[1]], levels)
             stream = restream(hdr, passes, lambda k, lengths: geo.w, field(at, lambda u: limit + 1))
             _, status, _ = await decode_and_compare(env, stream, complete=True, log=dut._log)
-            assert status == ST_STREAM_ERROR
+            assert status == ST_STREAM_ERROR, (
+                f"width {width} L {levels}: field {limit + 1} of sub-stream {at[1]} in pass {at[0]} accepted")
+
+
+@cocotb.test()
+async def part_bounds(dut):
+    """Length fields at the largest part and one above it, at L = 1 and 2."""
+    await check_part_bounds(dut, ((1, 32), (1, 128), (2, 48), (2, 128)))
+
+
+@cocotb.test()
+async def part_bounds_deep(dut):
+    """As part_bounds at L = 3 and 4, where the group sets and the L sets of the blocks count too, with the
+    unequal block counts of 48 columns at L = 4."""
+    await check_part_bounds(dut, ((3, 64), (3, 128), (4, 48), (4, 128)))
 
 
 @cocotb.test()
@@ -541,8 +554,8 @@ def tb_parameters(build):
 
 
 TESTS = ["lossless_round_trip", "budget_ladder", "final_planes", "prefixes", "corrupted_headers", "stream_errors",
-         "part_bounds", "budget_passes", "ring_wrap_and_read_error", "full_width", "buffer_reuse", "lane_feed_port",
-         "lane_feed_wide"]
+         "part_bounds", "part_bounds_deep", "budget_passes", "ring_wrap_and_read_error", "full_width", "buffer_reuse",
+         "lane_feed_port", "lane_feed_wide"]
 
 
 SLOW_CASES = {("budget_ladder", "large"), ("full_width", "large"), ("lane_feed_port", "large"),

@@ -147,6 +147,18 @@ def queue_full(width, levels, seed=0):
     return nodes
 
 
+def refinement_heavy(width, levels, seed=0):
+    """One coefficient of every quad from 2000 to 3999, so each is found in one of the first passes and refined in
+    every later one, about one refinement decision per quad and pass."""
+    rng = np.random.default_rng([seed, width, levels])
+    nodes = empty(width, levels)
+    quads = 4 ** (levels - 1)
+    for v in range(4):
+        for i in range(len(nodes[v])):
+            nodes[v][i, 4 * np.arange(quads) + rng.integers(0, 4, quads)] = magnitudes(rng, quads, 2000, 4000)
+    return nodes
+
+
 # stale tables, held chunks and queued sets
 
 def point(width, levels, v, i, node, value):

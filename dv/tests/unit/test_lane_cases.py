@@ -47,7 +47,8 @@ def sample_bits():
 
 
 def rate_segments(family):
-    """Segments of one family of rate cases at full width: sparse maps, dense maps, or the pending-set queue."""
+    """Segments of one family of rate cases at full width: sparse maps, refinement-heavy tables, dense maps, or
+    the pending-set queue."""
     width = full_width()
     count = lanes()
     out = []
@@ -55,6 +56,9 @@ def rate_segments(family):
         for levels in (3, 4):
             out.append(("sparsest", width, levels, lane_cases.sparsest(width, levels, count)))
             out.append(("split at chunk end", width, levels, lane_cases.split_at_chunk_end(width, levels, count)))
+    elif family == "refine":
+        for levels in (2, 4):
+            out.append(("refinement heavy", width, levels, lane_cases.refinement_heavy(width, levels)))
     elif family == "dense":
         for levels in (3, 4):
             out.append(("chunk all split", width, levels, lane_cases.chunk_all_split(width, levels, count)))
@@ -152,6 +156,12 @@ async def encoder_rates(dut, family):
 async def encoder_rates_sparse(dut):
     """One word of work per chunk, and splits in the last word of every chunk."""
     await encoder_rates(dut, "sparse")
+
+
+@cocotb.test()
+async def encoder_rates_refine(dut):
+    """About one significant coefficient per quad, refined in every pass after the one that finds it."""
+    await encoder_rates(dut, "refine")
 
 
 @cocotb.test()
@@ -270,8 +280,8 @@ async def encoder_phase_ends(dut):
         await bench.code(nodes, lane_cases.top_of(nodes), width, levels, 0, label=label)
 
 
-ENCODER_TESTS = ("encoder_rates_sparse", "encoder_rates_dense", "encoder_rates_queue", "encoder_stale_tables",
-                 "encoder_phase_ends")
+ENCODER_TESTS = ("encoder_rates_sparse", "encoder_rates_refine", "encoder_rates_dense", "encoder_rates_queue",
+                 "encoder_stale_tables", "encoder_phase_ends")
 
 
 # decoder lane
@@ -334,6 +344,12 @@ async def decoder_rates(dut, family):
 async def decoder_rates_sparse(dut):
     """One word of work per chunk, and splits in the last word of every chunk."""
     await decoder_rates(dut, "sparse")
+
+
+@cocotb.test()
+async def decoder_rates_refine(dut):
+    """About one significant coefficient per quad, refined in every pass after the one that finds it."""
+    await decoder_rates(dut, "refine")
 
 
 @cocotb.test()
@@ -477,8 +493,8 @@ async def decoder_phase_ends(dut):
         await dec_lane.check_decode(env, hdr, passes)
 
 
-DECODER_TESTS = ("decoder_rates_sparse", "decoder_rates_dense", "decoder_rates_queue", "decoder_rates_throughput",
-                 "decoder_stale_tables", "decoder_phase_ends")
+DECODER_TESTS = ("decoder_rates_sparse", "decoder_rates_refine", "decoder_rates_dense", "decoder_rates_queue",
+                 "decoder_rates_throughput", "decoder_stale_tables", "decoder_phase_ends")
 
 
 # runs
@@ -519,8 +535,8 @@ ENCODER_QUEUE_GAP = ("the encoder lane loses clocks on the queue-full segment at
                      "which is 184 clocks beyond the refill on the large build and 11 on the small build")
 
 KNOWN = {"encoder_rates_queue": ENCODER_QUEUE_GAP}
-SLOW = {"encoder_rates_dense", "encoder_rates_queue", "decoder_rates_dense", "decoder_rates_queue",
-        "decoder_rates_throughput"}
+SLOW = {"encoder_rates_refine", "encoder_rates_dense", "encoder_rates_queue", "decoder_rates_refine",
+        "decoder_rates_dense", "decoder_rates_queue", "decoder_rates_throughput"}
 
 
 def items(tests):

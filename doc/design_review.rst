@@ -162,7 +162,7 @@ A row that says part of a fix has no test, or that its test is known to fail, be
        ``stage_inside_pass`` and ``stage_ladder`` of ``test_assembler`` check the prefix property with every width code and field set aside, and the assembler checker asserts that the lanes are stopped only under a budget.
        ``stage_stops_at_cut`` of ``test_assembler`` cuts sub-stream 0 early in the longest pass of 32 by 128 and 32 by 80 segments and fails unless the stage ends while a lane still has decisions of the cut pass ahead.
        The assembler cases run on the small build in the default set and on the large build in ``make test-slow``.
-       The top-level throughput runs log each encoder lane's decisions against the model's up to the cut, but they do not check that the lanes stop there.
+       The top-level throughput runs log each encoder lane's decisions with the model's decisions up to the cut and through the cut pass, and name the lanes that stopped before the end of the cut pass, but they check neither.
    * - R24
      - The worst-case part counted only D and L sets (37,760 bits at 32 by 2048), so a lane buffer of that size hung in mid-pass and a field check at that figure rejected valid streams.
      - serious

@@ -37,6 +37,7 @@ class LaneRun:
     first: int
     last: int
     refill: int
+    through_cut: int = 0
 
     @property
     def span(self):
@@ -135,6 +136,7 @@ class LaneMonitor:
                     subs = range(k, 4, lanes)
                     log = [c for c in self.cycles[unit][k] if lo <= c and (hi is None or c <= hi)]
                     expected = sum(per_stream[v] for v in subs)
+                    through_cut = sum(decisions[v] for decisions in whole[:len(info.passes)] for v in subs)
                     if unit == "encoder":
                         ceiling = sum(decisions[v] for decisions in whole for v in subs)
                         parts = started_parts(whole, subs, len(log))
@@ -144,7 +146,7 @@ class LaneMonitor:
                         parts = sum(1 for pass_parts in info.passes for v in subs if pass_parts[v])
                         refill = DECODER_REFILL
                     out.append(LaneRun(unit, k, job.tag, len(log), expected, ceiling, parts,
-                                       log[0] if log else 0, log[-1] if log else 0, refill))
+                                       log[0] if log else 0, log[-1] if log else 0, refill, through_cut))
         return out
 
 
@@ -164,6 +166,11 @@ def check(env, runs):
             total = sum(run.expected for run in own) or 1
             env.log.info("tag %#x %s shares of the decisions up to the cut: %s", tag, unit,
                          " ".join(f"{100 * run.expected / total:.1f}%" for run in own))
+            if unit == "encoder":
+                inside = [run.lane for run in own if run.counted < run.through_cut]
+                env.log.info("tag %#x encoder lanes stopped before the end of the cut pass: %s (decisions %s, "
+                             "through the cut pass %s)", tag, inside or "none", [run.counted for run in own],
+                             [run.through_cut for run in own])
     for run in runs:
         where = f"tag {run.tag:#x} {run.unit} lane {run.lane}"
         if run.unit == "decoder":

@@ -197,7 +197,7 @@ Unit rates, from the unit tests' own reports (`make test-slow`, the lanes' own r
 |---|---|
 | encoder lane | decisions per clock of pass time on texture coded to plane 0, lane 0: 0.977 to 0.990 at 16 columns, 0.997 to 0.9987 at 128, 0.9995 to 0.9999 at full width (L = 1 to 4, both builds); the prescan adds 4 clocks per block at L = 2 to 4 and 1 at L = 1 |
 | decoder lane | decisions per clock in parts, texture at 2 bits per sample: 0.871 to 0.958 at 16 columns and 0.981 to 0.992 at 128 (L = 1 to 4, both builds), with a refill of 5 to 8 clocks per part, measured with the earlier flip-flop maps |
-| decoder lane, lane cases at full width | refill of at most 8 clocks per part and no clock lost between decisions on the dense cases (every word of a chunk splitting in one plane: 8 at L = 4, 4 before the first decision and 4 after the last, 7 at L = 3; every group set splitting: 5 or 6), both builds; on the throughput segments 0.9988 to 0.9996 decisions per clock against limits of 0.9983 to 0.9993 (large) and 0.9979 to 0.9988 against 0.9975 to 0.9982 (small), 2026-12-22 (`make test-slow`, `decoder_rates_dense` and `decoder_rates_throughput` of `test_lane_cases`) |
+| decoder lane, lane cases at full width | refill of at most 8 clocks per part and no clock lost between decisions on the dense cases (every word of a chunk splitting in one plane: 8 at L = 4, 4 before the first decision and 4 after the last, 7 at L = 3; every group set splitting: 5 or 6), both builds; on the throughput segments 0.9988 to 0.9996 decisions per clock against limits of 0.9983 to 0.9993 (large) and 0.9979 to 0.9988 against 0.9975 to 0.9982 (small); on refinement-heavy segments (about one significant coefficient per quad, L = 2 and 4) 0.9997 (large) and 0.9994 (small) decisions per clock in parts with no clock lost between decisions, where the encoder lane codes them at 0.9999 and 0.9998, 2026-12-22 (`make test-slow`, `decoder_rates_dense`, `decoder_rates_throughput`, `decoder_rates_refine` and `encoder_rates_refine` of `test_lane_cases`) |
 | forward transform | input samples per clock at full rate: large build 1.99 (L = 1) and 1.60 (L = 4) at 16 columns, 1.999 and 1.609 at 128, 2.000 and 1.714 at 2048, counted up to the last input beat (49,221 cycles per segment at L = 4 up to the last output beat, about 1.33 samples per clock); small build 0.998 to 1.000 at L = 1 and 0.81 to 0.86 at L = 4 |
 | inverse transform | large build 1.039 to 1.575 at 16 columns, 1.516 to 1.838 at 128, 1.573 to 1.879 at 2048; small build 0.669 to 0.855 at 16 columns, 0.855 to 0.940 at 1024 (both filters alike) |
 | read DMA | 0.987 sample groups per clock at 100-cycle latency |

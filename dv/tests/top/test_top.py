@@ -20,6 +20,7 @@ CASES = {
     "top_reset_mid_fetch": Case(builds=("small", "large")),
     "top_descriptor_errors": Case(builds=("small", "large")),
     "top_ring_fit_worst_case": Case(builds=("small", "large")),
+    "top_ring_fit_geometries": Case(builds=("small", "large")),
     "top_record_order": Case(builds=("small", "large")),
     "top_completion_ring_full": Case(),
     "top_record_write_error": Case(builds=("small", "large")),
@@ -357,6 +358,31 @@ async def top_ring_fit_worst_case(dut):
             env.error(f"OUT_SIZE {out_size} (worst case {worst} bytes): {error}")
             break
         await driver.check_final_pointers()
+    env.finish()
+
+
+@cocotb.test()
+async def top_ring_fit_geometries(dut):
+    """The ring-fit check at the edge of the worst-case stream at every level count, on both sample sizes the build
+    takes."""
+    env, driver = await bring_up(dut)
+    sizes = (12, 16) if env.params["SAMPLE_BITS"] == 16 else (12,)
+    for index, (width, levels) in enumerate(((48, 1), (64, 2), (80, 3), (128, 4))):
+        bits = sizes[index % len(sizes)]
+        samples = segment(env, "texture", width, bits=bits, seed=index)
+        worst = spec.worst_stream_bytes(width, levels, bits, 0)
+        for out_size, status in ((worst, spec.ST_DESC_ERROR), (worst + 16, None)):
+            await env.apb.write(spec.CTRL, 0)
+            driver.out_size = out_size
+            await driver.configure()
+            job = driver.expect(driver.encode_job(samples, bits=bits, levels=levels, decode_back=False), status)
+            try:
+                await driver.run([job], 600_000)
+            except AssertionError as error:
+                env.error(f"32 by {width}, L = {levels}, {bits}-bit, OUT_SIZE {out_size} (worst case {worst} bytes): "
+                          f"{error}")
+                break
+            await driver.check_final_pointers()
     env.finish()
 
 

@@ -126,7 +126,7 @@ A unit case moves when its unit keeps a default run and the other default runs r
 | ring sizes: size writes, a descriptor ring of size 0 or below its tail, a completion ring of size 1 | `top_ring_size_writes`, `top_ring_size_zero`, `top_ring_size_below_tail`, `top_ring_size_one` |
 | descriptor checks and failed descriptor records | `top_descriptor_errors`, `top_failed_descriptor_records` |
 | record order, record write error, failed record fields | `top_record_order`, `top_record_write_error`, `top_failed_record_fields` |
-| ring fit of the worst-case stream | `top_ring_fit_worst_case` |
+| ring fit of the worst-case stream | `top_ring_fit_worst_case`, `top_ring_fit_geometries` |
 | reset in the first cycle, in a fetch, in each stage | `top_reset_first_cycle`, `top_reset_mid_fetch`, `top_reset_each_stage` |
 | 5/3 and 9/7, levels 1 to 4, every segment kind, lossless and budgets, a decode-only run of every third stream | `top_sweep_53_l12` and `top_sweep_97_l34` (large), `top_sweep_53_l34` and `top_sweep_97_l12` (small) |
 | 12-bit and 16-bit samples | both large sweeps and `top_corner_all_zero` (large), every case (small, 12-bit) |

@@ -126,7 +126,7 @@ A unit case moves when its unit keeps a default run and the other default runs r
 | ring sizes: size writes, a descriptor ring of size 0 or below its tail, a completion ring of size 1 | `top_ring_size_writes`, `top_ring_size_zero`, `top_ring_size_below_tail`, `top_ring_size_one` |
 | descriptor checks and failed descriptor records | `top_descriptor_errors`, `top_failed_descriptor_records` |
 | record order, record write error, failed record fields | `top_record_order`, `top_record_write_error`, `top_failed_record_fields` |
-| ring fit of the worst-case stream | `top_ring_fit_worst_case` |
+| ring fit of the worst-case stream | `top_ring_fit_worst_case`, `top_ring_fit_geometries` |
 | reset in the first cycle, in a fetch, in each stage | `top_reset_first_cycle`, `top_reset_mid_fetch`, `top_reset_each_stage` |
 | 5/3 and 9/7, levels 1 to 4, every segment kind, lossless and budgets, a decode-only run of every third stream | `top_sweep_53_l12` and `top_sweep_97_l34` (large), `top_sweep_53_l34` and `top_sweep_97_l12` (small) |
 | 12-bit and 16-bit samples | both large sweeps and `top_corner_all_zero` (large), every case (small, 12-bit) |
@@ -148,7 +148,7 @@ A unit case moves when its unit keeps a default run and the other default runs r
 `make test-slow` runs the cases marked slow in their files and those in `SLOW_CASES`:
 
 - top level: the full sweep (`top_sweep_full_*`), the two sweeps of each build that repeat the other filter and level pair, the small build's `top_codec_*` and `top_codec_1024`, the wide cross-build decode, the small build's own runs of `top_interrupts`, `top_completion_ring_full`, `top_s1_buffers`, `top_small_output_ring`, `top_bresp_delays`, `top_stream_write_error`, `top_decode_length_fields`, `top_decode_flat_and_empty`, `top_abort_fetch`, `top_abort_mid_segment` and `top_read_errors`, `top_ecc_reconstruction_next`, `top_ecc_decode_double`, `top_rich_then_tight` and `top_reset_first_access` on both builds, the throughput runs (`top_throughput`, `top_throughput_small`, `top_throughput_periodic`, `top_alternating_throughput`), `top_worst_part`, `top_lanes_sparse_full_width`, and the decode runs with unequal parts (`top_skew_positions`, `top_skew_empty_parts`, `top_skew_budgets`, `top_skew_back_to_back`, `top_skew_random_latency` and `top_skew_full_width`)
-- units: `test_assembler[large]`, `[large_buffer128]` and `[small_buffer256]`, `test_tree_writer[large]` and `test_transform_into_tree_writer`, the decoder front end's `prefixes`, `stream_errors`, `part_bounds`, `budget_passes`, `ring_wrap_and_read_error`, `budget_ladder`, `full_width`, `lane_feed_port` and `lane_feed_wide` on both builds, the decoder lane's full, full-width and rate runs, the encoder lane's own runs (lanes 0 to 3, the small buffers, all cases, full width), `test_fwd_keeps_up`, the dense and queue-full lane rate cases, `test_encoder_phase_ends_all` and `test_decoder_phase_ends_all`
+- units: `test_assembler[large]`, `[large_buffer128]` and `[small_buffer256]`, `test_tree_writer[large]` and `test_transform_into_tree_writer`, the decoder front end's `prefixes`, `stream_errors`, `part_bounds`, `budget_passes`, `ring_wrap_and_read_error`, `budget_ladder`, `full_width`, `lane_feed_port` and `lane_feed_wide` on both builds, the decoder lane's full, full-width and rate runs, the encoder lane's own runs (lanes 0 to 3, the small buffers, all cases, full width), `test_fwd_keeps_up`, the refinement-heavy, dense and queue-full lane rate cases, `test_encoder_phase_ends_all` and `test_decoder_phase_ends_all`
 - model: `test_lossless_full_width`, `test_bijection_full_width`, `test_truncated_sweep`, `test_cut_pass_lengths`, `test_prefix_decodes_parts_in_order`, `test_budget_and_prefix[128-4]`, `test_budget_at_stream_length[2048]` and `test_report_layout_matches_stream`
 
 ### Icarus runs
@@ -197,7 +197,7 @@ Unit rates, from the unit tests' own reports (`make test-slow`, the lanes' own r
 |---|---|
 | encoder lane | decisions per clock of pass time on texture coded to plane 0, lane 0: 0.977 to 0.990 at 16 columns, 0.997 to 0.9987 at 128, 0.9995 to 0.9999 at full width (L = 1 to 4, both builds); the prescan adds 4 clocks per block at L = 2 to 4 and 1 at L = 1 |
 | decoder lane | decisions per clock in parts, texture at 2 bits per sample: 0.871 to 0.958 at 16 columns and 0.981 to 0.992 at 128 (L = 1 to 4, both builds), with a refill of 5 to 8 clocks per part, measured with the earlier flip-flop maps |
-| decoder lane, lane cases at full width | refill of at most 8 clocks per part and no clock lost between decisions on the dense cases (every word of a chunk splitting in one plane: 8 at L = 4, 4 before the first decision and 4 after the last, 7 at L = 3; every group set splitting: 5 or 6), both builds; on the throughput segments 0.9988 to 0.9996 decisions per clock against limits of 0.9983 to 0.9993 (large) and 0.9979 to 0.9988 against 0.9975 to 0.9982 (small), 2026-12-22 (`make test-slow`, `decoder_rates_dense` and `decoder_rates_throughput` of `test_lane_cases`) |
+| decoder lane, lane cases at full width | refill of at most 8 clocks per part and no clock lost between decisions on the dense cases (every word of a chunk splitting in one plane: 8 at L = 4, 4 before the first decision and 4 after the last, 7 at L = 3; every group set splitting: 5 or 6), both builds; on the throughput segments 0.9988 to 0.9996 decisions per clock against limits of 0.9983 to 0.9993 (large) and 0.9979 to 0.9988 against 0.9975 to 0.9982 (small); on refinement-heavy segments (about one significant coefficient per quad, L = 2 and 4) 0.9997 (large) and 0.9994 (small) decisions per clock in parts with no clock lost between decisions, where the encoder lane codes them at 0.9999 and 0.9998, 2026-12-22 (`make test-slow`, `decoder_rates_dense`, `decoder_rates_throughput`, `decoder_rates_refine` and `encoder_rates_refine` of `test_lane_cases`) |
 | forward transform | input samples per clock at full rate: large build 1.99 (L = 1) and 1.60 (L = 4) at 16 columns, 1.999 and 1.609 at 128, 2.000 and 1.714 at 2048, counted up to the last input beat (49,221 cycles per segment at L = 4 up to the last output beat, about 1.33 samples per clock); small build 0.998 to 1.000 at L = 1 and 0.81 to 0.86 at L = 4 |
 | inverse transform | large build 1.039 to 1.575 at 16 columns, 1.516 to 1.838 at 128, 1.573 to 1.879 at 2048; small build 0.669 to 0.855 at 16 columns, 0.855 to 0.940 at 1024 (both filters alike) |
 | read DMA | 0.987 sample groups per clock at 100-cycle latency |

@@ -129,6 +129,28 @@ def groups_all_split(width, levels, seed=0):
     return nodes
 
 
+def groups_split_over_passes(width, levels, top=7, seed=0):
+    """In one block of every group, node beta with a magnitude of top - (k mod 4) bits and, from L = 2, one of its
+    children with fewer bits, where k counts the group sets of the sub-stream. Every group set then leaves TYPE_A
+    in one of the first four planes and TYPE_B a plane or more later, so the splits spread over the passes."""
+    geo = tree.geometry(width, levels)
+    rng = np.random.default_rng([seed, width, levels])
+    nodes = empty(width, levels)
+    for v in range(4):
+        for g in range(-(-geo.counts[v] // GROUP_BLOCKS)):
+            blocks = range(GROUP_BLOCKS * g, min(GROUP_BLOCKS * (g + 1), geo.counts[v]))
+            for beta in (1, 2, 3):
+                k = 3 * g + beta - 1
+                i = int(rng.choice(blocks))
+                size = top - k % 4
+                nodes[v][i, beta] = magnitudes(rng, 1, 1 << (size - 1), 1 << size)[0]
+                if levels >= 2:
+                    below = max(size - 1 - k % 3, 1)
+                    child = 4 * beta + int(rng.integers(0, 4))
+                    nodes[v][i, child] = magnitudes(rng, 1, 1 << (below - 1), 1 << below)[0]
+    return nodes
+
+
 def queue_full(width, levels, seed=0):
     """Sets to many chunks in a short span: quad 0 of every block, and the leaves of the first and last word of
     the last level phase of every block, all found in one sorting sweep. Their refinement words lie in every chunk

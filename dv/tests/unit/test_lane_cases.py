@@ -29,6 +29,10 @@ DECODER_CHUNK_CLOCKS = 3
 
 NARROW = (16, 32, 48, 64)
 
+# 22 blocks per sub-stream at L = 3 and 5 or 6 at L = 4, so the last group of every sub-stream is partial, and
+# 88 group words per sub-stream at L = 1, which fill more than one chunk in every lane
+GROUP_WIDTH = 176
+
 
 def build_name():
     return os.environ.get("ICU_BUILD", "large")
@@ -242,6 +246,39 @@ async def encoder_first_segment(dut):
     await bench.code(tree.to_tree(coef, 4), top, width, 4, final, label="first after reset")
     narrow = lane_cases.point(16, 4, 0, 0, 255, 9)
     await bench.code(narrow, lane_cases.top_of(narrow), 16, 4, 0, label="narrow after the first")
+
+
+def group_segments(levels):
+    """Pairs of segments for one reset: a first that splits every group set, in its first plane or over its
+    passes, and a second at the same levels with one coefficient, which leaves every other group set TYPE_A."""
+    quiet = lane_cases.point(GROUP_WIDTH, levels, 2, 5, 4 ** levels - 2, -5)
+    return [("every group split in one plane", lane_cases.groups_all_split(GROUP_WIDTH, levels), quiet),
+            ("every group split over the passes", lane_cases.groups_split_over_passes(GROUP_WIDTH, levels), quiet)]
+
+
+async def reset_encoder(dut):
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+
+
+@cocotb.test()
+async def encoder_groups_first(dut):
+    """At L = 1 to 4, a reset, a first segment that splits every group set, and a second segment at the same
+    levels. The first segment of all is the first after power-up, so this test must be the first in its
+    simulation."""
+    bench = enc_lane.Bench(dut, 65)
+    await bench.setup()
+    first = True
+    for levels in (1, 2, 3, 4):
+        for label, split, quiet in group_segments(levels):
+            if not first:
+                await reset_encoder(dut)
+            first = False
+            await bench.code(split, lane_cases.top_of(split), GROUP_WIDTH, levels, 0, label=label)
+            await bench.code(quiet, lane_cases.top_of(quiet), GROUP_WIDTH, levels, 0, label=f"after {label}")
 
 
 def phase_segments():
@@ -493,6 +530,21 @@ async def decoder_phase_ends(dut):
         await dec_lane.check_decode(env, hdr, passes)
 
 
+@cocotb.test()
+async def decoder_groups_first(dut):
+    """At L = 1 to 4, a reset, a first segment that splits every group set, and a second segment at the same
+    levels. The first segment of all is the first after power-up, so this test must be the first in its
+    simulation."""
+    env = dec_lane.LaneEnv(dut, 76)
+    for levels in (1, 2, 3, 4):
+        for label, split, quiet in group_segments(levels):
+            await env.reset()
+            for name, nodes in ((label, split), (f"after {label}", quiet)):
+                dut._log.info("%s at L = %d", name, levels)
+                hdr, passes = model_segment(nodes, GROUP_WIDTH, levels)
+                await dec_lane.check_decode(env, hdr, passes)
+
+
 DECODER_TESTS = ("decoder_rates_sparse", "decoder_rates_refine", "decoder_rates_dense", "decoder_rates_queue",
                  "decoder_rates_throughput", "decoder_stale_tables", "decoder_phase_ends")
 
@@ -569,6 +621,16 @@ def test_decoder_lane_cases(build, testcase):
 @pytest.mark.parametrize("build", BUILDS)
 def test_decoder_first_segment(build):
     decoder_run(build, "decoder_first_segment")
+
+
+@pytest.mark.parametrize("build", BUILDS)
+def test_encoder_groups_first(build):
+    encoder_run(build, "encoder_groups_first")
+
+
+@pytest.mark.parametrize("build", BUILDS)
+def test_decoder_groups_first(build):
+    decoder_run(build, "decoder_groups_first")
 
 
 @pytest.mark.slow

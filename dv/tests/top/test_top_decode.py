@@ -6,7 +6,7 @@ from pathlib import Path
 import cocotb
 import pytest
 
-from icu_tb import expect, lanes, launch, spec
+from icu_tb import checks, expect, lanes, launch, spec
 from icu_tb.driver import DQ_BASE, OUT_BASE
 from icu_tb.flows import bring_up, record_write_cycle, segment, stream_parts
 from icu_tb.params import Case, params
@@ -22,6 +22,7 @@ CASES = {
     "top_abort_fetch": Case(),
     "top_abort_mid_segment": Case(),
     "top_budget_ladder": Case(builds=("small", "large")),
+    "top_decode_then_encode": Case(builds=("small", "large")),
     "top_throughput": Case(builds=("large",), slow=True, watchdog=20_000_000),
     "top_throughput_small": Case(builds=("small",), slow=True, watchdog=20_000_000),
 }
@@ -303,6 +304,56 @@ async def abort_mid_segment(env, driver, width=256, budget=2500):
     await env.apb.write(spec.CTRL, spec.CTRL_ENABLE)
     await driver.run([extra], 2_000_000)
     await driver.check_final_pointers()
+
+
+# an encode job reading a decode job's destination
+def encode_from(driver, decode, **options):
+    """Encode job whose source is the destination of `decode`, expected to code the model's decoded samples."""
+    job = driver.encode_job(decode.expected.samples, bits=decode.dest_bits, **options)
+    job.src_addr, job.stride = decode.dest_addr, decode.dest_stride
+    return driver.expect(job)
+
+
+def ordered_after(env, decode, encode, what):
+    """Every read of the encode job's source follows the decode job's last write response there."""
+    writes = env.mem.writes_in(decode.dest_addr, decode.dest_addr + decode.dest_region, since=decode.writes_before)
+    reads = env.mem.reads_in(encode.src_addr, encode.src_addr + 32 * encode.stride, since=encode.reads_before)
+    env.check(writes and reads, f"{what}: {len(writes)} destination writes and {len(reads)} source reads")
+    if writes and reads:
+        last = max(burst.done_cycle for burst in writes)
+        first = min(burst.cycle for burst in reads)
+        env.log.info("%s: last destination write response at cycle %d, first source read at %d, record seen at "
+                     "%d", what, last, first, decode.record.cycle)
+        env.check(first > last, f"{what}: source read at cycle {first} before the write response at {last}")
+
+
+@cocotb.test()
+async def top_decode_then_encode(dut):
+    """Decode jobs whose destination is the source of the next encode job. Software queues each encode job only
+    once the decode job's record has arrived, so the encode must code the decoded samples exactly as the model
+    does. The last encode's stream is decoded once more from the output ring's copy."""
+    env, driver = await bring_up(dut, dq_size=16, cq_size=16, poll=4)
+    widest = env.params["SAMPLE_BITS"]
+    plan = [("texture", 128, 12, "53", 4, 900, dict(filt="53", levels=4)),
+            ("edges", 64, 12, "97", 3, 600, dict(filt="97", levels=3, budget=700)),
+            ("gradient", 48, widest, "53", 1, 0, dict(filt="53", levels=2)),
+            ("noise", 32, widest, "97", 2, 500, dict(filt="53", levels=4, decode_back=False))]
+    for name, width, bits, filt, levels, budget, options in plan:
+        what = f"{name} 32 by {width} at {bits} bits"
+        stream, _ = model_stream(env, name, width, budget=budget, levels=levels, filt=filt, bits=bits)
+        decode = driver.expect(driver.decode_job(stream, complete=True))
+        await driver.run([decode], 4_000_000)
+        if decode.record is None or decode.record.status != spec.ST_OK:
+            env.error(f"{what}: the decode job did not complete, so its destination is not read")
+            continue
+        encode = encode_from(driver, decode, **options)
+        await driver.run([encode], 4_000_000)
+        ordered_after(env, decode, encode, what)
+        checks.all_jobs(env, [decode, encode])
+    again = driver.expect(driver.decode_job(encode.ring_stream or b"", complete=True))
+    await driver.run([again], 4_000_000)
+    await driver.check_final_pointers()
+    env.finish()
 
 
 # budget ladder

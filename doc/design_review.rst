@@ -139,7 +139,8 @@ A row that says part of a fix has no test, or that its test is known to fail, be
      - An encode job read its source before an earlier decode job had written it, so stale data was committed and a false lossless fault raised.
      - lesser
      - The specification states that descriptors are not ordered through memory and that software orders such jobs by their records.
-     - None. The behaviour is specified and not checked.
+     - ``top_decode_then_encode`` on both builds decodes four streams (5/3 and 9/7, L = 1 to 4, 12-bit and, on the large build, 16-bit samples) and queues each encode job that reads a decode job's destination only once that job's record has arrived. The encode's record and stream must match the model's encode of the model's decoded samples, and every read of its source must follow the decode job's last write response there.
+       Jobs queued without that wait, whose order the specification leaves free, are not tested.
    * - R21
      - Group sets over four blocks overlapped the root set of entry 0. When the HL group set split, node 1 needed a state while nodes 2 and 3 stayed grouped, and quad 0 had one reached flag, so node 2 could be listed twice or node 1 not at all.
      - serious
@@ -207,12 +208,13 @@ A row that says part of a fix has no test, or that its test is known to fail, be
      - lesser
      - The group table is initialised lazily at the start of every segment, like the state table.
      - ``directed_sets`` and ``levels_and_widths`` of the decoder lane run many segments back to back in one lane at L = 1 to 4 and compare the group tables with the model.
-       No case is built so that its first segment splits every group set.
+       ``decoder_groups_first`` and ``encoder_groups_first`` of ``test_lane_cases`` (``test_decoder_groups_first`` and ``test_encoder_groups_first``, both builds) reset the lane before each first segment at L = 1 to 4. That segment, 32 by 176, splits every group set, either in its first plane or over its passes, and a segment at the same levels with a single coefficient follows. Both compare the state and group tables with the model after each segment.
    * - R31
      - The summary RAM kept the previous segment's bits. A 32 by 2048 segment at L = 4 cut in its third pass left words across chunk 0 of lane 0, and a 32 by 16 segment at L = 4 in the same lane then read them, visited table words that it does not have and coded tests from stale maxima. After reset the words hold power-up values.
      - serious
      - The plan gives each first-level word a valid bit in flip-flops, cleared at segment start, so that a word not written in the segment reads as its kind's initial word, and discards held words and pending sets at segment start, abort and reset. Built in the decoder lane. The encoder lane's maps are still flip-flops cleared at segment start.
      - ``encoder_stale_tables`` and ``decoder_stale_tables`` of ``test_lane_cases`` (a full-width segment cut in its third pass, then 32 by 16 at L = 4, with and without a reset between, both builds), ``test_encoder_first_segment`` and ``test_decoder_first_segment`` (the first segment after power-up, with the RAM models holding the random words of the simulator's initial state), and ``top_lanes_cut_then_narrow`` on both builds.
+       ``top_lanes_abort_decode_then_narrow`` and ``top_lanes_abort_check_then_narrow`` abort a full-width decode job, or the decode-back of a full-width encode job, before its first part, inside a part and in its last pass. Each abort is followed by 32 by 16 segments at L = 4 and L = 1, encoded with decode-back and decoded again as decode jobs, and after the three aborts the same runs without one. The small build runs the decode-back case in the default set and the decode-job case in ``make test-slow``, and both pass. The large build runs the decode-job case in the default set and the decode-back case in ``make test-slow``, and both are known to fail, because ``icu_recon_store_chk`` stops them after the abort inside a part.
    * - R32
      - A read-ahead copy of the held chunk lost a split. At 32 by 128 and L = 4 each table is one chunk per kind, a split in level phase 2 set its child word in the held word, and level phase 3 read the same chunk from RAM before the held word's write-back landed, so the copy lacked the bit and its later write-back erased it.
      - serious

@@ -44,6 +44,11 @@ SLOW_CASES = {
     "top/test_top_corner.py::test_top_corner[small-top_reset_first_access]",
     "top/test_top_corner.py::test_top_corner[large-top_reset_first_access]",
 
+    # a full-width decode aborted in mid-decode before narrow segments: each case keeps its other build in the
+    # default set, and these runs take more than a minute
+    "top/test_top_lanes.py::test_top_lanes[small-top_lanes_abort_decode_then_narrow]",
+    "top/test_top_lanes.py::test_top_lanes[large-top_lanes_abort_check_then_narrow]",
+
     # units
     # the large build's runs of the encoder stage and the tree writer: their small-build runs and the top-level cases
     # of the large build reach every line, branch and cover bin that these reach

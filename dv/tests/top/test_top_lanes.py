@@ -4,8 +4,8 @@ from pathlib import Path
 import cocotb
 import pytest
 
-from icu_tb import checks, launch
-from icu_tb.flows import bring_up
+from icu_tb import checks, expect, lanes, launch, spec, stages
+from icu_tb.flows import bring_up, expect_int_status
 from icu_tb.params import Case, params
 
 HERE = Path(__file__).resolve().parent
@@ -17,11 +17,19 @@ import lane_cases  # noqa: E402
 
 BOTH = ("small", "large")
 
+ABORT_FLIP = ("an abort inside a part of a full-width decode stops the run on icu_recon_store_chk: the lanes' "
+              "reconstruction buffer changes in the clock after a lane write")
+
 CASES = {
     "top_lanes_cut_then_narrow": Case(builds=BOTH, watchdog=4_000_000),
     "top_lanes_phase_ends": Case(builds=BOTH),
     "top_lanes_sparse_full_width": Case(builds=BOTH, slow=True, watchdog=20_000_000),
+    "top_lanes_abort_decode_then_narrow": Case(builds=BOTH, watchdog=8_000_000, known={"large": ABORT_FLIP}),
+    "top_lanes_abort_check_then_narrow": Case(builds=BOTH, watchdog=12_000_000, known={"large": ABORT_FLIP}),
 }
+
+# read latency while a decode is aborted before its first part, so no byte of the stream returns before the abort
+HELD_READ_CYCLES = 3000
 
 
 async def finish(env, driver, encodes, limit=10_000_000):
@@ -98,6 +106,134 @@ async def top_lanes_sparse_full_width(dut):
             node_job(env, driver, lane_cases.last_sort_first_refine(width, 4, count, 63, False), width, 4)]
     await finish(env, driver, jobs, 40_000_000)
     env.finish()
+
+
+# abort in mid-decode, then narrow segments
+
+def wide_segment(env, seed):
+    """Full-width texture coded in four whole passes: its samples, final plane and the decisions of every
+    sub-stream in each pass."""
+    from icu_model import codec, coder, dwt, tree
+    bits = env.params["SAMPLE_BITS"]
+    width = env.params["MAX_COLUMNS"]
+    samples = lane_cases.generated("texture", width, bits, seed)
+    coef = dwt.forward(samples, bits, "53", 4)
+    final = max(tree.n_top(coef) - 4, 0)
+    hdr, passes = codec.prepare(None, bits, "53", 4, final=final, coef=coef)
+    per_pass = coder.pass_decisions(passes, tree.geometry(width, 4).counts, 4, hdr.n_top)
+    return samples, final, per_pass
+
+
+def abort_points(per_pass, count):
+    """Decisions of decoder lane 0 at which the wide decode is aborted: none, halfway through its longest part
+    before the last pass, and halfway through its share of the last pass."""
+    subs = range(0, 4, count)
+    parts = []
+    done = 0
+    for index, decisions in enumerate(per_pass):
+        for v in subs:
+            parts.append((index, done, decisions[v]))
+            done += decisions[v]
+    last = len(per_pass) - 1
+    _, start, length = max((part for part in parts if part[0] < last), key=lambda part: part[2])
+    last_start = min(start for index, start, _ in parts if index == last)
+    return [("before the first part", 0), ("inside a part", start + length // 2),
+            ("in the last pass", last_start + (done - last_start) // 2)], done
+
+
+async def abort_in_decode(env, driver, monitor, job, target, total, what):
+    """Runs `job` alone and aborts it once decoder lane 0 has made `target` decisions, or, with a target of 0,
+    as the first read of its stream is issued. The unit must halt with one ABORTED record, commit nothing and
+    run again once enabled."""
+    wptr = await env.apb.read(spec.OUT_WPTR)
+    head = await env.apb.read(spec.CQ_HEAD)
+    fired = monitor.cycles["decoder"][0]
+    before = len(fired)
+    latency = env.mem.read_latency
+    job.allow_abort = True
+    await driver.submit(job)
+    if target:
+        await env.wait_for(lambda: len(fired) - before >= target, 4_000_000, what=f"decision {target} of {what}")
+    else:
+        if job.kind == "encode":
+            await stages.wait_stage(env, driver, job, "S2", 4_000_000)
+        env.mem.read_latency = HELD_READ_CYCLES
+        await stages.wait_stage(env, driver, job, "S3", 4_000_000)
+    await env.apb.write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ABORT)
+    at_abort = len(fired) - before
+
+    async def halted():
+        return await env.apb.read(spec.STATUS) & spec.STATUS_HALTED
+    await env.wait_for(halted, 400_000, poll=8, what=f"HALTED after the abort {what}")
+    env.mem.read_latency = latency
+    status = await env.apb.read(spec.STATUS)
+    env.check(status >> 8 & 0xF == spec.HALT_ABORTED, f"abort {what}: HALT_CODE {status >> 8 & 0xF}")
+    await driver.wait_all(10_000)
+    made = len(fired) - before
+    env.log.info("abort %s: lane 0 had made %d decisions when the abort was written, %d in all, of %d", what,
+                 at_abort, made, total)
+    env.check(job.record is not None and job.record.status == spec.ST_ABORTED,
+              f"abort {what}: record status {job.record.status if job.record else None}, expected ABORTED")
+    env.check(made < total, f"abort {what}: lane 0 made all {total} decisions, so the abort came too late")
+    if not target:
+        env.check(made == 0, f"abort {what}: lane 0 made {made} decisions from read data that arrived after "
+                             f"the abort")
+    checks.all_jobs(env, [job])
+    env.check(await env.apb.read(spec.CQ_HEAD) == (head + 1) % driver.cq_size, f"abort {what}: CQ_HEAD")
+    env.check(await env.apb.read(spec.OUT_WPTR) == wptr, f"abort {what}: OUT_WPTR moved for an aborted job")
+    await expect_int_status(env, spec.INT_HALT, spec.INT_HALT, f"abort {what}")
+    await env.apb.write(spec.INT_STATUS, spec.INT_ALL)
+    await env.apb.write(spec.CTRL, spec.CTRL_ENABLE)
+
+
+def narrow_jobs(env, driver, seed):
+    """32 by 16 at L = 4 (one coefficient, and texture) and texture at L = 1, with decode-back."""
+    bits = env.params["SAMPLE_BITS"]
+    return [node_job(env, driver, lane_cases.point(16, 4, seed % 2, 0, 255 - seed % 64, -9), 16, 4),
+            driver.expect(driver.encode_job(lane_cases.generated("texture", 16, bits, seed), bits=bits, levels=4)),
+            driver.expect(driver.encode_job(lane_cases.generated("texture", 16, bits, seed + 1), bits=bits,
+                                            levels=1))]
+
+
+async def wide_then_narrow(dut, decode_back):
+    """A full-width decode aborted before its first part, inside a part and in its last pass, each time followed
+    by 32 by 16 segments at L = 4 and L = 1, encoded with decode-back and decoded again as decode jobs. The wide
+    decode is a decode job of the model's stream, or the decode-back of an encode job. Last, the same without
+    the abort."""
+    from icu_model import codec
+    env, driver = await bring_up(dut, dq_size=16, cq_size=16)
+    monitor = lanes.LaneMonitor(env)
+    bits = env.params["SAMPLE_BITS"]
+    samples, final, per_pass = wide_segment(env, env.seed)
+    stream, _ = codec.encode_segment(samples, bits, "53", 4, 0, final)
+    points, total = abort_points(per_pass, env.params["LANES"])
+    kind = "decode-back" if decode_back else "decode job"
+
+    def wide_job():
+        if decode_back:
+            return driver.expect(driver.encode_job(samples, bits=bits, levels=4, final=final))
+        return driver.expect(driver.decode_job(stream, complete=True))
+
+    for index, (where, target) in enumerate(points):
+        what = f"of a full-width {kind} {where}"
+        await abort_in_decode(env, driver, monitor, wide_job(), target, total, what)
+        await finish(env, driver, narrow_jobs(env, driver, env.seed + 2 * index))
+    whole = wide_job()
+    await driver.run([whole], 20_000_000)
+    checks.all_jobs(env, [whole])
+    await finish(env, driver, narrow_jobs(env, driver, env.seed + 2 * len(points)))
+    monitor.stop()
+    env.finish()
+
+
+@cocotb.test()
+async def top_lanes_abort_decode_then_narrow(dut):
+    await wide_then_narrow(dut, False)
+
+
+@cocotb.test()
+async def top_lanes_abort_check_then_narrow(dut):
+    await wide_then_narrow(dut, True)
 
 
 @pytest.mark.parametrize("build,case", params(CASES))

@@ -141,13 +141,16 @@ A unit case moves when its unit keeps a default run and the other default runs r
 | S1 buffers, decode length fields, flat and empty decodes | `top_features_decode` |
 | jobs of alternating kind, decode-back stream error | `top_alternating_jobs`, `top_check_stream_error` |
 | decode jobs whose four parts per pass differ widely in length (the detail in the blocks of one sub-stream, empty parts, budget cuts inside a long and a short part, an encode job with decode-back followed at once by a decode job, random read latency and back-pressure) | `top_skew_short` |
+| design review R20 (an encode job reading a decode job's destination, queued after its record) | `top_decode_then_encode` |
+| design review R30 (the first segment after reset splits every group set) | `test_encoder_groups_first`, `test_decoder_groups_first` |
 | design review R31 | `top_lanes_cut_then_narrow`, `encoder_stale_tables`, `decoder_stale_tables`, `test_encoder_first_segment`, `test_decoder_first_segment` |
+| design review R31, abort in mid-decode before narrow segments (one build each, the other in `make test-slow`) | `top_lanes_abort_check_then_narrow` (small), `top_lanes_abort_decode_then_narrow` (large, strict xfail) |
 | design review R32 and R33 | `top_lanes_phase_ends`, `encoder_phase_ends`, `decoder_phase_ends`, `test_dec_lane` (`tables_across_chunks`) |
 | design review R34 | `encoder_rates_sparse`, `decoder_rates_sparse` |
 
 `make test-slow` runs the cases marked slow in their files and those in `SLOW_CASES`:
 
-- top level: the full sweep (`top_sweep_full_*`), the two sweeps of each build that repeat the other filter and level pair, the small build's `top_codec_*` and `top_codec_1024`, the wide cross-build decode, the small build's own runs of `top_interrupts`, `top_completion_ring_full`, `top_s1_buffers`, `top_small_output_ring`, `top_bresp_delays`, `top_stream_write_error`, `top_decode_length_fields`, `top_decode_flat_and_empty`, `top_abort_fetch`, `top_abort_mid_segment` and `top_read_errors`, `top_ecc_reconstruction_next`, `top_ecc_decode_double`, `top_rich_then_tight` and `top_reset_first_access` on both builds, the throughput runs (`top_throughput`, `top_throughput_small`, `top_throughput_periodic`, `top_alternating_throughput`), `top_worst_part`, `top_lanes_sparse_full_width`, and the decode runs with unequal parts (`top_skew_positions`, `top_skew_empty_parts`, `top_skew_budgets`, `top_skew_back_to_back`, `top_skew_random_latency` and `top_skew_full_width`)
+- top level: the full sweep (`top_sweep_full_*`), the two sweeps of each build that repeat the other filter and level pair, the small build's `top_codec_*` and `top_codec_1024`, the wide cross-build decode, the small build's own runs of `top_interrupts`, `top_completion_ring_full`, `top_s1_buffers`, `top_small_output_ring`, `top_bresp_delays`, `top_stream_write_error`, `top_decode_length_fields`, `top_decode_flat_and_empty`, `top_abort_fetch`, `top_abort_mid_segment` and `top_read_errors`, `top_ecc_reconstruction_next`, `top_ecc_decode_double`, `top_rich_then_tight` and `top_reset_first_access` on both builds, the throughput runs (`top_throughput`, `top_throughput_small`, `top_throughput_periodic`, `top_alternating_throughput`), `top_worst_part`, `top_lanes_sparse_full_width`, `top_lanes_abort_decode_then_narrow` (small) and `top_lanes_abort_check_then_narrow` (large, strict xfail), and the decode runs with unequal parts (`top_skew_positions`, `top_skew_empty_parts`, `top_skew_budgets`, `top_skew_back_to_back`, `top_skew_random_latency` and `top_skew_full_width`)
 - units: `test_assembler[large]`, `[large_buffer128]` and `[small_buffer256]`, `test_tree_writer[large]` and `test_transform_into_tree_writer`, the decoder front end's `prefixes`, `stream_errors`, `part_bounds`, `budget_passes`, `ring_wrap_and_read_error`, `budget_ladder`, `full_width`, `lane_feed_port` and `lane_feed_wide` on both builds, the decoder lane's full, full-width and rate runs, the encoder lane's own runs (lanes 0 to 3, the small buffers, all cases, full width), `test_fwd_keeps_up`, the refinement-heavy, dense and queue-full lane rate cases, `test_encoder_phase_ends_all` and `test_decoder_phase_ends_all`
 - model: `test_lossless_full_width`, `test_bijection_full_width`, `test_truncated_sweep`, `test_cut_pass_lengths`, `test_prefix_decodes_parts_in_order`, `test_budget_and_prefix[128-4]`, `test_budget_at_stream_length[2048]` and `test_report_layout_matches_stream`
 

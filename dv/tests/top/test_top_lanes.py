@@ -4,7 +4,7 @@ from pathlib import Path
 import cocotb
 import pytest
 
-from icu_tb import checks, expect, lanes, launch, spec, stages
+from icu_tb import checks, lanes, launch, spec, stages
 from icu_tb.flows import bring_up, expect_int_status
 from icu_tb.params import Case, params
 

@@ -621,7 +621,6 @@ module icu_dec_front #(
         pos_reg <= {POS_BITS{1'b0}};
         sub_reg <= 2'd0;
         final_end_reg <= 1'b0;
-        byte_count_reg <= 4'd0;
         body_bytes_reg <= {(POS_BITS - 3) {1'b0}};
       end
       FR_CHECK: begin
@@ -675,17 +674,23 @@ module icu_dec_front #(
       end
       FR_END: begin
         body_bytes_reg <= final_end_reg ? final_bytes : limit_bytes;
-        byte_count_reg <= 4'd0;
       end
       FR_CRC_WORDS: begin
         tail_bytes_reg <= crc_first[3:0];
       end
-      FR_CRC_BYTES: begin
-        if (byte_count_reg != tail_bytes_reg) byte_count_reg <= byte_count_reg + 4'd1;
-      end
       default: begin
       end
     endcase
+  end
+
+  // The netlist holds bit 0 of the byte count as q and not q while the front end idles, which stays X from X
+  // until a reset loads it.
+  always @(posedge clk) begin
+    if (!rst_n || (state_reg == FR_IDLE) || (state_reg == FR_END)) begin
+      byte_count_reg <= 4'd0;
+    end else if (crc_byte_en) begin
+      byte_count_reg <= byte_count_reg + 4'd1;
+    end
   end
 
   // lane end markers and completion

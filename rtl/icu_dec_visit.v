@@ -600,26 +600,39 @@ module icu_dec_visit #(
     if (start) begin
       levels_reg <= cfg_levels;
       pos_reg <= start_pos;
-      chunk_reg <= chunk_of(start_pos);
-      kind_reg <= kind_of(start_target);
       level_group_reg <= level_group_of(start_target[2:0]);
       pattern_reg <= pattern_of(cfg_levels, start_target[2:0]);
       range_end_reg <= start_level ? state_end : group_end;
     end else if (skip) begin
-      pos_reg   <= {1'b0, wait_addr_reg};
-      chunk_reg <= chunk_of({1'b0, wait_addr_reg});
+      pos_reg <= {1'b0, wait_addr_reg};
     end else if (advance) begin
       pos_reg <= advance_pos;
-      chunk_reg <= chunk_of(advance_pos);
-      kind_reg <= kind_of(pending_target);
       level_group_reg <= level_group_of(next_phase);
       pattern_reg <= pattern_of(levels_reg, next_phase);
       range_end_reg <= pending_level ? state_end : group_end;
     end else if (move_early || move) begin
-      pos_reg   <= chunk_start(next_chunk);
-      chunk_reg <= next_chunk;
+      pos_reg <= chunk_start(next_chunk);
     end else if (issue) begin
       pos_reg <= {1'b0, found_addr};
+    end
+  end
+
+  // The kind and chunk searched select every kind's load request, also before the first part, so
+  // they are reset. The netlist otherwise carries their X into the held-word states from X.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chunk_reg <= {CHUNK_BITS{1'b0}};
+      kind_reg  <= KIND_STATE_REFINE;
+    end else if (start) begin
+      chunk_reg <= chunk_of(start_pos);
+      kind_reg  <= kind_of(start_target);
+    end else if (skip) begin
+      chunk_reg <= chunk_of({1'b0, wait_addr_reg});
+    end else if (advance) begin
+      chunk_reg <= chunk_of(advance_pos);
+      kind_reg  <= kind_of(pending_target);
+    end else if (move_early || move) begin
+      chunk_reg <= next_chunk;
     end
   end
 

@@ -7,6 +7,8 @@ reset: the netlist started from X in Icarus leaves reset with every control outp
   (icu_gate_reset_tb.v).
 fwd: the forward transform's unit netlist alone, started from X in Icarus, idles and runs one segment with its
   handshakes and output beats known (icu_gate_fwd_tb.v).
+unit: the top-level test in Icarus from X on the RTL top with one unit's netlist in place of its RTL, for each
+  unit named in --units, so that a stop of the whole netlist can be laid at one unit.
 
 The netlist folder holds the unit netlists linked under the top, as syn/run.sh design writes them. The RAM
 macros are simulated by the RTL's own RAM models (rtl/icu_ram_sp.v and rtl/icu_ram_1r1w.v) behind a shell of
@@ -159,6 +161,42 @@ def run_test_icarus(build, sources, cells, out, watchdog):
         raise GateError(f"{failures} of {tests} cocotb tests failed")
 
 
+def mixed_sources(build, unit, files, out):
+    """RTL sources of the top with the one instance of `unit` pointing at its netlist `icu_<unit>_v0`."""
+    netlists = [path for path in files if re.fullmatch(rf"icu_{unit}_v\d+", path.stem)]
+    if [path.stem for path in netlists] != [f"icu_{unit}_v0"]:
+        raise GateError(f"expected one netlist icu_{unit}_v0, found {[path.stem for path in netlists]}")
+    top = (icu_sim.RTL / "icu_top.v").read_text()
+    instance = re.compile(rf"\bicu_{unit}\s*(?:#\((?:[^()]|\([^()]*\))*\))?\s*(\w+)\s*\(", re.S)
+    top, count = instance.subn(lambda match: f"icu_{unit}_v0 {match.group(1)} (", top)
+    if count != 1:
+        raise GateError(f"{count} instances of icu_{unit} in rtl/icu_top.v, expected one")
+    folder = out / f"unit_{unit}"
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / "icu_top.v").write_text(top)
+    rtl = [path for path in icu_sim.file_list(build) if path.name != "icu_top.v"]
+    return rtl + [folder / "icu_top.v"] + netlists + macro_shells(netlists, folder / "macros"), folder
+
+
+def run_unit_icarus(build, unit, files, cells, out, watchdog):
+    sources, folder = mixed_sources(build, unit, files, out)
+    for path in reversed([GATE, *icu_sim.PYTHON_DIRS]):
+        if str(path) not in sys.path:
+            sys.path.insert(0, str(path))
+    runner = get_runner("icarus")
+    runner.build(sources=sources + [cells / name for name in CELL_FILES], includes=[ROOT / "rtl"],
+                 hdl_toplevel="icu_top", build_dir=folder / "icarus", parameters=icu_sim.BUILD_PARAMS[build],
+                 timescale=("1ns", "1ps"), always=True)
+    results = runner.test(hdl_toplevel="icu_top", hdl_toplevel_lang="verilog", test_module="test_gate",
+                          test_dir=folder / "test", build_dir=folder / "icarus", seed=1,
+                          extra_env={"ICU_BUILD": build, "ICU_WATCHDOG_CYCLES": str(watchdog),
+                                     "COCOTB_USER_COVERAGE": "0"},
+                          results_xml=str(folder / "test" / "results.xml"))
+    tests, failures = get_results(results)
+    if tests == 0 or failures:
+        raise GateError(f"{failures} of {tests} cocotb tests failed with the netlist of icu_{unit}")
+
+
 def run_bench(check, bench, sources, cells, out, limit, parameters=None):
     """Compile and run one of the Icarus benches, which prints one line '<check> check: PASS|FAIL (...)'."""
     out.mkdir(parents=True, exist_ok=True)
@@ -204,6 +242,7 @@ def main():
     parser.add_argument("--simulator", default="verilator", choices=("verilator", "icarus"),
                         help="simulator of the top-level test")
     parser.add_argument("--watchdog", type=int, default=400_000, help="cycle limit of the top-level test")
+    parser.add_argument("--units", default="", help="comma-separated units of the unit check, such as dec_front")
     parser.add_argument("--reset-limit", type=int, default=7200,
                         help="seconds allowed for the simulation of the reset and forward transform checks")
     args = parser.parse_args()
@@ -211,9 +250,12 @@ def main():
     folder = Path(args.netlist or icu_sim.BUILD_ROOT / "syn" / "netlists" / args.build / "linked")
     out = icu_sim.BUILD_ROOT / "gate" / args.build
     checks = args.checks.split(",")
-    unknown = set(checks) - {"fwd", "test", "reset"}
+    unknown = set(checks) - {"fwd", "test", "reset", "unit"}
     if unknown:
         parser.error(f"unknown check {', '.join(sorted(unknown))}")
+    units = [unit.removeprefix("icu_") for unit in args.units.split(",") if unit]
+    if "unit" in checks and not units:
+        parser.error("the unit check needs --units")
 
     try:
         cells = cell_dir()
@@ -226,10 +268,17 @@ def main():
     print(f"gate {args.build}: netlist {folder} ({len(files)} files)")
 
     status = 0
-    for check in checks:
+    runs = [(check, None) for check in checks if check != "unit"]
+    runs += [("unit", unit) for unit in units if "unit" in checks]
+    for check, unit in runs:
         start = time.monotonic()
+        if unit:
+            check = f"unit {unit}"
         try:
-            if check == "test":
+            if unit:
+                run_unit_icarus(args.build, unit, files, cells, out, args.watchdog)
+                detail = f"encode job with decode-back on the RTL top with the netlist of icu_{unit}, in Icarus"
+            elif check == "test":
                 runner = run_test_icarus if args.simulator == "icarus" else run_test_verilator
                 runner(args.build, sources, cells, out, args.watchdog)
                 detail = f"encode job with decode-back on {args.simulator}"

@@ -683,8 +683,8 @@ module icu_dec_front #(
     endcase
   end
 
-  // The netlist holds bit 0 of the byte count as q and not q while the front end idles, which stays X from X
-  // until a reset loads it.
+  // The byte count is reset as well as cleared in idle, because the netlist folds the clear of bit 0 into
+  // q and not q, which stays X when the front end starts from X.
   always @(posedge clk) begin
     if (!rst_n || (state_reg == FR_IDLE) || (state_reg == FR_END)) begin
       byte_count_reg <= 4'd0;

@@ -57,7 +57,7 @@ Both builds write the same stream for the same segment.
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make lint` | Verilator `-Wall` and slang on both builds, and a check on slang's syntax tree of both builds that every RTL function names only its own arguments and locals, parameters and other functions (`dv/lint/function_scope.py`) |
 | `make test` | model self-tests, unit tests and top-level tests (pytest running cocotb 2.1 on Verilator) on `JOBS` workers (`nproc` by default), without the slow ones; `ICU_INIT_SEED` selects the random initial state and `COVERAGE=1` builds with coverage |
 | `make test-slow` | the tests marked slow in their files and the cases listed in `SLOW_CASES` of `dv/tests/conftest.py` (list below) |
 | `make test-icarus` | the top-level cases marked `icarus` on Icarus Verilog, on both builds and outside CI (section Icarus runs) |
@@ -182,7 +182,7 @@ Throughput and PSNR are measured on the segments of `dv/tests/cases/cases.py`.
 | 9/7 fixed point within 0.05 dB of double precision at 0.5, 1 and 2 bits per sample | largest difference 0.017 dB (16-bit, 32 by 2048, 2 bits per sample), 2026-12-21 | `make psnr` | yes |
 | Tree-order scan within 0.3 dB of classic SPIHT at the same budgets | met at 32 by 2048 (largest loss 0.19 dB); missed at 32 by 128 (up to 1.35 dB), 2026-12-21 | `make psnr` | no |
 | 5/3 bit-exact on every test segment | every lossless case of the model, unit and top-level tests decodes exactly, 2026-12-21 | `make test` | yes |
-| 480 MHz at the slow corner, positive hold at both corners | met before placement by every unit and by both linked tops (+238.4 ps small, +268.0 ps large), 2026-12-22; after route by `icu_scheduler`, `icu_regs`, `icu_quality`, `icu_sample_pack`, `icu_job_queue`, `icu_assembler` and `icu_read_dma` (the last with its earlier 32-beat stream port), while `icu_coef_store` and `icu_tree_writer` pass global route but stop in detailed route for lack of memory after two attempts, and the write DMA, the reconstruction store and the largest units have no finished layout | `make synth`, `make pnr` | yes before placement |
+| 480 MHz at the slow corner, positive hold at both corners | met before placement by every unit and by both linked tops (+238.4 ps small, +268.0 ps large), 2026-12-22; after route by `icu_scheduler`, `icu_regs`, `icu_quality`, `icu_sample_pack`, `icu_job_queue`, `icu_assembler`, `icu_write_dma` and `icu_read_dma` (the last with its earlier 32-beat stream port), while `icu_coef_store` and `icu_tree_writer` pass global route but stop in detailed route for lack of memory after two attempts, and the reconstruction store and the largest units have no finished layout | `make synth`, `make pnr` | yes before placement |
 | Area about 300,000 cells outside the macros (small) and 700,000 (large) | 646,408 (small) and 1,219,523 (large), 2026-12-22 | `make synth` | no |
 
 Scan-order loss in dB (classic SPIHT minus tree order, same header and CRC, mean over the texture, gradient, edge, periodic and noise cases, 4 levels), with the part caused by the width codes and length fields in brackets, from `make psnr` (2026-12-21; the model is unchanged since):
@@ -323,7 +323,7 @@ With the level count's flip-flops given a reset by hand in that netlist, a segme
 
 ### Layout
 
-`make pnr` runs the stock OpenROAD flow through detailed route on ASAP7 at 480 MHz from `syn/config.mk` and `syn/constraint.sdc`, with the RAM macros placed. It lays out each unit of `PNR_UNITS` whole, with the small build's parameters, and each module of `PNR_REDUCED` with the parameters of `PNR_PARAMS_<module>` in place of the build's own (`syn/run.sh pnr <module> small NAME=VALUE...`, results under the variant `small_reduced`). `syn/report.py --layout` then reads the flow's reports and fails on a missing report, an unparsed line or a flow that stopped early. The SDC gives every data input a maximum delay of 30% of the cycle and a minimum of 74 ps, and every output a maximum of 30% of the cycle and a minimum of 0 ps.
+`make pnr` runs the stock OpenROAD flow through detailed route on ASAP7 at 480 MHz from `syn/config.mk` and `syn/constraint.sdc`, with the RAM macros placed. It lays out each unit of `PNR_UNITS` whole, with the small build's parameters, and each module of `PNR_REDUCED` with the parameters of `PNR_PARAMS_<module>` in place of the build's own (`syn/run.sh pnr <module> small NAME=VALUE...`, results under the variant `small_reduced`). `syn/report.py --layout` then reads the flow's reports and fails on a missing report, an unparsed line or a flow that stopped early. `ICU_PNR_STOP=grt` ends a layout after global route, and `ICU_PNR_RESUME=1` carries a layout on from the stages it has already built, so that detailed routes, which need the most memory, can run one at a time. The SDC gives every data input a maximum delay of 30% of the cycle and a minimum of 74 ps, and every output a maximum of 30% of the cycle and a minimum of 0 ps.
 
 Cells are counted after synthesis. Slack is worst and total negative in ps after route. Run time is the whole flow, synthesis included, on a machine shared with other builds, three threads per run.
 
@@ -336,6 +336,7 @@ Cells are counted after synthesis. Slack is worst and total negative in ps after
 | `icu_sample_pack` | 3,345 | 496.0 | 42% | 655.2 / 0 | 15.3 / 0 | 1047.9 / 0 | 41.6 / 0 | 0 | 0 | 10 min | 791e48c | `syn/run.sh pnr icu_sample_pack small`, 2026-12-22 |
 | `icu_job_queue` | 9,267 | 1581.0 | 46% | 189.4 / 0 | 21.9 / 0 | 541.6 / 0 | 25.1 / 0 | 0 | 0 | 1 h 22 min on 2 cores, 3.8 GB peak | b6ef105 | `syn/run.sh pnr icu_job_queue small`, 2026-12-22 |
 | `icu_assembler` | 11,614 | 1510.0 | 42% | 89.7 / 0 | 24.0 / 0 | 494.2 / 0 | 33.6 / 0 | 0 | 0 | 1 h 34 min on 2 cores, 4.1 GB peak | b6ef105 | `syn/run.sh pnr icu_assembler small`, 2026-12-22 |
+| `icu_write_dma` | 31,022 | 5662.0 | 48% | 400.6 / 0 | 61.7 / 0 | 648.0 / 0 | 13.1 / 0 | 0 | 0 | resumed from the first run's placement, then 1 h 14 min for the detailed route resumed from global route, 12.4 GB peak | 791e48c | `syn/run.sh pnr icu_write_dma small`, 2026-12-22 |
 | `icu_coef_store`, stopped in detailed route | 3,312 | 94263.0 | 71% | 1.2 / 0 after global route | not reported | not reported | 4.1 / 0 after global route | not routed | not routed | 9 min to global route, then two detailed routes stopped after 24 and 32 min | b6ef105 | `syn/run.sh pnr icu_coef_store small`, 2026-12-22 |
 | `icu_recon_store`, not run | 25,662 | | | | | | | | | | b6ef105 | `syn/run.sh pnr icu_recon_store small` |
 
@@ -353,7 +354,7 @@ The second attempt at the coefficient store (`syn/run.sh pnr icu_coef_store smal
 
 The second attempt passed the power grid, placement and clock tree synthesis, where the hold repair fixed 686 endpoints with 1,186 buffers. Global route resized 4 cells for 117 setup endpoints and added 280 hold buffers for 52 endpoints, most of them pins of the child-table macros of `u_maxplane`. With global-route parasitics (OpenSTA on the run's `5_1_grt.odb`) setup is +10.6 ps at WC, on the input `in_level` into a hold register of the pair assembly, and hold is -0.3 ps at BC, from the read address register of `u_maxplane` into a child-table macro's read enable. WC hold and BC setup are positive. The detailed route was stopped by the kernel for lack of memory at 12.7 GB, at 80% of its first iteration with 3,266 violations and 1 h 00 min into the flow (4 threads, with two other detailed routes on the machine). A resume of the detailed route from the run's global route was not run on this release.
 
-`icu_write_dma` (31,022 cells, 5,636 flip-flops, 4 macros) has no finished layout after its first attempt (`syn/run.sh pnr icu_write_dma small`, sources 791e48c, 2026-12-22). Its run stopped at clock tree synthesis after 22 min (0.9 GB peak). The clock reaches its registers and macros about 250 ps after the clock port at BC (257 ps at the clock pin of a row-buffer macro), while the SDC lets an input change 74 ps after the clock edge. So 5,291 endpoints failed hold, the worst at -272.5 ps: 5,135 paths from input ports into registers, 149 from input ports into the write pins of the row buffer's macros, and 7 from registers into macros. The repair stopped at its limit of buffers (20% of the instances, RSZ-0060) after 6,482 buffers with -144.1 ps left. For this unit and the tree writer, `syn/hold_buffers.tcl` raises that limit to 50%. Clock tree synthesis of the same placement then fixed every hold path with 9,865 buffers (+14.6% cell area), and global route added 20 more for 10 endpoints. With global-route parasitics every check is positive: setup +363.9 ps at WC and +635.4 ps at BC, hold +62.4 ps at WC and +0.4 ps at BC (write pointer of the row buffer into a macro address pin). The flow was resumed from the first run's placement with the new set-up, and its detailed route was stopped by the kernel for lack of memory at 12.5 GB, in its second iteration at 60% with 4,154 violations, 53 min after the resume (4 threads, 8,152 violations after the first iteration).
+`icu_write_dma` (31,022 cells, 5,636 flip-flops, 4 macros) passed layout at its second attempt (`syn/run.sh pnr icu_write_dma small`, sources 791e48c, 2026-12-22). Its first run stopped at clock tree synthesis after 22 min (0.9 GB peak). The clock reaches its registers and macros about 250 ps after the clock port at BC (257 ps at the clock pin of a row-buffer macro), while the SDC lets an input change 74 ps after the clock edge. So 5,291 endpoints failed hold, the worst at -272.5 ps: 5,135 paths from input ports into registers, 149 from input ports into the write pins of the row buffer's macros, and 7 from registers into macros. The repair stopped at its limit of buffers (20% of the instances, RSZ-0060) after 6,482 buffers with -144.1 ps left. For this unit and the tree writer, `syn/hold_buffers.tcl` raises that limit to 50%. Clock tree synthesis of the same placement then fixed every hold path with 9,865 buffers (+14.6% cell area), and global route added 20 more for 10 endpoints. With global-route parasitics every check is positive: setup +363.9 ps at WC and +635.4 ps at BC, hold +62.4 ps at WC and +0.4 ps at BC (write pointer of the row buffer into a macro address pin). The flow was resumed from the first run's placement with the new set-up, and its detailed route was stopped by the kernel for lack of memory at 12.5 GB, in its second iteration at 60% with 4,154 violations, 53 min after the resume (4 threads, 8,152 violations after the first iteration). That detailed route was resumed from the run's own global route with the same flow set-up and finished in 1 h 14 min at a peak of 12.4 GB, with 8,152, 955, 559, 33 and 0 violations after its iterations. After route every check is positive (table above): the worst setup path runs from the input `strm_rollback` into the row buffer's `u_rows.addr_reg` (logic depth 30, +400.6 ps), and the worst path between registers has +803.1 ps.
 
 The write DMA's hold buffers are the cost of timing a unit alone. The SDC's minimum input delay is measured from the ideal clock edge, while every capturing register and macro sees the propagated clock, about 250 ps later. In the top the driving register in the neighbouring unit sees nearly the same clock delay, and most of these buffers would not be needed. Referring the input delays to the clock tree's latency would need a change of the SDC, which would change the conditions of every unit, and it is not made in this release.
 
@@ -374,7 +375,7 @@ Only the whole decoder lane, `icu_dec_lane`, holds the front end's worst path at
 
 ### Formal proofs
 
-`make formal` runs 28 SymbiYosys tasks: 22 proofs by k-induction, none bounded, and 6 cover tasks that show that the states the proofs rely on are reached. It proves the tree address map a bijection at three small sizes and at both builds' full sizes (one task per level count), the saturation of the `icu_regs` counters with every input free on both builds, the state-table rules of the encoder's word decode and entry visit and of the decoder's decision stage, the table coherence of both lanes (the encoder's on the whole lane, the decoder's on its fetch unit at both builds' table sizes), the rule that a child word leaves `IDLE` only after its parent's split, and the decoder's summary map. `make formal FORMAL_ARGS="--jobs 2"` used 650 s of processor time on six cores of a loaded machine on 2026-12-21 and prints each proof's share; the largest are the encoder's table cover (187 s) and coherence proof (121 s) and the eight full-size tree-map tasks (179 s together). `dv/formal/README.md` lists each proof with its engine and depth.
+`make formal` runs 30 SymbiYosys tasks: 22 proofs by k-induction, none bounded, and 8 cover tasks that show that the states the proofs rely on are reached. It proves the tree address map a bijection at three small sizes and at both builds' full sizes (one task per level count), the saturation of the `icu_regs` counters with every input free on both builds, the state-table rules of the encoder's word decode and entry visit and of the decoder's decision stage, the table coherence of both lanes (the encoder's on the whole lane, the decoder's on its fetch unit at both builds' table sizes), the rule that a child word leaves `IDLE` only after its parent's split, and the decoder's summary map. `make formal FORMAL_ARGS="--jobs 2"` used 650 s of processor time on six cores of a loaded machine on 2026-12-21 and prints each proof's share; the largest are the encoder's table cover (187 s) and coherence proof (121 s) and the eight full-size tree-map tasks (179 s together). `dv/formal/README.md` lists each proof with its engine and depth.
 
 ### Mutants
 
@@ -382,7 +383,7 @@ Only the whole decoder lane, `icu_dec_lane`, holds the front end's worst path at
 
 ## Checks not run on this release
 
-- `make pnr` as a whole. On this release `icu_scheduler`, `icu_regs`, `icu_quality`, `icu_sample_pack`, `icu_job_queue` and `icu_assembler` passed layout, and `icu_read_dma` passed it with the 32-beat stream port it had before this release's last change. `icu_coef_store` and `icu_tree_writer` stopped in detailed route after two attempts and `icu_write_dma` after its first, each for lack of memory or stopped from outside the flow, and `icu_recon_store` was not run (section Layout). Of the reduced layouts, the detailed route of `icu_inv_col` was stopped twice, and those of `icu_enc_lane`, `icu_fwd_col` and `icu_dec_summary_kind` were not run. A detailed route took 7 to 12.7 GB here, so on a machine of 24 GB at most one runs beside other work. The whole top is not laid out, because it does not fit these machines.
+- `make pnr` as a whole. On this release `icu_scheduler`, `icu_regs`, `icu_quality`, `icu_sample_pack`, `icu_job_queue`, `icu_assembler` and `icu_write_dma` passed layout, and `icu_read_dma` passed it with the 32-beat stream port it had before this release's last change. `icu_coef_store` and `icu_tree_writer` stopped in detailed route after two attempts, each for lack of memory or stopped from outside the flow, and `icu_recon_store` was not run (section Layout). Of the reduced layouts, the detailed route of `icu_inv_col` was stopped twice, and those of `icu_enc_lane`, `icu_fwd_col` and `icu_dec_summary_kind` were not run. A detailed route took 7 to 12.7 GB here, so on a machine of 24 GB at most one runs beside other work. The whole top is not laid out, because it does not fit these machines.
 - The gate-level top-level test of `make gate` in Verilator on any netlist of this release, and the trace of the Icarus run's stop (section Gate-level checks).
 - `make test-slow` as a whole. Of it, on this release's code ran the throughput runs (`top_throughput`, `top_throughput_small`, `top_throughput_periodic`), the slow skewed decode cases, the decoder front end's cases, and the decoder lane's rate, dense, queue, throughput and full-width cases; `top_alternating_throughput` and `top_worst_part` last ran on 2026-12-21, and the encoder lane's own rate runs earlier.
 - `make coverage` with the slow cases.
@@ -391,10 +392,11 @@ Only the whole decoder lane, `icu_dec_lane`, holds the front end's worst path at
 
 This is release 1.0 of Chimes-ICU. The `VERSION` register reads 0x00010000, and `doc/interface.rst` specifies this release.
 Both builds run the whole path at the top level: descriptor fetch and checks, 5/3 and 9/7 encoding at one to four levels, budget cuts, the output ring, decode-back with the quality figures, decode-only jobs (also of streams written by the other build), SECDED correction and uncorrectable errors, AXI errors and abort at each stage, and reset in mid-traffic.
-No top-level case is marked as known to fail. The unit and lane rate cases that are (strict xfail) are listed below with the targets this release misses.
+Two top-level cases are marked as known to fail (strict xfail), both on the large build, for an abort inside a part of a full-width decode. They and the unit and lane rate cases that are strict xfails are listed below.
 
 ## Known issues
 
+- On the large build an abort inside a part of a full-width decode job or decode-back trips the reconstruction store's bound checker (`dv/checkers/icu_recon_store_chk.sv`). With the abort inside a part, the store's lane buffer select changes in the clock after a lane write, against the rule that the lanes' buffer does not change while they use it. With the abort in the last pass, a lane read reports a quad as written that the checker's reference holds unwritten (`written_flag` of lane 1). Without the checkers every record, stream and decoded sample of these cases matches the model, and the small build passes them. `top_lanes_abort_decode_then_narrow[large]` (`make test`) and `top_lanes_abort_check_then_narrow[large]` (`make test-slow`) are strict xfails for this.
 - The scan-order target of 0.3 dB against classic SPIHT is met at 32 by 2048 and missed at 32 by 128 (1.25, 0.80 and 0.43 dB at 12 bits, 1.35, 0.39 and 0.49 dB at 16 bits, table above). Width codes and length fields cause 0.16 to 0.88 dB of it. In the model, a four-way tree of sets above the groups of four blocks measured 0.15 dB better at 16 bits and 0.03 dB at 12 bits (`make psnr`); it is not built.
 - Both builds miss their area budget after two attempts (`make synth`): the small build has 646,408 logic cells outside the RAM macros against 300,000, and the large build 1,219,523 against 700,000 (2026-12-22). The largest units are the decoder front end with its lanes, the encoder lanes and the transforms (section Synthesis). The encoder lane's summary in RAM would take about 35,000 cells out of the small build.
 - The encoder lane keeps its search maps in flip-flops, against the architecture's rule that arrays over 4,096 bits sit behind the RAM wrappers: each of its two searches holds its three maps as one 6,144-bit vector on the small build. The two-level summary in RAM was built and passed the lane's tests and proofs, but missed 480 MHz by 267.8 ps after two attempts and lost rate (Synthesis above), so this release keeps the flip-flop maps, which meet 480 MHz at +316.0 ps (small) and +261.8 ps (large).
@@ -415,8 +417,6 @@ No top-level case is marked as known to fail. The unit and lane rate cases that 
 - `icu_coef_store` does not pass layout: after two attempts its best figures are those after global route (setup +1.2 ps at WC, hold +4.1 ps at BC, section Layout), and its detailed route did not finish, once stopped by the kernel for lack of memory (7.3 GB) and once from outside the flow (9.3 GB).
 - `icu_recon_store` has no layout on this release: its first layout run, with the coefficient store's macro rows and clock tree set-up, was not started before layout runs on the shared machine were stopped (section Layout).
 - `icu_tree_writer` does not pass layout after two attempts. Its power grid now reaches every RAM macro, but its detailed route was stopped by the kernel for lack of memory at 12.7 GB. Its best figures are after global route: setup +10.6 ps at WC and hold -0.3 ps at BC, on a register-to-macro path (section Layout).
-- `icu_write_dma` has no finished layout after its first attempt. Its detailed route was stopped by the kernel for lack of memory at 12.5 GB, and after global route every check is positive, the lowest BC hold at +0.4 ps (section Layout).
-- After a flush the forward engine keeps its level count while its pass registers clear, so it takes up a level-1 pass with no segment running and reports busy until the next start clears it. The input stays gated, so nothing reaches the ports, but no test checks this; it was found by reading the RTL.
 - The read DMA's stream port holds 64 beats, four bursts, which keeps the decoder lanes fed at the 100-cycle read latency of the throughput runs (section Measured results). A longer read latency needs more bursts in flight, and the architecture's alternative of reading each lane's part by address is not built.
 - The gate-level top-level test of `make gate` fails. In Icarus from X, on this release's small-build netlist and on the earlier one with the forward engine's resets, the encode job did not finish within the cycle watchdog of 20,000 cycles, where the RTL takes about 4,130, and no handshake signal the testbench reads was X. Where the netlist stops has not been traced. The reset and forward transform checks pass on this release's netlist (section Gate-level checks).
 

@@ -1,17 +1,18 @@
 // lowest set bit, as eight groups of eight to keep the tree shallow
 function automatic [2:0] first_of_eight;
+  // bit 7 is never tested, because the result is 7 whenever bits 0 to 6 are clear
+  /* verilator lint_off UNUSEDSIGNAL */
   input [7:0] value;
+  /* verilator lint_on UNUSEDSIGNAL */
   begin
-    casez (value)
-      8'b???????1: first_of_eight = 3'd0;
-      8'b??????10: first_of_eight = 3'd1;
-      8'b?????100: first_of_eight = 3'd2;
-      8'b????1000: first_of_eight = 3'd3;
-      8'b???10000: first_of_eight = 3'd4;
-      8'b??100000: first_of_eight = 3'd5;
-      8'b?1000000: first_of_eight = 3'd6;
-      default: first_of_eight = 3'd7;
-    endcase
+    if (value[0]) first_of_eight = 3'd0;
+    else if (value[1]) first_of_eight = 3'd1;
+    else if (value[2]) first_of_eight = 3'd2;
+    else if (value[3]) first_of_eight = 3'd3;
+    else if (value[4]) first_of_eight = 3'd4;
+    else if (value[5]) first_of_eight = 3'd5;
+    else if (value[6]) first_of_eight = 3'd6;
+    else first_of_eight = 3'd7;
   end
 endfunction
 

@@ -62,7 +62,10 @@ lint: tools-lint
 	  params="$$($(MAKE) -s --no-print-directory params-$$build)"; \
 	  builds+=(--build "$$build" "$$params"); \
 	done; \
-	$(PYTHON) dv/lint/function_scope.py "$${builds[@]}"
+	status=0; \
+	$(PYTHON) dv/lint/function_scope.py "$${builds[@]}" || status=1; \
+	$(PYTHON) dv/lint/procedural.py "$${builds[@]}" || status=1; \
+	exit $$status
 
 # COVERAGE=1 builds every simulation with line, branch and cover-point coverage
 test: tools-test

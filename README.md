@@ -57,7 +57,7 @@ Both builds write the same stream for the same segment.
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make lint` | Verilator `-Wall` and slang on both builds, and the checks in `dv/lint/` that functions read only their arguments and locals and that procedural code simulates alike in any simulator |
 | `make test` | model self-tests, unit tests and top-level tests (pytest running cocotb 2.1 on Verilator) on `JOBS` workers (`nproc` by default), without the slow ones; `ICU_INIT_SEED` selects the random initial state and `COVERAGE=1` builds with coverage |
 | `make test-slow` | the tests marked slow in their files and the cases listed in `SLOW_CASES` of `dv/tests/conftest.py` (list below) |
 | `make test-icarus` | the top-level cases marked `icarus` on Icarus Verilog, on both builds and outside CI (section Icarus runs) |

@@ -150,7 +150,10 @@ def statement_order(statement, assigned, written_later, faults):
         for step in statement.get("steps", []):
             check(step, line)
         return assigned
-    if kind == "Empty" or kind in PROCESS_CONTROL:
+    if kind == "WhileLoop":
+        check(statement["cond"], line)
+        return statement_order(statement["body"], assigned, written_later, faults)
+    if kind in ("Empty", "VariableDeclaration") or kind in PROCESS_CONTROL:
         return assigned
     faults.append((line, None))
     return assigned
@@ -181,6 +184,7 @@ def assignments(body):
 def check_design(tree, relative):
     symbols = {}
     procedures = []
+    subroutines = []
     continuous = []
     faults = []
 
@@ -194,6 +198,8 @@ def check_design(tree, relative):
         kind = node.get("kind")
         if kind == "ProceduralBlock":
             procedures.append(node)
+        elif kind == "Subroutine" and "body" in node:
+            subroutines.append(node)
         elif kind == "ContinuousAssign":
             continuous.append(node)
             if "delay" in node:
@@ -258,6 +264,17 @@ def check_design(tree, relative):
                     faults.append((place(node, line), "statement the order check does not know"))
                 else:
                     faults.append((place(node, line), f"{name(symbol)} is read before the block writes it"))
+    # a static function keeps its locals between calls, so one read before a write sees the last call
+    for node in subroutines:
+        written = {symbol for assignment, _ in assignments(node["body"])
+                   for symbol, _, _ in targets(assignment["left"])}
+        order = []
+        statement_order(node["body"], set(), written - loop_variables(node["body"]), order)
+        for line, symbol in order:
+            what = "a statement the order check does not know" if symbol is None else \
+                f"{name(symbol)} before writing it"
+            faults.append((place(node, line), f"function {node['name']} reads {what}"))
+
     for node in continuous:
         assignment = node["assignment"]
         for symbol, bits, _ in targets(assignment["left"]):

@@ -223,7 +223,7 @@ On the RTL before the encoder search's chunk update took its signals as argument
 
 `make synth` (`syn/run.sh design <build>`) first synthesizes the top with its fifteen units as black boxes, which gives the parameters of every unit instance. Each unit variant is then synthesized alone by the OpenROAD flow on ASAP7, `ICU_SYN_JOBS` at a time (two by default), and timed by OpenSTA at the slow (WC) and fast (BC) corners at 480 MHz with `syn/constraint.sdc`. The unit netlists are linked under the top and timed as one design, because the whole top does not fit the machine's memory in one synthesis. Before placement the reset is not timed and high-fanout nets are buffered as placement would buffer them. ABC maps with the flow's area script: the speed script took 2 h 20 min on the small `icu_dec_front` alone and had not finished the large one after 2 h 21 min. `ICU_SYN_REUSE=1` keeps a unit netlist whose parameters, own sources (`syn/units.py sources`) and flow set-up are unchanged.
 
-`syn/run.sh design small` ran to the end on this release on 2026-12-22 (about 20 minutes, three units at a time), without reusing any netlist, on the sources of this release and on `syn/config.mk` before its layout set-up for the two RAM stores was added, which synthesis does not read. Every unit and the linked top meet 480 MHz with positive hold at both corners, and the run reports FAIL because the build misses its area budget. Against the design before this release's last changes, the decoder front end (the lane's summary merges and loads ahead of a part), the forward transform (resets of its engines' pass registers) and the read DMA (a stream port of 64 beats instead of 32) were changed, and every other unit gave the same figures as before.
+The lowest-set-bit function of `rtl/icu_first_set.vh`, read by `icu_enc_search` and `icu_dec_visit`, was then written as a priority `if` chain in place of a `casez`, the same function of its argument; the synthesis and gate-level figures below are of the sources before that rewrite, and the release's own sources have not been synthesized. `syn/run.sh design small` ran to the end on this release on 2026-12-22 (about 20 minutes, three units at a time), without reusing any netlist, on the sources of this release and on `syn/config.mk` before its layout set-up for the two RAM stores was added, which synthesis does not read. Every unit and the linked top meet 480 MHz with positive hold at both corners, and the run reports FAIL because the build misses its area budget. Against the design before this release's last changes, the decoder front end (the lane's summary merges and loads ahead of a part), the forward transform (resets of its engines' pass registers) and the read DMA (a stream port of 64 beats instead of 32) were changed, and every other unit gave the same figures as before.
 
 | Unit (small build, this release) | Cells | Flip-flops | Macros | Macro bits | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|
@@ -313,6 +313,9 @@ The checks ran on two linked netlists of the small build, each copied out of its
 | top-level test, Icarus from X | earlier | FAIL: the cycle watchdog stopped the run after 20,000 cycles (41.6 µs), before the encode job's record was written, where the RTL finishes the job in about 4,130 cycles. No AXI or APB handshake signal the testbench reads was X. Where the job stops has not been traced | 56 min, 6.9 GB | `dv/gate/run.py --checks test --simulator icarus --watchdog 20000`, 2026-12-22 |
 | top-level test, Icarus from X | this release | FAIL as on the earlier netlist: the cycle watchdog stopped the run after 20,000 cycles with no record written and no handshake signal X | 55 min, 6.9 GB for the three checks | same run as the forward transform check |
 | forward transform, netlist before the forward engine's resets | earlier, with the old forward transform | FAIL as expected: `out_valid` X from cycle 34 after reset, with every input idle | 25 s | `dv/gate/run.py --checks fwd`, 2026-12-22 |
+| forward transform, repeated | a later netlist of `syn/run.sh design small` on the sources with the forward engine's flush fix (before the lowest-set-bit rewrite), 2026-12-22, not kept | FAIL: `in_ready` X in cycle 483 after reset, after 80 of the 512 samples had been taken and before any beat left. The register that turns X first has not been found | 29 s | `dv/gate/run.py --checks fwd,reset,test --simulator icarus --watchdog 20000`, 2026-12-22 |
+| reset check, repeated | same netlist | PASS: control outputs known from reset cycle 2 of 16 and in each of the 612 cycles after reset | 233 s | same run |
+| top-level test, repeated | same netlist | FAIL: the cycle watchdog stopped the run after 20,000 cycles | 2,944 s, 6.9 GB for the three checks | same run |
 | top-level test, Verilator | | not run on these netlists. On the netlist of 2026-12-21, Verilator held 6.3 GB on the flat netlist without getting through verilation and was stopped by the kernel for lack of memory, and in hierarchical mode the encoder lane's block reached 4.7 GB before it was stopped by hand | | `dv/gate/run.py --checks test`, 2026-12-21 |
 
 Memory is the peak resident size of the Icarus compiler and of `vvp`. The runs shared the machine with layout, synthesis and CI runs. Icarus ran the top-level netlist at about 6 cycles per second.
@@ -418,5 +421,6 @@ Two top-level cases are marked as known to fail (strict xfail), both on the larg
 - `icu_recon_store` has no layout on this release: its first layout run, with the coefficient store's macro rows and clock tree set-up, was not started before layout runs on the shared machine were stopped (section Layout).
 - `icu_tree_writer` does not pass layout after two attempts. Its power grid now reaches every RAM macro, but its detailed route was stopped by the kernel for lack of memory at 12.7 GB. Its best figures are after global route: setup +10.6 ps at WC and hold -0.3 ps at BC, on a register-to-macro path (section Layout).
 - The read DMA's stream port holds 64 beats, four bursts, which keeps the decoder lanes fed at the 100-cycle read latency of the throughput runs (section Measured results). A longer read latency needs more bursts in flight, and the architecture's alternative of reading each lane's part by address is not built.
+- The gate-level forward transform check of `make gate` failed on the last netlist simulated, of the sources with the forward engine's flush fix: `in_ready` turned X in cycle 483 after reset, 80 samples into the segment. Whether a register reached from no reset or the pessimism of a cell model gives the X has not been traced (section Gate-level checks).
 - The gate-level top-level test of `make gate` fails. In Icarus from X, on this release's small-build netlist and on the earlier one with the forward engine's resets, the encode job did not finish within the cycle watchdog of 20,000 cycles, where the RTL takes about 4,130, and no handshake signal the testbench reads was X. Where the netlist stops has not been traced. The reset and forward transform checks pass on this release's netlist (section Gate-level checks).
 

@@ -223,7 +223,7 @@ On the RTL before the encoder search's chunk update took its signals as argument
 
 `make synth` (`syn/run.sh design <build>`) first synthesizes the top with its fifteen units as black boxes, which gives the parameters of every unit instance. Each unit variant is then synthesized alone by the OpenROAD flow on ASAP7, `ICU_SYN_JOBS` at a time (two by default), and timed by OpenSTA at the slow (WC) and fast (BC) corners at 480 MHz with `syn/constraint.sdc`. The unit netlists are linked under the top and timed as one design, because the whole top does not fit the machine's memory in one synthesis. Before placement the reset is not timed and high-fanout nets are buffered as placement would buffer them. ABC maps with the flow's area script: the speed script took 2 h 20 min on the small `icu_dec_front` alone and had not finished the large one after 2 h 21 min. `ICU_SYN_REUSE=1` keeps a unit netlist whose parameters, own sources (`syn/units.py sources`) and flow set-up are unchanged.
 
-The lowest-set-bit function of `rtl/icu_first_set.vh`, read by `icu_enc_search` and `icu_dec_visit`, was then written as a priority `if` chain in place of a `casez`, the same function of its argument; the synthesis and gate-level figures below are of the sources before that rewrite, and the release's own sources have not been synthesized. `syn/run.sh design small` ran to the end on this release on 2026-12-22 (about 20 minutes, three units at a time), without reusing any netlist, on the sources of this release and on `syn/config.mk` before its layout set-up for the two RAM stores was added, which synthesis does not read. Every unit and the linked top meet 480 MHz with positive hold at both corners, and the run reports FAIL because the build misses its area budget. Against the design before this release's last changes, the decoder front end (the lane's summary merges and loads ahead of a part), the forward transform (resets of its engines' pass registers) and the read DMA (a stream port of 64 beats instead of 32) were changed, and every other unit gave the same figures as before.
+The lowest-set-bit function of `rtl/icu_first_set.vh`, read by `icu_enc_search` and `icu_dec_visit`, was rewritten after the runs below as a priority `if` chain in place of a `casez`, the same function of its argument; the synthesis and gate-level figures below are of the sources before that rewrite, and the release's own sources have not been synthesized. `syn/run.sh design small` ran to the end on 2026-12-22 (about 20 minutes, three units at a time), without reusing any netlist, on the sources of this release before that rewrite and on `syn/config.mk` before its layout set-up for the two RAM stores was added, which synthesis does not read. Every unit and the linked top meet 480 MHz with positive hold at both corners, and the run reports FAIL because the build misses its area budget. Against the design before this release's last changes, the decoder front end (the lane's summary merges and loads ahead of a part), the forward transform (resets of its engines' pass registers) and the read DMA (a stream port of 64 beats instead of 32) were changed, and every other unit gave the same figures as before.
 
 | Unit (small build, this release) | Cells | Flip-flops | Macros | Macro bits | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|
@@ -304,7 +304,7 @@ The decoder's visit, the encoder's searches and the column engines of both trans
 | reset check (`dv/gate/icu_gate_reset_tb.v`) | Icarus, every flip-flop and RAM word X at the start | after 16 cycles of reset, in every cycle of 400 idle cycles, a read of `ID`, a write and read-back of `INT_ENABLE`, a read of an unmapped offset and 200 idle cycles, the AXI valid and ready outputs, `PREADY`, `PSLVERR` and `irq` are known; it also fails when no control output was X in reset, because the run then did not start from X |
 | top-level test (`dv/gate/test_gate.py`) | Icarus from X, with a watchdog of 20,000 cycles (`GATE_ARGS`); `GATE_SIMULATOR=verilator` runs it in Verilator from a random initial state, each unit verilated as its own hierarchical block | one 32 by 16 texture segment, 9/7 at three levels, cut at a budget of 200 bytes with decode-back; the record, the stream in the output ring and the decode-back error against the model |
 
-The checks ran on two linked netlists of the small build, each copied out of its build folder so that later runs could not change it. The netlist of this release is that of `syn/run.sh design small` on this release's sources (2026-12-22, section Synthesis). The earlier netlist takes the unit netlists of `syn/run.sh design small` on the sources before this release's last decoder and read DMA changes, with the forward transform's netlist from `syn/run.sh synth icu_fwd_dwt small` after the forward engine's resets, linked under the same black-boxed top by `syn/units.py link`.
+The checks ran on two linked netlists of the small build, each copied out of its build folder so that later runs could not change it. The netlist called this release's is that of `syn/run.sh design small` on this release's sources before the lowest-set-bit rewrite (2026-12-22, section Synthesis). The earlier netlist takes the unit netlists of `syn/run.sh design small` on the sources before this release's last decoder and read DMA changes, with the forward transform's netlist from `syn/run.sh synth icu_fwd_dwt small` after the forward engine's resets, linked under the same black-boxed top by `syn/units.py link`.
 
 | Check | Netlist | Result | Run time, memory | Command, date |
 |---|---|---|---|---|
@@ -422,5 +422,5 @@ Two top-level cases are marked as known to fail (strict xfail), both on the larg
 - `icu_tree_writer` does not pass layout after two attempts. Its power grid now reaches every RAM macro, but its detailed route was stopped by the kernel for lack of memory at 12.7 GB. Its best figures are after global route: setup +10.6 ps at WC and hold -0.3 ps at BC, on a register-to-macro path (section Layout).
 - The read DMA's stream port holds 64 beats, four bursts, which keeps the decoder lanes fed at the 100-cycle read latency of the throughput runs (section Measured results). A longer read latency needs more bursts in flight, and the architecture's alternative of reading each lane's part by address is not built.
 - The gate-level forward transform check of `make gate` failed on the last netlist simulated, of the sources with the forward engine's flush fix: `in_ready` turned X in cycle 483 after reset, 80 samples into the segment. Whether a register reached from no reset or the pessimism of a cell model gives the X has not been traced (section Gate-level checks).
-- The gate-level top-level test of `make gate` fails. In Icarus from X, on this release's small-build netlist and on the earlier one with the forward engine's resets, the encode job did not finish within the cycle watchdog of 20,000 cycles, where the RTL takes about 4,130, and no handshake signal the testbench reads was X. Where the netlist stops has not been traced. The reset and forward transform checks pass on this release's netlist (section Gate-level checks).
+- The gate-level top-level test of `make gate` fails. In Icarus from X, on this release's small-build netlist and on the earlier one with the forward engine's resets, the encode job did not finish within the cycle watchdog of 20,000 cycles, where the RTL takes about 4,130, and no handshake signal the testbench reads was X. Where the netlist stops has not been traced. The reset check passed on every netlist simulated since the forward engine's resets; the forward transform check passed on the netlist the table calls this release's and failed on the repeated run's (section Gate-level checks).
 

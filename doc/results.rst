@@ -1,0 +1,1160 @@
+Results
+=======
+
+Every figure here was measured on one machine of 8 cores and 24 GB, shared with other simulations, syntheses and
+layouts. Each row gives the command that measured it and its sources, either as a commit or as the sources of the
+date on which the figure was recorded.
+
+The last synthesis, the throughput runs and the first gate-level netlist are of the RTL of ad56a7d, and the last
+whole CI run is of f623f55, which has the same RTL. Main differs from that RTL in three changes:
+
+- A flush of the forward engine clears its level count with the pass registers (2264580).
+- The decoder resets its search kind and chunk and the CRC byte count (404ce05).
+- The lowest-set-bit function of ``rtl/icu_first_set.vh`` is a priority ``if`` chain in place of a ``casez``, the same
+  function of its argument (d680fdf).
+
+These change the sources of ``icu_fwd_dwt``, ``icu_dec_front`` and ``icu_enc_lane``. Every other unit has the same
+sources in main as in ad56a7d, 791e48c and b6ef105, apart from ``icu_read_dma``, whose stream port held 32 beats
+before ad56a7d.
+
+Throughput
+----------
+
+The throughput runs offer texture and 64-column-periodic segments in turn at 2 bits per sample, with decode-back on
+and a read latency of 100 cycles. They check every lane's decisions against the model and each lane's decisions per
+clock against the limit its parts allow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 44 10 20
+
+   * - Case
+     - Build
+     - Measured
+     - Sources
+     - Command, date
+   * - ``top_throughput``
+     - large
+     - 1.278 samples per clock (51,288 cycles per 32 by 2048 segment of 16-bit samples). Encoder lanes at 0.9998 to
+       0.9999 decisions per clock against limits of 0.9970 to 0.9984, decoder lanes at 0.9988 to 0.9996 against
+       0.9983 to 0.9993.
+     - ad56a7d
+     - ``make test-slow``, 2026-12-22
+   * - ``top_throughput_small``
+     - small
+     - 0.600 samples per clock (54,571 cycles per 32 by 1024 segment). Encoder lane at 0.9996 to 0.9997, decoder lane
+       at 0.9979 to 0.9988 against 0.9975 to 0.9982.
+     - ad56a7d
+     - ``make test-slow``, 2026-12-22
+   * - ``top_throughput_periodic``
+     - large
+     - 1.225 samples per clock (53,506 cycles per segment) on periodic segments only. Decoder lanes at 0.9991 to
+       0.9996 against 0.9986 to 0.9993.
+     - ad56a7d
+     - ``make test-slow``, 2026-12-22
+   * - ``top_alternating_throughput``
+     - large
+     - 83,411 cycles per pair of an encode and a decode-only job at 32 by 2048 (1.571 samples per clock), against
+       the 131,072 that stages of 65,536 cycles allow when S3 and S4 serve both jobs.
+     - sources of 2026-12-21
+     - ``make test-slow``, 2026-12-21
+   * - ``top_worst_part``
+     - both
+     - Parts in which every coefficient and set is coded in the first pass (37,856 bits at 32 by 2048 and 18,928 at
+       32 by 1024). A decode of the stream and an encode with decode-back match the model.
+     - sources of 2026-12-21
+     - ``make test-slow``, 2026-12-21
+
+PSNR
+----
+
+``make psnr`` codes the texture, gradient, edge, periodic and noise cases of ``dv/tests/cases/cases.py`` with the
+model at four levels and compares mean PSNR at 0.5, 1 and 2 bits per sample. The figures are of 2026-12-21, and the
+model has not changed since.
+
+The 9/7 fixed-point path is within 0.017 dB of the double-precision model at every budget (largest at 16 bits,
+32 by 2048 and 2 bits per sample), against a target of 0.05 dB.
+
+The table gives the scan-order loss (classic SPIHT minus tree order, same header and CRC) in dB, with the part caused
+by the width codes and length fields in brackets. The target is 0.3 dB. It is met at 32 by 2048 and missed at
+32 by 128, where the width codes and length fields cost 0.16 to 0.88 dB. In the model a four-way tree of sets above
+the groups of four blocks measured 0.15 dB better at 16 bits and 0.03 dB at 12 bits, and it is not built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Segment
+     - 0.5 bit per sample
+     - 1 bit per sample
+     - 2 bits per sample
+   * - 12-bit, 32 by 2048
+     - -0.00 (0.04)
+     - 0.09 (0.03)
+     - 0.02 (0.02)
+   * - 16-bit, 32 by 2048
+     - 0.19 (0.05)
+     - -0.11 (0.03)
+     - -0.41 (0.23)
+   * - 12-bit, 32 by 128
+     - 1.25 (0.88)
+     - 0.80 (0.63)
+     - 0.43 (0.16)
+   * - 16-bit, 32 by 128
+     - 1.35 (0.78)
+     - 0.39 (0.52)
+     - 0.49 (0.50)
+
+Unit rates
+----------
+
+The unit tests report the rates below. A lane's rate is decisions per clock of pass time, and a transform's is input
+samples per clock at full rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 18 18
+
+   * - Unit
+     - Measured
+     - Sources
+     - Command, date
+   * - encoder lane
+     - On texture coded to plane 0 (lane 0, L = 1 to 4, both builds), 0.977 to 0.990 at 16 columns, 0.997 to 0.9987
+       at 128 and 0.9995 to 0.9999 at full width. The prescan adds 4 clocks per block at L = 2 to 4 and 1 at L = 1.
+     - sources of 2026-12-21
+     - ``make test-slow`` (``test_enc_lane``), 2026-12-21
+   * - decoder lane
+     - On texture at 2 bits per sample (L = 1 to 4, both builds), 0.871 to 0.958 in parts at 16 columns and 0.981 to
+       0.992 at 128, with a refill of 5 to 8 clocks per part.
+     - sources of 2026-12-21, with the summary maps in flip-flops
+     - ``make test-slow`` (``test_dec_lane_rate``), 2026-12-21
+   * - decoder lane, full width
+     - On the dense cases the refill is at most 8 clocks per part, with no clock lost between decisions. On the
+       throughput segments the lanes give 0.9988 to 0.9996 against limits of 0.9983 to 0.9993 (large) and 0.9979 to
+       0.9988 against 0.9975 to 0.9982 (small). On refinement-heavy segments they give 0.9997 (large) and 0.9994
+       (small), where the encoder lane gives 0.9999 and 0.9998.
+     - sources of 2026-12-22
+     - ``make test-slow`` (``decoder_rates_dense``, ``decoder_rates_throughput``, ``decoder_rates_refine`` and
+       ``encoder_rates_refine`` of ``test_lane_cases``), 2026-12-22
+   * - forward transform
+     - Large build 2.000 at L = 1 and 1.714 at L = 4 at 2048 columns (1.99 and 1.60 at 16 columns), counted up to the
+       last input beat. A segment at L = 4 takes 49,221 cycles up to the last output beat (about 1.33 samples per
+       clock). Small build 0.998 to 1.000 at L = 1 and 0.81 to 0.86 at L = 4.
+     - sources of 2026-12-20
+     - ``make test`` (``test_fwd_dwt``), 2026-12-20
+   * - inverse transform
+     - Large build 1.573 to 1.879 at 2048 columns, 1.516 to 1.838 at 128 and 1.039 to 1.575 at 16. Small build 0.855
+       to 0.940 at 1024 columns and 0.669 to 0.855 at 16. Both filters give the same rate.
+     - sources of 2026-12-20
+     - ``make test`` (``test_inv_dwt``), 2026-12-20
+   * - read DMA
+     - 0.987 sample groups per clock at a read latency of 100 cycles.
+     - sources of 2026-12-20
+     - ``make test`` (``test_read_dma``), 2026-12-20
+   * - decoder front end
+     - No clock in which a lane waits with no part offered, or with an empty buffer in mid-part, on the four
+       throughput segments of either build, through the 64-beat stream port and with room for 16 bursts.
+     - sources of 2026-12-22
+     - ``make test-slow`` (``lane_feed_port`` and ``lane_feed_wide`` of ``test_dec_front``), 2026-12-22
+
+The forward transform holds its input for 5,477 of the 49,221 cycles of a segment at L = 4 and 2048 columns (large
+build) and for 5,482 of 46,532 at 1024 columns (small build), because the output port carries one beat per clock and
+level 1 alone fills it. ``test_fwd_keeps_up`` is a strict xfail for this. The inverse transform's lower rate at L = 4
+comes from its level-1 engine, which starts only after the shared engine has produced the first LL rows of every
+coarser level.
+
+Synthesis
+---------
+
+``make synth`` runs ``syn/run.sh design <build>`` for both builds. It synthesizes the top with its fifteen units as
+black boxes to find the parameters of every unit instance, synthesizes each unit variant alone in the OpenROAD flow on
+ASAP7, and links the unit netlists under the top for one timing run, because the whole top does not fit the machine's
+memory in one synthesis. OpenSTA times every netlist at 480 MHz with ``syn/constraint.sdc`` at the slow (WC) and fast
+(BC) corners. Before placement the reset is not timed, and high-fanout nets are buffered as placement would buffer
+them. ABC maps with the flow's area script, because the speed script had not finished the large decoder front end
+after 2 h 21 min.
+
+Both runs (sources ad56a7d, 2026-12-22) reused no netlist. The small build took about 20 minutes with three units at
+a time and the large build about 70 minutes with two. ABC on the large decoder front end peaks at about 8.8 GB.
+Slack is in ps. Cells include the RAM macros, and the linked top's logic cells are its cells less its macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 9 8 6 10 7 7 7 7
+
+   * - Unit
+     - Build
+     - Cells
+     - Flip-flops
+     - Macros
+     - Macro bits
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+   * - ``icu_dec_front`` with one decoder lane
+     - small
+     - 153,505
+     - 14,941
+     - 45
+     - 348,160
+     - 282.1
+     - 73.8
+     - 822.0
+     - 11.8
+   * - ``icu_enc_lane``
+     - small
+     - 128,755
+     - 15,606
+     - 48
+     - 393,216
+     - 316.9
+     - 24.0
+     - 910.2
+     - 24.0
+   * - ``icu_inv_dwt``
+     - small
+     - 98,074
+     - 18,563
+     - 82
+     - 614,720
+     - 736.9
+     - 73.8
+     - 1090.1
+     - 10.8
+   * - ``icu_fwd_dwt``
+     - small
+     - 98,000
+     - 14,395
+     - 51
+     - 393,216
+     - 852.8
+     - 75.3
+     - 1172.2
+     - 11.0
+   * - ``icu_write_dma``
+     - small
+     - 31,022
+     - 5,636
+     - 4
+     - 5,888
+     - 729.7
+     - 24.0
+     - 783.1
+     - 24.0
+   * - ``icu_tree_writer``
+     - small
+     - 27,478
+     - 4,839
+     - 46
+     - 286,720
+     - 474.5
+     - 73.8
+     - 823.7
+     - 10.9
+   * - ``icu_scheduler``
+     - small
+     - 26,711
+     - 3,279
+     - 0
+     - 0
+     - 565.9
+     - 86.7
+     - 806.1
+     - 43.2
+   * - ``icu_recon_store``
+     - small
+     - 25,662
+     - 1,058
+     - 260
+     - 2,129,920
+     - 811.5
+     - 24.0
+     - 1155.4
+     - 24.0
+   * - ``icu_read_dma``
+     - small
+     - 24,639
+     - 3,023
+     - 9
+     - 36,864
+     - 576.3
+     - 75.0
+     - 712.6
+     - 10.8
+   * - ``icu_assembler``
+     - small
+     - 11,614
+     - 977
+     - 0
+     - 0
+     - 171.3
+     - 85.6
+     - 510.4
+     - 43.2
+   * - ``icu_job_queue``
+     - small
+     - 9,267
+     - 1,842
+     - 0
+     - 0
+     - 198.6
+     - 56.6
+     - 525.9
+     - 36.7
+   * - ``icu_regs``
+     - small
+     - 3,536
+     - 479
+     - 0
+     - 0
+     - 525.8
+     - 71.0
+     - 682.0
+     - 43.4
+   * - ``icu_sample_pack``
+     - small
+     - 3,345
+     - 584
+     - 0
+     - 0
+     - 1038.0
+     - 104.0
+     - 1253.8
+     - 50.9
+   * - ``icu_coef_store``
+     - small
+     - 3,312
+     - 185
+     - 88
+     - 2,179,072
+     - 734.9
+     - 56.6
+     - 1093.3
+     - 36.7
+   * - ``icu_quality``
+     - small
+     - 2,094
+     - 183
+     - 0
+     - 0
+     - 785.0
+     - 85.6
+     - 808.7
+     - 43.2
+   * - top-level glue
+     - small
+     - 27
+     - 0
+     - 0
+     - 0
+     -
+     -
+     -
+     -
+   * - linked top
+     - small
+     - 647,041
+     - 85,590
+     - 633
+     - 6,387,776
+     - 238.4
+     - 73.8
+     - 819.3
+     - 10.8
+   * - ``icu_dec_front`` with four decoder lanes
+     - large
+     - 480,605
+     - 45,153
+     - 116
+     - 868,352
+     - 438.4
+     - 73.8
+     - 797.9
+     - 11.6
+   * - ``icu_fwd_dwt``
+     - large
+     - 119,472
+     - 17,158
+     - 96
+     - 786,432
+     - 846.2
+     - 76.0
+     - 1165.9
+     - 11.5
+   * - ``icu_inv_dwt``
+     - large
+     - 106,736
+     - 19,000
+     - 161
+     - 1,298,432
+     - 690.0
+     - 68.1
+     - 1068.5
+     - 10.8
+   * - ``icu_enc_lane``, lane 0
+     - large
+     - 71,520
+     - 8,834
+     - 24
+     - 196,608
+     - 268.0
+     - 24.0
+     - 909.5
+     - 11.6
+   * - ``icu_enc_lane``, lane 1
+     - large
+     - 70,696
+     - 8,834
+     - 24
+     - 196,608
+     - 316.4
+     - 24.0
+     - 948.1
+     - 11.6
+   * - ``icu_enc_lane``, lane 2
+     - large
+     - 72,239
+     - 8,834
+     - 24
+     - 196,608
+     - 239.2
+     - 24.0
+     - 870.8
+     - 11.6
+   * - ``icu_enc_lane``, lane 3
+     - large
+     - 72,254
+     - 8,834
+     - 24
+     - 196,608
+     - 295.4
+     - 24.0
+     - 918.8
+     - 11.6
+   * - ``icu_recon_store``
+     - large
+     - 66,218
+     - 3,738
+     - 528
+     - 4,259,840
+     - 664.9
+     - 24.0
+     - 1119.7
+     - 24.0
+   * - ``icu_tree_writer``
+     - large
+     - 32,744
+     - 5,597
+     - 68
+     - 671,744
+     - 473.8
+     - 73.8
+     - 823.7
+     - 12.6
+   * - ``icu_write_dma``
+     - large
+     - 31,022
+     - 5,636
+     - 4
+     - 5,888
+     - 729.7
+     - 24.0
+     - 783.1
+     - 24.0
+   * - ``icu_scheduler``
+     - large
+     - 26,794
+     - 3,282
+     - 0
+     - 0
+     - 616.0
+     - 86.7
+     - 806.1
+     - 43.2
+   * - ``icu_read_dma``
+     - large
+     - 24,712
+     - 3,101
+     - 9
+     - 36,864
+     - 617.9
+     - 75.0
+     - 728.9
+     - 10.8
+   * - ``icu_assembler``
+     - large
+     - 12,555
+     - 1,018
+     - 0
+     - 0
+     - 86.0
+     - 85.6
+     - 466.3
+     - 43.2
+   * - ``icu_coef_store``
+     - large
+     - 9,670
+     - 857
+     - 176
+     - 4,358,144
+     - 692.9
+     - 56.6
+     - 1073.5
+     - 36.7
+   * - ``icu_job_queue``
+     - large
+     - 9,064
+     - 1,842
+     - 0
+     - 0
+     - 187.4
+     - 56.6
+     - 520.0
+     - 36.7
+   * - ``icu_quality``
+     - large
+     - 7,100
+     - 323
+     - 0
+     - 0
+     - 698.6
+     - 87.2
+     - 766.1
+     - 43.2
+   * - ``icu_sample_pack``
+     - large
+     - 3,788
+     - 583
+     - 0
+     - 0
+     - 976.9
+     - 104.0
+     - 1226.3
+     - 50.9
+   * - ``icu_regs``
+     - large
+     - 3,561
+     - 479
+     - 0
+     - 0
+     - 520.7
+     - 85.6
+     - 680.5
+     - 43.4
+   * - linked top
+     - large
+     - 1,220,777
+     - 143,103
+     - 1,254
+     - 13,072,128
+     - 268.0
+     - 73.8
+     - 819.3
+     - 10.8
+
+Every unit and both linked tops meet 480 MHz with positive hold at both corners before placement. The worst path of
+the small linked top runs from the scheduler into the limit bits of the decoder front end's header check (logic depth
+53), and that of the large linked top runs in lane 0 of the encoder from ``u_control.phase`` into
+``u_control.position`` (depth 57). The large decoder front end's worst path runs from lane 0's
+``u_decide.refine_reg`` into a pending clear of the sorting summary (depth 46).
+
+Units that are not laid out must keep at least 200 ps of setup slack at WC before placement. The units laid out lost
+between 9 ps (``icu_job_queue``) and 383 ps (``icu_sample_pack``) of it from synthesis to route. Only
+``icu_assembler`` and ``icu_job_queue`` keep less than 200 ps. Their worst paths are port budgets of the SDC
+(``lane_part_bits`` to ``lane_part_ready`` and ``cq_size`` to ``ret_ready``), and both units meet 480 MHz after route
+on the small build.
+
+The minimum input delay of 74 ps in the SDC is the earliest arrival at a RAM macro pin from another unit in the
+linked tops, from the sample packer into the write DMA's buffer (74.6 ps small and 74.9 ps large at BC, before
+placement with ideal clocks, ``syn/run.sh arrival <build>``, sources of 2026-12-21).
+
+Both builds miss the design's area budget for logic outside the RAM macros:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Logic cells
+     - Budget
+     - Sources
+     - Command, date
+   * - small
+     - 646,408
+     - 300,000
+     - ad56a7d
+     - ``make synth``, 2026-12-22
+   * - large
+     - 1,219,523
+     - 700,000
+     - ad56a7d
+     - ``make synth``, 2026-12-22
+
+No unit was redesigned for area. A run that keeps the hierarchy (``syn/run.sh breakdown <unit> <build>``, sources of
+2026-12-21 and 2026-12-22) places most of the generic cells in the decoder's visit (79.6% of the small decoder front
+end, and most of the four lanes that take 96.5% of the large one), the encoder's two searches (77.1% of the small
+lane and 67.9% of large lane 0) and the column engines of both transforms (about half of each inverse transform and
+69% of each forward transform).
+The decoder lane's summary read-ahead raised ``icu_dec_front`` from 125,106 to 152,336 cells on the small build and
+from 368,669 to 474,365 on the large build (``syn/run.sh synth icu_dec_front <build>``, sources of 2026-12-21).
+
+The encoder lane keeps its search maps in flip-flops because the two-level summary in RAM missed 480 MHz. Its best
+attempt gave 91,569 cells, 7,877 flip-flops and 50 macros with WC setup of -267.8 ps at a logic depth of 65, from a
+register of the decision stage through the state search's choice of lines into its second-level bits
+(``syn/run.sh synth icu_enc_lane small``, sources of 2026-12-21).
+
+Layout
+------
+
+``make pnr`` runs the stock OpenROAD flow on ASAP7 through detailed route at 480 MHz, from ``syn/config.mk`` and
+``syn/constraint.sdc``, with the RAM macros placed. It lays out each unit of ``PNR_UNITS`` whole with the small
+build's parameters, and each block of ``PNR_REDUCED`` with its ``PNR_PARAMS_<module>``. ``syn/report.py --layout``
+then fails on a missing report, an unparsed line or a flow that stopped early. ``ICU_PNR_STOP=grt`` ends a run after
+global route and ``ICU_PNR_RESUME=1`` carries it on from the stages already built, so that detailed routes, which need
+7 to 12.7 GB, can run one at a time.
+
+The whole top is not laid out. About 60,000 cells take 18 GB in layout, and these machines have 24 GB.
+
+The SDC gives every data input a maximum delay of 30% of the cycle and a minimum of 74 ps, and every output a
+maximum of 30% and a minimum of 0 ps. In the runs below these delays are referred to the ideal clock edge, while the
+capturing registers and macros of a unit alone see the propagated clock about 250 ps later at BC. Hold repair must
+make up the difference with buffers on the input paths (9,865 buffers and 14.6% more cell area in ``icu_write_dma``).
+In the top the driving register of the neighbouring unit sees nearly the same clock delay, so most of these buffers
+would not be needed there.
+
+Three set-up files deal with problems met in the unit runs:
+
+- ``syn/macro_rows.tcl`` places the macros of the two RAM stores in rows of one type around clock channels, with the
+  clock pins along each channel. With the default placement the coefficient store's clock reached the macros 2.5 to
+  2.9 ns after the port, and hold repair failed at -2,122.6 ps.
+- ``syn/pdn_asap7.tcl`` adds M5 stripe pairs over every ``fakeram_512x8`` of the tree writer. This macro is 4.18 µm
+  wide, narrower than the 5.4 µm pitch of the platform's stripes, so a macro placed between two pairs gets no supply
+  (PDN-0232).
+- ``syn/hold_buffers.tcl`` raises the hold repair's buffer limit from 20% to 50% of the instances for the write DMA
+  and the tree writer.
+
+Layout of this release
+~~~~~~~~~~~~~~~~~~~~~~
+
+This table holds the layout runs on the sources of this release. Its SDC column says whether the run's port delays
+were referred to the clock tree or to the ideal clock edge. A row is filled when its run has finished, and an empty
+row has not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 10 7 7 7 7 7 5 7 7 8
+
+   * - Unit
+     - Sources
+     - SDC
+     - Cells
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted nets
+     - Peak memory
+     - Run time
+   * - ``icu_regs``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``icu_quality``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``icu_sample_pack``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``icu_job_queue``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``icu_assembler``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``icu_read_dma``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``icu_scheduler``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``icu_tree_writer``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``icu_write_dma``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``icu_coef_store``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``icu_recon_store``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``icu_inv_col`` (reduced)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``icu_enc_lane`` at 128 columns (reduced)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``icu_fwd_col`` (reduced)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``icu_dec_summary_kind`` (reduced)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+
+Earlier layout runs
+~~~~~~~~~~~~~~~~~~~
+
+These runs used the SDC with port delays referred to the ideal clock edge. Each was made with
+``syn/run.sh pnr <unit> small`` and the reduced blocks' parameters where they apply. Cells are counted after
+synthesis, and slack is the worst after route in ps, with no negative total where the run passed. Run time is the
+whole flow, synthesis included, with three or four threads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 7 7 6 6 6 6 5 6 7 14 18
+
+   * - Unit
+     - Sources
+     - Cells
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted nets
+     - Peak memory
+     - Run time, date
+     - Result
+   * - ``icu_regs``
+     - 791e48c
+     - 3,536
+     - 376.4
+     - 6.5
+     - 612.9
+     - 37.1
+     - 0
+     - 0
+     -
+     - 9 min, 2026-12-22
+     - pass
+   * - ``icu_quality``
+     - 791e48c
+     - 2,094
+     - 674.0
+     - 15.3
+     - 779.8
+     - 49.0
+     - 0
+     - 0
+     -
+     - 3 min, 2026-12-22
+     - pass
+   * - ``icu_sample_pack``
+     - 791e48c
+     - 3,345
+     - 655.2
+     - 15.3
+     - 1047.9
+     - 41.6
+     - 0
+     - 0
+     -
+     - 10 min, 2026-12-22
+     - pass
+   * - ``icu_job_queue``
+     - b6ef105
+     - 9,267
+     - 189.4
+     - 21.9
+     - 541.6
+     - 25.1
+     - 0
+     - 0
+     - 3.8 GB
+     - 1 h 22 min on 2 cores, 2026-12-22
+     - pass
+   * - ``icu_assembler``
+     - b6ef105
+     - 11,614
+     - 89.7
+     - 24.0
+     - 494.2
+     - 33.6
+     - 0
+     - 0
+     - 4.1 GB
+     - 1 h 34 min on 2 cores, 2026-12-22
+     - pass
+   * - ``icu_read_dma``
+     - 791e48c
+     - 23,883
+     - 370.7
+     - 64.8
+     - 623.8
+     - 2.9
+     - 0
+     - 0
+     -
+     - 2 h 18 min, 2026-12-21
+     - pass with the earlier 32-beat stream port. The 64-beat port adds 756 cells and 7,872 macro bits, and it has not
+       been laid out.
+   * - ``icu_scheduler``
+     - 791e48c
+     - 26,711
+     - 271.4
+     - 45.9
+     - 721.9
+     - 38.3
+     - 0
+     - 0
+     -
+     - 1 h 07 min, then 52 min for the detailed route resumed from global route, 2026-12-22
+     - pass
+   * - ``icu_write_dma``
+     - 791e48c
+     - 31,022
+     - 400.6
+     - 61.7
+     - 648.0
+     - 13.1
+     - 0
+     - 0
+     - 12.4 GB
+     - 1 h 14 min for the detailed route resumed from global route, 2026-12-22
+     - pass
+   * - ``icu_tree_writer``
+     - 791e48c
+     - 27,478
+     - 10.6 after global route
+     - positive
+     - positive
+     - -0.3 after global route
+     - not routed
+     - not routed
+     - 12.7 GB
+     - 1 h 00 min to the stop, 2026-12-22
+     - fail. The kernel stopped the detailed route for lack of memory at 80% of its first iteration, and the hold miss
+       of global route, from the read address register of ``u_maxplane`` into a child-table macro's read enable, has
+       not been repaired.
+   * - ``icu_coef_store``
+     - b6ef105
+     - 3,312
+     - 1.2 after global route
+     - not reported
+     - not reported
+     - 4.1 after global route
+     - not routed
+     - not routed
+     - 9.3 GB
+     - 9 min to global route, then two detailed routes stopped after 24 and 32 min, 2026-12-22
+     - fail. The detailed route was stopped by the kernel for lack of memory at 7.3 GB and, started again from global
+       route, from outside the flow at 9.3 GB.
+   * - ``icu_recon_store``
+     - b6ef105
+     - 25,662
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run. The run waited for memory on the shared machine and was not started. Its macro rows, power grid and
+       clock port were checked on a floorplan.
+   * - ``icu_inv_col`` (reduced)
+     - b6ef105
+     - 22,572
+     -
+     -
+     -
+     -
+     - not routed
+     - not routed
+     - 11.5 GB
+     - 1 h 55 min to the stop, 2026-12-22
+     - fail. The detailed route was stopped three times on the shared machine. Clock tree synthesis repaired hold with
+       2,648 buffers on the registers that take the engine's inputs, from -374.4 ps.
+   * - ``icu_enc_lane`` at 128 columns (reduced)
+     - b6ef105
+     - 33,260
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run
+   * - ``icu_fwd_col`` (reduced)
+     - b6ef105
+     - 34,103
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run
+   * - ``icu_dec_summary_kind`` (reduced)
+     - b6ef105
+     - 32,675
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run
+
+Reduced blocks
+~~~~~~~~~~~~~~
+
+Each of the four units past 40,000 cells is laid out as one of its sub-blocks or at fewer columns. A sub-block alone
+sees its neighbours only through the SDC's port budgets, so a path across its boundary is timed against 30% of the
+cycle at each end. Every path of the whole unit that a reduced run shortens or leaves out keeps more than 200 ps of
+setup slack before placement (section Synthesis).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 22 46
+
+   * - Unit
+     - Laid out
+     - Parameters
+     - Left out or shortened
+   * - ``icu_inv_dwt``
+     - ``icu_inv_col``, the column engine of the level-1 engine
+     - ``NODE_BITS=27 FIRST_LEVEL=1 CONTEXTS=1 CONTEXT_BITS=1 KIND_BITS=11 BYPASS=0``
+     - The coefficient fetch, the row engine, the shared engine and the tree address stage. The unit's worst path
+       (``yr_quad`` into the write data of a coefficient fetch RAM, +736.9 ps) is left out.
+   * - ``icu_enc_lane``
+     - the whole lane at 128 columns
+     - ``MAX_COLUMNS=128``
+     - Each search holds 256 words per map instead of 2,048, so its choice among chunks is shorter. The unit's worst
+       path (``u_control.sort`` to ``u_control.position``, depth 49, +316.9 ps) is shortened to depth 39.
+   * - ``icu_fwd_dwt``
+     - ``icu_fwd_col``, the column engine of the level-1 engine
+     - ``FIRST_LEVEL=1 LAST_LEVEL=1 NODE_BITS=25 COEF_BITS=18``
+     - The row engine, the pack stage, the shared engine, the input hold and the output register. The unit's worst
+       path (the level-1 pack stage's entry count to ``in_ready``, +831.4 ps on b6ef105) is left out.
+   * - ``icu_dec_front``
+     - ``icu_dec_summary_kind``, the sorting summary of the decoder lane
+     - ``CHUNKS=32 CHUNK_BITS=5 ROW_BITS=64 GROUPS=3 INIT=0 CLEARS=1 DEPTH=12 SPARE=10 AHEAD=2``
+     - The decision stage, the visit and its search, the other four summaries, the header check, bit reader, fetch
+       and update stages. The worst register path of the unit ends in this summary and starts at its ports here.
+
+Only the whole decoder lane holds the front end's worst path at full logic depth, and it stays past 30,000 cells at
+any column count (87,552 cells at 32 columns, ``syn/run.sh synth icu_dec_lane small MAX_COLUMNS=32``, sources
+b6ef105), so the summary in which that path ends is laid out at full size instead.
+
+Gate-level checks
+-----------------
+
+``make gate`` simulates the small build's linked netlist from ``syn/run.sh design small`` on the platform's
+``*RVT*.v`` and ``empty.v`` cell models. The RAM macros are simulated by the RTL's own RAM models, because the
+platform's RAM models OR each written word into the old one. A missing tool, netlist or cell model, a crash or a
+watchdog stop fails the run.
+
+forward transform (``dv/gate/icu_gate_fwd_tb.v``)
+   The unit netlist of ``icu_fwd_dwt`` runs alone from X in Icarus, through 400 idle cycles and one 9/7 segment of
+   32 by 16 at three levels. ``out_valid``, ``in_ready`` and ``done`` must be known in every cycle, and the 512 beats
+   must carry no X.
+
+reset check (``dv/gate/icu_gate_reset_tb.v``)
+   The whole netlist runs from X in Icarus through register accesses and idle cycles. Every AXI valid and ready
+   output, ``PREADY``, ``PSLVERR`` and ``irq`` must be known in every cycle after reset.
+
+top-level test (``dv/gate/test_gate.py``)
+   One 32 by 16 texture segment, 9/7 at three levels, is cut at 200 bytes with decode-back, in Icarus from X with a
+   watchdog of 20,000 cycles. The record, the stream and the decode-back error are checked against the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 36 12 16
+
+   * - Check
+     - Netlist sources
+     - Result
+     - Run time, memory
+     - Command, date
+   * - forward transform
+     - ad56a7d
+     - PASS. Handshakes known in each of the 1,298 cycles after reset, 512 beats, ``done`` 300 cycles after the last
+       sample.
+     - 54 s, 1.0 GB
+     - ``dv/gate/run.py --checks fwd,reset,test --simulator icarus``, 2026-12-22
+   * - forward transform
+     - sources of 2026-12-22 with 2264580 and without d680fdf (netlist not kept)
+     - FAIL. ``in_ready`` turns X in cycle 483 after reset, after 80 of the 512 samples and before any beat left.
+       The register that turns X first has not been found.
+     - 29 s
+     - ``dv/gate/run.py --checks fwd,reset,test --simulator icarus --watchdog 20000``, 2026-12-22
+   * - reset check
+     - ad56a7d, and the later sources above
+     - PASS on both. Every control output known from reset cycle 2 of 16 and in each of the 612 cycles after reset.
+     - 197 s and 233 s
+     - the same runs
+   * - top-level test, Icarus
+     - ad56a7d, and the later sources above
+     - FAIL on both. The watchdog stopped the run after 20,000 cycles with no record written, where the RTL takes
+       about 4,130 cycles, and no handshake signal the testbench reads was X. Where the netlist stops has not been
+       traced.
+     - 55 min and 49 min for the three checks of each run, 6.9 GB
+     - the same runs
+   * - top-level test, Verilator
+     - sources of 2026-12-21
+     - Not run to a result. Verilator held 6.3 GB on the flat netlist without finishing verilation and was stopped by
+       the kernel, and in hierarchical mode the encoder lane's block reached 4.7 GB before it was stopped.
+     -
+     - ``dv/gate/run.py --checks test``, 2026-12-21
+   * - RTL from X, both builds
+     - ad56a7d
+     - PASS. Both encode jobs with decode-back and both decode-only jobs of each build match the model, and reset
+       leaves every control output known (Icarus Verilog 13.0).
+     - 1 min 36 s
+     - ``make test-icarus``, 2026-12-22
+
+Memory is the peak resident size of the Icarus compiler and of ``vvp``. Icarus ran the top-level netlist at about 6
+cycles per second.

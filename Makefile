@@ -30,13 +30,18 @@ params = $(shell $(PYTHON) -c 'import ast, sys; \
     getattr(n.targets[0], "id", "") == "BUILD_PARAMS"); \
   print(" ".join(f"-G{k}={v}" for k, v in table[sys.argv[1]].items()))' $(1))
 
+# every RTL file of both builds and the headers, which Verible reads one at a time without parameters
+lint_sources = $(sort $(foreach build,$(BUILDS),$(call sources,$(build))) $(wildcard rtl/*.vh))
+
 .PHONY: all lint test test-slow test-icarus elab coverage coverage-report formal mutants synth gate pnr psnr clean \
   tools-lint tools-elab tools-test tools-icarus
 
 all: lint test elab
 
 tools-lint:
-	@for tool in verilator slang; do command -v $$tool >/dev/null || { echo "lint: $$tool not found" >&2; exit 1; }; done
+	@for tool in verilator slang verible-verilog-lint; do \
+	  command -v $$tool >/dev/null || { echo "lint: $$tool not found" >&2; exit 1; }; \
+	done
 
 tools-elab:
 	@command -v yosys >/dev/null || { echo "elab: yosys not found" >&2; exit 1; }
@@ -58,14 +63,10 @@ lint: tools-lint
 	  slang -q -Werror -Irtl --top icu_top $$params $$files || { echo "lint $$build: FAIL (slang)" >&2; exit 1; }; \
 	  echo "lint $$build: PASS"; \
 	done
-	@builds=(); for build in $(BUILDS); do \
-	  params="$$($(MAKE) -s --no-print-directory params-$$build)"; \
-	  builds+=(--build "$$build" "$$params"); \
-	done; \
-	status=0; \
-	$(PYTHON) dv/lint/function_scope.py "$${builds[@]}" || status=1; \
-	$(PYTHON) dv/lint/procedural.py "$${builds[@]}" || status=1; \
-	exit $$status
+	@echo "lint rtl: verible-verilog-lint"; \
+	status=0; report="$$(verible-verilog-lint --rules_config dv/lint/verible.rules $(lint_sources) 2>&1)" || status=$$?; \
+	if [ $$status -ne 0 ] || [ -n "$$report" ]; then echo "$$report"; echo "lint rtl: FAIL (verible)" >&2; exit 1; fi; \
+	echo "lint rtl: PASS"
 
 # COVERAGE=1 builds every simulation with line, branch and cover-point coverage
 test: tools-test

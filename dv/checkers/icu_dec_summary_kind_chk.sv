@@ -39,7 +39,8 @@ module icu_dec_summary_kind_chk #(
     input wire [              3:0] ahead_state,
     input wire [              1:0] ahead_ready,
     input wire [ 2*CHUNK_BITS-1:0] ahead_held_chunk,
-    input wire [   2*ROW_BITS-1:0] ahead_held_word
+    input wire [   2*ROW_BITS-1:0] ahead_held_word,
+    input wire                     merge_cancel
 );
 
   // the word last written to every chunk
@@ -128,6 +129,19 @@ module icu_dec_summary_kind_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || discard)
                    (ahead_state[1:0] != 2'd0) && (ahead_state[3:2] != 2'd0) |->
                    ahead_held_chunk[0+:CHUNK_BITS] != ahead_held_chunk[CHUNK_BITS+:CHUNK_BITS]);
+
+  // merge cancelled by the held capture
+  // The testbench reads the hit count, because Verilator gives covergroups no coverage at run time.
+  covergroup merge_cancel_cg @(posedge clk);
+    held_capture: coverpoint merge_cancel iff (rst_n && !discard) {bins cancelled = {1'b1};}
+  endgroup
+  merge_cancel_cg merge_cancel_cov = new();
+
+  int unsigned merge_cancel_hits;
+  always_ff @(posedge clk) begin
+    if (!rst_n) merge_cancel_hits <= 0;
+    else if (merge_cancel && !discard) merge_cancel_hits <= merge_cancel_hits + 1;
+  end
 
 endmodule
 

@@ -252,6 +252,21 @@ def group_split_last(width, levels):
     return nodes
 
 
+def split_into_unwritten_chunk(width, levels, lanes):
+    """The segment of group_split_last at a size where the last group of every sub-stream lies beyond the first
+    chunk of the sorting map. The split is the last decision of the group phase and is decided while the search
+    already waits in sorting level phase 1, so its member set is queued for a chunk not yet written in the
+    segment. The search loads that chunk in the clock in which the queued set's merge starts, and the capture of
+    the load takes the set and cancels the merge."""
+    geo = tree.geometry(width, levels)
+    for v in range(4):
+        if geo.counts[v]:
+            first = table_word(geo, lanes, v, 0, 0) // CHUNK_WORDS
+            last = table_word(geo, lanes, v, geo.counts[v] - 1, 0) // CHUNK_WORDS
+            assert last > first, f"sub-stream {v} has one chunk at 32 by {width} and L = {levels}"
+    return group_split_last(width, levels)
+
+
 # chunk changes
 
 def _entry(m):

@@ -545,8 +545,41 @@ async def decoder_groups_first(dut):
                 await dec_lane.check_decode(env, hdr, passes)
 
 
+# summary kinds of a decoder lane
+SUMMARY_KINDS = 5
+HELD_CANCEL_SIZES = ((256, 2), (256, 3), (512, 4))
+
+
+def merge_cancel_hits(env):
+    """Merges cancelled by a held capture so far, by lane and summary kind, as the bound checkers count them."""
+    out = {}
+    for k in range(env.lanes):
+        for kind in range(SUMMARY_KINDS):
+            summary = env.lane(k).u_visit.u_summary.g_kind[kind].u_kind
+            out[(k, kind)] = int(summary.u_dec_summary_kind_chk.merge_cancel_hits.value)
+    return out
+
+
+@cocotb.test()
+async def decoder_held_cancel(dut):
+    """The last group split of a group phase queues its member set for a sorting chunk not yet written, in the
+    clock in which the search loads that chunk, at L = 2, 3 and 4. Every segment must match the model and cancel
+    at least one merge, so the case cannot drift away from the cancel unnoticed."""
+    env = dec_lane.LaneEnv(dut, 77)
+    await env.reset()
+    for width, levels in HELD_CANCEL_SIZES:
+        before = merge_cancel_hits(env)
+        nodes = lane_cases.split_into_unwritten_chunk(width, levels, env.lanes)
+        hdr, passes = model_segment(nodes, width, levels)
+        await dec_lane.check_decode(env, hdr, passes)
+        after = merge_cancel_hits(env)
+        hits = {key: after[key] - before[key] for key in after if after[key] != before[key]}
+        dut._log.info("32 by %d, L = %d: cancelled merges by (lane, kind) %s", width, levels, hits)
+        assert hits, f"32 by {width}, L = {levels}: no queued merge was cancelled by a held capture"
+
+
 DECODER_TESTS = ("decoder_rates_sparse", "decoder_rates_refine", "decoder_rates_dense", "decoder_rates_queue",
-                 "decoder_rates_throughput", "decoder_stale_tables", "decoder_phase_ends")
+                 "decoder_rates_throughput", "decoder_stale_tables", "decoder_phase_ends", "decoder_held_cancel")
 
 
 # runs

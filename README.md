@@ -61,10 +61,10 @@ Both builds write the same stream for the same segment.
 | Target | What it does |
 |---|---|
 | `make` | `lint`, `test` and `elab` |
-| `make lint` | Verilator `-Wall` and slang on both builds, with the waivers and their reasons in `dv/lint/verilator.vlt` |
+| `make lint` | Verilator `-Wall` and slang on both builds, and `verible-verilog-lint` on every RTL file with `dv/lint/verible.rules`; each waiver and disabled rule has its reason beside it |
 | `make test` | model self-tests, unit tests and top-level tests (pytest running cocotb 2.1 on Verilator) without the slow cases, on `JOBS` workers (`nproc` by default). `ICU_INIT_SEED` selects the random initial state and `COVERAGE=1` builds with coverage |
 | `make test-slow` | the cases marked slow in their files and those listed, each with its reason, in `SLOW_CASES` of `dv/tests/conftest.py` |
-| `make test-icarus` | the top-level cases marked `icarus`, on Icarus Verilog from X without the bound checkers, one per build. CI does not run them |
+| `make test-icarus` | the top-level cases marked `icarus`, on Icarus Verilog from X without the bound checkers, one per build. It is the simulation check of the RTL's coding rules (a function reads only its arguments and locals, and nothing relies on evaluation order or initial values), because Icarus evaluates in another order than Verilator. CI does not run it |
 | `make elab` | Yosys `read_slang` of both builds, failing on latches, combinational loops, undriven or multiply driven nets |
 | `make coverage` | line, branch and cover-point coverage of the test run, judged per RTL file against 90% (`dv/coverage/waivers.md` lists the exclusions) |
 | `make coverage-report` | the same judgement of the data of the last `COVERAGE=1` run, without running tests |
@@ -148,7 +148,6 @@ Every figure of this table was measured on ad56a7d or older sources, and main ha
 - The SECDED counters and record word 7 are checked only to count at least one error, because the specification does not say how often a word is read in a stage (`top_ecc_*`, `top_check_ecc_data_bits`).
 - `STATUS.BUSY` has no definition in the specification, and the tests mask it.
 - The worst-case part formula is written four times (`icu_desc_check`, `icu_hdr_check`, `icu_enc_geometry` and constants in `icu_top`), where the design review asks for one.
-- `make lint` still runs two project scripts on slang's syntax tree (`dv/lint/function_scope.py` and `dv/lint/procedural.py`), which are home-made lint tools and out of the project's scope.
 - The linked tops meet 480 MHz only before placement. The decoder front end, the encoder lane and both transforms have no finished layout, even reduced, so their timing after route is unknown (`make pnr`).
 - `icu_coef_store` has no finished layout. Its detailed route was stopped twice on the shared machine, at 7.3 and 9.3 GB, and after global route it has +1.2 ps setup at WC and +4.1 ps hold at BC (`make pnr`).
 - `icu_tree_writer` has no finished layout. Its detailed route was stopped by the kernel at 12.7 GB, and after global route it has +10.6 ps setup at WC and -0.3 ps hold at BC (`make pnr`).

@@ -70,9 +70,11 @@ ifeq ($(ICU_UNIT),icu_tree_writer)
   export PDN_TCL = $(ICU_SYN_DIR)/pdn_asap7.tcl
 endif
 
+# port delays follow the unit's own clock tree from clock tree synthesis on
+export PRE_CTS_TCL = $(ICU_SYN_DIR)/cts_ports.tcl
+
 # hold repair of the many short input paths after clock tree synthesis needs more than 20% buffers
 ifneq ($(filter $(ICU_UNIT),icu_tree_writer icu_write_dma),)
-  export PRE_CTS_TCL = $(ICU_SYN_DIR)/hold_buffers.tcl
   export ICU_HOLD_BUFFER_PERCENT = 50
 endif
 

@@ -5,15 +5,23 @@ create_clock -name clk -period $clk_period [get_ports clk]
 
 set data_inputs [all_inputs -no_clocks]
 
+# These delays count from the clock edge at the neighbouring unit's registers. Until clock tree synthesis the
+# clock is ideal, so that edge is the port's. From then on syn/cts_ports.tcl refers them to the clock pin of
+# the register or macro nearest this unit's mean insertion delay, which a neighbour on the same balanced tree
+# shares at each corner (a virtual clock has one latency for both corners, and the tree's delay at BC is about
+# half that at WC). That clock is taken early by a skew allowance, which charges the skew between two units once
+# on every path between them: to hold at the inputs and to setup at the outputs.
+
 # Each side of a port gets 30% of the cycle, leaving 40% for a path straight
 # through.
 set input_delay_max [expr {0.3 * $clk_period}]
-# Input ports that drive RAM macro pins directly would otherwise fail the
-# macro's 50 ps hold time in a unit alone. In the large build's linked top the
-# earliest arrival at such a pin, from a register of the neighbouring unit, is
-# 74.9 ps at the BC corner (sample packer into the write DMA buffer) and 156.3
-# ps at the WC corner, before placement and with ideal clocks.
-set input_delay_min 74
+# A neighbour's output changes no earlier than its register's clock-to-output
+# delay after its clock edge. In the small build's linked top, before placement
+# and with ideal clocks, the earliest arrival from a register of another unit is
+# 44.0 ps at a register data pin (register block's descriptor ring base into the
+# job queue's fetch address) and 74.6 ps at a RAM macro pin (sample packer into
+# the write DMA buffer), both at the BC corner.
+set input_delay_min 44
 set output_delay_max [expr {0.3 * $clk_period}]
 set output_delay_min 0
 

@@ -1,5 +1,6 @@
-# earliest arrival at every RAM macro input pin of a linked top, at both corners; a line per pin path:
-# hold <corner> <1 if launched in another unit> <arrival> <margin> <slack> <start> <end>
+# earliest arrival at every RAM macro input pin and register data pin of a linked top, at both corners; a
+# line per pin path:
+# hold <corner> <1 if launched in another unit> <arrival> <margin> <slack> <start> <end> <macro|register>
 source $::env(ICU_ARRIVAL_LIBS)
 read_db $::env(ICU_ARRIVAL_DB)
 read_sdc $::env(ICU_ARRIVAL_SDC)
@@ -14,6 +15,7 @@ foreach cell [get_cells -hierarchical -quiet -filter "ref_name =~ fake*"] {
   }
 }
 puts "macro input pins [llength $pins]"
+set pins [concat $pins [all_registers -data_pins]]
 
 proc unit_of {name} {
   if {[string first / $name] < 0} { return port }
@@ -21,15 +23,18 @@ proc unit_of {name} {
 }
 
 foreach corner {BC WC} {
-  set path_ends [find_timing_paths -scenes $corner -path_delay min -to $pins -group_path_count 400000 \
-    -endpoint_path_count 1 -sort_by_slack]
+  set path_ends [find_timing_paths -scenes $corner -path_delay min -to $pins \
+    -group_path_count [expr {[llength $pins] + 1}] -endpoint_path_count 1 -sort_by_slack]
   puts "paths $corner [llength $path_ends]"
   foreach path_end $path_ends {
     set start [get_full_name [get_property $path_end startpoint]]
-    set end [get_full_name [get_property $path_end endpoint]]
+    set end_pin [get_property $path_end endpoint]
+    set end [get_full_name $end_pin]
     set cross [expr {[unit_of $start] ne [unit_of $end]}]
-    puts [format "hold %s %d %s %s %s %s %s" $corner $cross \
+    set kind register
+    if {[string match fake* [get_property [get_cells -of_objects $end_pin] ref_name]]} { set kind macro }
+    puts [format "hold %s %d %s %s %s %s %s %s" $corner $cross \
       [sta::format_time [$path_end data_arrival_time] 1] [sta::format_time [$path_end margin] 1] \
-      [sta::format_time [$path_end slack] 1] $start $end]
+      [sta::format_time [$path_end slack] 1] $start $end $kind]
   }
 }

@@ -143,12 +143,41 @@ def route(drc_path, log_path, timing_path):
     area = re.search(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization", text, re.M)
     if not unrouted or not area:
         raise ReportError(f"{timing_path}: no unrouted net count or design area")
-    return {
+    figures = {
         "drc": max(violations, int(counts[-1])),
         "unrouted": int(unrouted.group(1)),
         "area": float(area.group(1)),
         "utilization": float(area.group(2)),
     }
+
+    # clock tree insertion delay and the pin the port delays are referred to
+    for corner in CORNERS:
+        insertion = re.search(rf"^insertion {corner} ([\d.]+) ([\d.]+) ([\d.]+)$", text, re.M)
+        if not insertion:
+            raise ReportError(f"{timing_path}: no insertion delay at {corner}")
+        for key, value in zip(("insertion", "insertion_min", "insertion_max"), insertion.groups()):
+            figures[f"{corner}_{key}"] = float(value)
+    reference = re.search(r"^reference (\S+) ([\d.]+) ([\d.]+)$", text, re.M)
+    if not reference:
+        raise ReportError(f"{timing_path}: the port delays are not referred to a clock pin of the unit")
+    figures["reference"] = reference.group(1)
+    for corner, value in zip(CORNERS, reference.groups()[1:]):
+        figures[f"{corner}_reference"] = float(value)
+
+    # run time and peak memory of every stage from synthesis on, from the flow's own logs
+    figures["seconds"] = 0.0
+    figures["memory_mb"] = 0.0
+    for stage in ("1_1_yosys_canonicalize", "1_2_yosys", "1_synth") + STAGES:
+        usage = re.findall(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\. .* Peak memory: (\d+)KB\.$",
+                           read(logs / f"{stage}.log"), re.M)
+        if not usage:
+            raise ReportError(f"{logs}/{stage}.log: no elapsed time or peak memory")
+        for hours, minutes, seconds, memory in usage:
+            figures["seconds"] += 3600 * int(hours or 0) + 60 * int(minutes) + float(seconds)
+            figures["memory_mb"] = max(figures["memory_mb"], int(memory) / 1024)
+            if stage == "5_2_route":
+                figures["route_memory_mb"] = max(figures.get("route_memory_mb", 0), int(memory) / 1024)
+    return figures
 
 
 def run(args):
@@ -166,6 +195,14 @@ def run(args):
         print(f"area {stat['area']:.1f} um2 ({stat['macro_area']:.1f} um2 in macros)")
     if routed is not None:
         print(f"placed area {routed['area']:.1f} um2 at {routed['utilization']:.0f}% utilization")
+        print("clock insertion delay " + ", ".join(
+            f"{corner} {routed[f'{corner}_insertion']:.1f} ps ({routed[f'{corner}_insertion_min']:.1f} to "
+            f"{routed[f'{corner}_insertion_max']:.1f})" for corner in CORNERS))
+        print(f"port delays referred to {routed['reference']}, reached at " +
+              ", ".join(f"{corner} {routed[f'{corner}_reference']:.1f} ps" for corner in CORNERS))
+        minutes, seconds = divmod(round(routed["seconds"]), 60)
+        print(f"flow run time {minutes} min {seconds} s, peak memory {routed['memory_mb'] / 1024:.1f} GB, "
+              f"{routed['route_memory_mb'] / 1024:.1f} GB in detailed route")
     for corner in CORNERS:
         print(f"{corner} setup {slack[corner, 'max']:.1f} ps (total {tns[corner, 'max']:.1f}), "
               f"hold {slack[corner, 'min']:.1f} ps (total {tns[corner, 'min']:.1f})")
@@ -259,7 +296,8 @@ def summary(build, entries, top_stat, linked):
 
 def layout(entries):
     keys = ("placed_area", "placed_utilization", "WC_setup", "WC_setup_total", "WC_hold", "WC_hold_total",
-            "BC_setup", "BC_setup_total", "BC_hold", "BC_hold_total", "placed_drc", "placed_unrouted", "failed")
+            "BC_setup", "BC_setup_total", "BC_hold", "BC_hold_total", "placed_drc", "placed_unrouted",
+            "placed_WC_insertion", "placed_BC_insertion", "placed_seconds", "placed_route_memory_mb", "failed")
     units = []
     try:
         for entry in entries:
@@ -276,15 +314,18 @@ def layout(entries):
         print("layout: FAIL (no unit)")
         return 1
 
-    print("after detailed route at 480 MHz, worst and total negative slack in ps")
+    print("after detailed route at 480 MHz, worst and total negative slack and mean clock insertion delay in ps, "
+          "flow run time and peak memory of the detailed route")
     print(f"{'unit':18s} {'area um2':>10s} {'util':>5s} {'WC setup':>17s} {'WC hold':>15s} {'BC setup':>17s} "
-          f"{'BC hold':>15s} {'DRC':>5s} {'unrouted':>8s}")
+          f"{'BC hold':>15s} {'DRC':>5s} {'unrouted':>8s} {'WC tree':>7s} {'BC tree':>7s} {'min':>6s} {'GB':>5s}")
     for name, figures in units:
         columns = [f"{figures[f'{corner}_{check}']:8.1f} {figures[f'{corner}_{check}_total']:8.1f}"
                    for corner in CORNERS for check in ("setup", "hold")]
         print(f"{name:18s} {figures['placed_area']:10.1f} {figures['placed_utilization']:4.0f}% "
               f"{columns[0]:>17s} {columns[1]:>15s} {columns[2]:>17s} {columns[3]:>15s} "
-              f"{figures['placed_drc']:5d} {figures['placed_unrouted']:8d}")
+              f"{figures['placed_drc']:5d} {figures['placed_unrouted']:8d} "
+              f"{figures['placed_WC_insertion']:7.1f} {figures['placed_BC_insertion']:7.1f} "
+              f"{figures['placed_seconds'] / 60:6.1f} {figures['placed_route_memory_mb'] / 1024:5.1f}")
     failed = any(figures["failed"] for _, figures in units)
     print("layout: FAIL" if failed else "layout: PASS")
     return 3 if failed else 0

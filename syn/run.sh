@@ -5,9 +5,9 @@
 # timing repeats the post-synthesis timing report on the last synthesis result, and report the post-route
 # figures of the last layout; design synthesizes every unit of the top alone and times the unit netlists
 # linked under the top; breakdown counts a unit's cells per submodule with the parameters of its first
-# instance in the top; arrival prints the earliest arrival at every RAM macro input pin of the last linked
-# top, which sets the SDC's minimum input delay; parameters after the build replace the build's own for a
-# reduced run, whose results go to the variant <build>_reduced
+# instance in the top; arrival prints the earliest arrival from another unit at the RAM macro input pins and
+# at the register data pins of the last linked top, which sets the SDC's minimum input delay; parameters
+# after the build replace the build's own for a reduced run, whose results go to the variant <build>_reduced
 set -euo pipefail
 
 usage() {
@@ -111,6 +111,23 @@ if {"$stage" eq "synth"} {
   }
   puts "unrouted \$unrouted"
   report_design_area
+
+  # insertion delay, and the clock pin the port delays were referred to at clock tree synthesis
+  source $repo/syn/clock_arrival.tcl
+  set arrivals [clock_arrivals {WC BC}]
+  foreach corner {WC BC} {
+    puts [format "insertion %s %.1f %.1f %.1f" \$corner {*}[arrival_summary \$arrivals \$corner]]
+  }
+  set stream [open $sdc]
+  set references [lsort -unique [regexp -all -inline -- {-reference_pin \[get_pins \{[^\}]*\}\]} [read \$stream]]]
+  close \$stream
+  if {[llength \$references] == 1} {
+    regexp {\{(.*)\}} [lindex \$references 0] -> reference
+    set pin [get_full_name [get_pins \$reference]]
+    puts [format "reference %s %.1f %.1f" \$pin [dict get \$arrivals WC \$pin] [dict get \$arrivals BC \$pin]]
+  } else {
+    puts "reference none"
+  }
 }
 
 # cells between launch and capture; the path lists its pins from the endpoint back
@@ -220,9 +237,12 @@ if [ "$mode" = arrival ]; then
     || { tail -20 "$reports/arrival.rpt" >&2; echo "arrival timing failed" >&2; exit 1; }
   grep -q "^paths BC" "$reports/arrival.rpt" || { echo "arrival timing printed no paths" >&2; exit 1; }
   for corner in BC WC; do
-    awk -v corner="$corner" '$1 == "hold" && $2 == corner && $3 == 1 { if (!n++ || $4 < low) low = $4 }
-      END { if (!n) exit 1; printf "%s earliest arrival from another unit %.1f ps over %d pins\n", corner, low, n }' \
-      "$reports/arrival.rpt" || { echo "no $corner path from another unit" >&2; exit 1; }
+    for kind in macro register; do
+      awk -v corner="$corner" -v kind="$kind" '$1 == "hold" && $2 == corner && $3 == 1 && $9 == kind {
+          if (!n++ || $4 < low) low = $4 }
+        END { if (!n) exit 1; printf "%s earliest arrival from another unit at %s pins %.1f ps over %d pins\n",
+          corner, kind, low, n }' "$reports/arrival.rpt" || { echo "no $corner path from another unit" >&2; exit 1; }
+    done
   done
   exit
 fi
@@ -239,13 +259,18 @@ if [ "$mode" != design ]; then
       ;;
     pnr)
       # ICU_PNR_STOP=grt ends a layout after global route, and ICU_PNR_RESUME=1 carries on from the
-      # stages already built, so that detailed routes, the largest in memory, can run one at a time
+      # stages already built
       [ "${ICU_PNR_RESUME:-0}" = 1 ] || flow "$unit" "$variant" clean_all >/dev/null
-      if [ "${ICU_PNR_STOP:-}" = grt ]; then
-        flow "$unit" "$variant" 5_1_grt
-        exit
-      fi
-      flow "$unit" "$variant" finish
+      flow "$unit" "$variant" 5_1_grt
+      [ "${ICU_PNR_STOP:-}" = grt ] && exit
+
+      # Detailed routes take turns on one lock for the whole machine, because one takes up to 12.7 GB.
+      # ICU_ROUTE_LOCK names another lock file.
+      lock=${ICU_ROUTE_LOCK:-/tmp/icu_detail_route.lock}
+      (
+        flock -n 9 || { echo "$unit waits for the detailed route lock $lock"; flock 9; }
+        flow "$unit" "$variant" finish
+      ) 9>>"$lock"
       ;;
   esac
   case $mode in

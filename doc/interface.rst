@@ -403,7 +403,7 @@ Registers
 ---------
 
 The registers are 32 bits wide at the byte offsets below.
-Accesses have no wait states.
+Accesses have no wait states, and a read returns the values that the registers hold in the cycle of its setup phase.
 ``PADDR`` bits 1:0, ``PSTRB`` and ``PPROT`` are ignored.
 An access to an offset not in the table completes with ``PSLVERR``, reads 0 and writes nothing.
 A write to a read-only register is ignored without an error.
@@ -548,6 +548,15 @@ The ring registers keep only the bits listed in their fields, and the other bits
      - 0
      - records written with a status of 0x10 or above
 
+``STATUS.BUSY`` is 1 while a descriptor fetch is outstanding, while a consumed descriptor has no record counted in ``CQ_HEAD``, and while ``STATUS.ABORTING`` is set.
+It is 0 otherwise and after reset.
+A fetch is outstanding from the cycle after its first AR handshake, so a read whose setup phase is in that cycle returns ``BUSY`` as 1.
+It stays outstanding until ``DQ_HEAD`` advances for it, or after a failed fetch until ``STATUS.HALTED`` is set, and a fetch that ends during an abort is covered by ``ABORTING``.
+Clearing ``CTRL.ENABLE`` does not clear ``BUSY``, because consumed descriptors still run to their records.
+``BUSY`` clears in the cycle in which ``CQ_HEAD`` advances past the record of the last consumed descriptor, so a read that returns that ``CQ_HEAD`` returns ``BUSY`` as 0.
+After a failed fetch it clears with ``HALTED``, and at the end of an abort with ``ABORTING``, which clears in the cycle in which ``HALTED`` is set.
+A record whose write failed is not counted in ``CQ_HEAD``, so ``BUSY`` stays 1 while the queue is halted on it.
+
 Counters saturate at 2^32 - 1 and are cleared by any write.
 An event in the same cycle as the clearing write is counted after the clear, so the counter then reads 1.
 
@@ -569,9 +578,9 @@ When the unit sets a bit in the cycle that software clears it, the bit stays set
    * - ``LOSSLESS``
      - a lossless fault is found
    * - ``ECC_UNCORR``
-     - an uncorrectable SECDED error is found
+     - an uncorrectable SECDED error is counted
    * - ``ECC_CORR``
-     - a SECDED error is corrected
+     - a corrected SECDED error is counted
 
 Rings
 -----
@@ -682,10 +691,24 @@ When one job meets several faults, the record reports the first that applies in 
      - the decoder's errors (``READ_ERROR``, ``HEADER_ERROR``, ``STREAM_ERROR``); ``ECC_ERROR``; ``WRITE_ERROR``; ``TRUNCATED``
 
 The interrupt bits ``DONE``, ``SEG_FAIL`` and ``LOSSLESS`` and the counters ``CNT_DONE``, ``CNT_FAILED`` and ``CNT_LOSSLESS`` change when the record's write response arrives.
-The SECDED bits and counters change for each word read with an error, and the AXI error counters for each transfer command that saw an error response.
+The AXI error counters change for each transfer command that saw an error response.
 
-SECDED corrects and counts single-bit errors in the coefficient and reconstruction buffers.
+SECDED corrects single-bit errors and detects double-bit errors in the coefficient and reconstruction buffers.
+The encoder lanes read the coefficient buffer in S2, the decoder lanes read the reconstruction buffer in S3, and the inverse transform reads it in S4.
+Each stage counts a corrected error once, at its first read that finds the error, in ``CNT_ECC_CORR``, and each count sets ``INT_STATUS.ECC_CORR``.
+
+* The encoder lanes read a coefficient word many times, and S2 counts a word with a corrected error once.
+  S2 counts at most four words in each coefficient bank per segment, and errors in further words of that bank are corrected without a count.
+* The decoder lanes write back every reconstruction word they read, with new check bits over the data as corrected, so an error that S3 finds is gone from the buffer.
+* The inverse transform reads every reconstruction word once.
+* A reconstruction word that the decoder lanes have not yet written in the segment, because none of its four coefficients has become significant, reads as zero without a check, so an error in it is not found.
+
+The first uncorrectable error that a stage finds fails the segment, is counted in ``CNT_ECC_UNCORR`` and sets ``INT_STATUS.ECC_UNCORR``.
+The stage then counts nothing more for that segment, although it runs to its end, and later stages do not run, so a segment counts at most one uncorrectable error.
+When a stage finds both kinds, it counts the corrected errors that it found before the uncorrectable one, which depends on the order of its reads.
 A double-bit error in a coefficient buffer fails the segment with ``ECC_ERROR``, and the next descriptor proceeds.
+
+Record word 7 holds the corrected errors counted for the segment in S2, S3 and S4, saturating at 0xFFFF, and is 0 in a record with a status from 0x10 to 0x1F.
 
 In a decode job the inverse transform checks each reconstruction buffer word when it reads it, which is before any sample computed from that word reaches the write path.
 After a double-bit error the unit issues no further sample burst of that job.

@@ -52,6 +52,7 @@ module icu_job_queue #(
     input  wire         desc_data_last,
     input  wire         desc_err,
     output wire         desc_flush,
+    input  wire         desc_ar_accept,
 
     // write dma record requester and ring commit
     output reg                         rec_valid,
@@ -104,8 +105,7 @@ module icu_job_queue #(
 
     // scheduler control
     output reg  sched_flush,
-    output reg  abort_rollback,
-    input  wire sched_busy
+    output reg  abort_rollback
 );
 
   localparam DESC_BITS = 8 * `ICU_DESC_BYTES;
@@ -136,6 +136,7 @@ module icu_job_queue #(
   reg [1:0] fetch_state_reg;
   reg [2:0] record_state_reg;
   reg [1:0] abort_state_reg;
+  reg abort_closing_reg;
   reg fetch_halt_reg;
   reg [15:0] dq_head_reg;
   reg [15:0] cq_head_reg;
@@ -232,6 +233,16 @@ module icu_job_queue #(
     if (fetch_start) desc_cmd_addr <= fetch_addr_reg;
     if (beat_accept && !beat_reg) desc_reg[0+:128] <= desc_data;
     if (beat_accept && beat_reg) desc_reg[128+:128] <= desc_data;
+  end
+
+  // A fetch counts as busy from its address handshake on the bus. A failed fetch stays busy until
+  // HALTED rises, one cycle after halt_set.
+  reg fetch_busy_reg;
+  always @(posedge clk) begin
+    if (!rst_n) fetch_busy_reg <= 1'b0;
+    else if (desc_ar_accept) fetch_busy_reg <= 1'b1;
+    else if (fetch_end && !(fetch_failed && !abort_active)) fetch_busy_reg <= 1'b0;
+    else if (halt_set && fetch_halt_reg) fetch_busy_reg <= 1'b0;
   end
 
   assign desc_cmd_rows = 6'd1;
@@ -496,6 +507,12 @@ module icu_job_queue #(
     else if (drain_end) abort_state_reg <= ABORT_NONE;
   end
 
+  // ABORTING is held one more cycle so that it clears together with the rise of HALTED
+  always @(posedge clk) begin
+    if (!rst_n) abort_closing_reg <= 1'b0;
+    else abort_closing_reg <= drain_end;
+  end
+
   // every halt also clears CTRL.ENABLE, so software restarts with a 0 to 1 write
   wire halt_event = drain_end || record_fail || (fetch_end && fetch_failed && !abort_active);
 
@@ -535,8 +552,8 @@ module icu_job_queue #(
   assign dq_head = dq_head_reg;
   assign cq_head = cq_head_reg;
   assign out_wptr = out_wptr_reg;
-  assign aborting = (abort_state_reg != ABORT_NONE);
-  assign busy = (fetch_state_reg != FETCH_IDLE) || order_out_valid || !record_idle || sched_busy || aborting;
+  assign aborting = (abort_state_reg != ABORT_NONE) || abort_closing_reg;
+  assign busy = fetch_busy_reg || (fetch_state_reg == FETCH_CHECK) || order_out_valid || !record_idle || aborting;
 
   wire unused_queue = &{1'b0, order_in_ready, job_in_ready, ret_tag, desc_word0[15:10], desc_word1[15:12], job_word0[8]};
 

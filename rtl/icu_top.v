@@ -178,6 +178,7 @@ module icu_top #(
   wire                                       sched_flush;
   wire                                       abort_rollback;
   wire                                       sched_busy;
+  wire                                       desc_ar_accept;
 
   // s1
   wire                                       src_cmd_valid;
@@ -392,6 +393,9 @@ module icu_top #(
   assign event_read_error = {2'd0, desc_err} + {2'd0, src_err} + {2'd0, strm_rd_err} + {2'd0, chk_err};
   assign event_write_error = {2'd0, rec_done && rec_err} + {2'd0, strm_done && strm_err} + {2'd0, smp_done && smp_err};
 
+  // descriptor fetch address accepted on the bus
+  assign desc_ar_accept = m_axi_arvalid && m_axi_arready && (m_axi_arid == {`ICU_AXI_ID_BITS{1'b0}});
+
   // registers
   icu_regs #(
       .LANES(LANES),
@@ -492,6 +496,7 @@ module icu_top #(
       .desc_data_last(desc_data_last),
       .desc_err(desc_err),
       .desc_flush(desc_flush),
+      .desc_ar_accept(desc_ar_accept),
       .rec_valid(rec_valid),
       .rec_ready(rec_ready),
       .rec_addr(rec_addr),
@@ -536,8 +541,7 @@ module icu_top #(
       .ret_sse(ret_sse),
       .ret_corrected(ret_corrected),
       .sched_flush(sched_flush),
-      .abort_rollback(abort_rollback),
-      .sched_busy(sched_busy)
+      .abort_rollback(abort_rollback)
   );
 
   // segment scheduler
@@ -1181,9 +1185,9 @@ module icu_top #(
 
   // outputs left open on purpose: status and header echoes not used by the record, the queue's copy
   // of the output ring pointer, the tree writer's block counts, lane handshakes the assembler already
-  // tracks, and the read requesters' own last flags
+  // tracks, the read requesters' own last flags, and the scheduler's busy flag
   wire unused_top = &{1'b0, halted, queue_wptr, tw_block_count, lane_busy, lane_done, asm_busy, asm_n_top,
                       dec_band, dec_tag, dec_final, dec_budget, src_smp_last, chk_smp_last, inv_out_last,
-                      dec_cut_sub};
+                      dec_cut_sub, sched_busy};
 
 endmodule

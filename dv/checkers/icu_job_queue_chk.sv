@@ -33,7 +33,11 @@ module icu_job_queue_chk #(
     input logic [ 15:0] dq_head,
     input logic [ 15:0] dq_size,
     input logic [ 15:0] cq_head,
-    input logic [ 15:0] cq_size
+    input logic [ 15:0] cq_size,
+    input logic         busy,
+    input logic         aborting,
+    input logic         desc_ar_accept,
+    input logic         halt_set
 );
 
   // requester handshakes
@@ -101,6 +105,27 @@ module icu_job_queue_chk #(
       record_start |-> order_tag == shadow_tag[shadow_read % SHADOW]);
   consumed_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) shadow_write - shadow_read <= ORDER_DEPTH + 1);
+
+  // STATUS.BUSY: up from a fetch's address handshake, while a consumed descriptor has no written record
+  // and while aborting, and it falls only with a record, a halt or the end of an abort
+  int unsigned unrecorded;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) unrecorded <= 0;
+    else unrecorded <= unrecorded + (consume ? 1 : 0) - (record_ok ? 1 : 0);
+  end
+
+  busy_clear_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !busy);
+  busy_from_address :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_ar_accept |=> busy);
+  busy_while_unrecorded :
+  assert property (@(posedge clk) disable iff (!rst_n) unrecorded != 0 |-> busy);
+  busy_while_aborting :
+  assert property (@(posedge clk) disable iff (!rst_n) aborting |-> busy);
+  busy_falls_with_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(busy) |-> $past(record_ok) || $past(halt_set) || $fell(aborting));
 
   // ring wraps
   covergroup ring_cg @(posedge clk);

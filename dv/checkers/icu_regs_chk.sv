@@ -15,6 +15,12 @@ module icu_regs_chk (
     input logic [`ICU_INT_BITS-1:0] int_enable_reg,
     input logic                     halt_set,
     input logic                     halted_reg,
+    input logic [              3:0] halt_code_reg,
+    input logic                     busy,
+    input logic                     aborting,
+    input logic                     setup_phase,
+    input logic [             11:0] word_addr,
+    input logic [             31:0] prdata_reg,
     input logic                     enable_reg,
     input logic                     enable_clear,
     input logic                     irq,
@@ -53,6 +59,23 @@ module icu_regs_chk (
     );
   endproperty
   assume property (apb_stable_in_access);
+
+  // STATUS: a read returns BUSY of its setup phase, and ABORTING clears as HALTED is set with code 3
+  property status_read_returns_busy;
+    @(posedge clk) disable iff (!rst_n)
+        setup_phase && !s_apb_pwrite && word_addr == `ICU_REG_STATUS |=> prdata_reg[0] == $past(busy);
+  endproperty
+  assert property (status_read_returns_busy);
+
+  property aborting_clears_with_halt;
+    @(posedge clk) disable iff (!rst_n) $fell(aborting) |-> halted_reg && halt_code_reg == `ICU_HALT_ABORTED;
+  endproperty
+  assert property (aborting_clears_with_halt);
+
+  property aborting_is_busy;
+    @(posedge clk) disable iff (!rst_n) aborting |-> busy;
+  endproperty
+  assert property (aborting_is_busy);
 
   // interrupts: a hardware set wins over a clear in the same cycle
   genvar bit_index;

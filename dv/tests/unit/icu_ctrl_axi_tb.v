@@ -87,8 +87,7 @@ module icu_ctrl_axi_tb #(
     input  wire [15:0] ret_corrected,
 
     output wire sched_flush,
-    output wire abort_rollback,
-    input  wire sched_busy
+    output wire abort_rollback
 );
 
   wire                     desc_cmd_valid;
@@ -245,6 +244,7 @@ module icu_ctrl_axi_tb #(
       .desc_data_last(desc_data_last),
       .desc_err(desc_err),
       .desc_flush(desc_flush),
+      .desc_ar_accept(m_axi_arvalid && m_axi_arready && (m_axi_arid == 4'd0)),
       .rec_valid(rec_valid),
       .rec_ready(rec_ready),
       .rec_addr(rec_addr),
@@ -289,8 +289,7 @@ module icu_ctrl_axi_tb #(
       .ret_sse(ret_sse),
       .ret_corrected(ret_corrected),
       .sched_flush(sched_flush),
-      .abort_rollback(abort_rollback),
-      .sched_busy(sched_busy)
+      .abort_rollback(abort_rollback)
   );
 
 

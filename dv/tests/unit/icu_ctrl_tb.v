@@ -32,6 +32,7 @@ module icu_ctrl_tb #(
     input  wire [127:0] desc_data,
     input  wire         desc_data_last,
     input  wire         desc_err,
+    input  wire         desc_ar_accept,
 
     output wire         rec_valid,
     input  wire         rec_ready,
@@ -68,7 +69,6 @@ module icu_ctrl_tb #(
 
     output wire sched_flush,
     output wire abort_rollback,
-    input  wire sched_busy,
 
     input wire [3:0] event_ecc_corr,
     input wire [3:0] event_ecc_uncorr,
@@ -205,6 +205,7 @@ module icu_ctrl_tb #(
       .desc_data_last(desc_data_last),
       .desc_err(desc_err),
       .desc_flush(),
+      .desc_ar_accept(desc_ar_accept),
       .rec_valid(rec_valid),
       .rec_ready(rec_ready),
       .rec_addr(rec_addr),
@@ -249,8 +250,7 @@ module icu_ctrl_tb #(
       .ret_sse(ret_sse),
       .ret_corrected(ret_corrected),
       .sched_flush(sched_flush),
-      .abort_rollback(abort_rollback),
-      .sched_busy(sched_busy)
+      .abort_rollback(abort_rollback)
   );
 
 endmodule

@@ -143,9 +143,12 @@ class Bench:
         self.cycle = 0
         self.next_offset = 0
         self.out_of_reset = False
-        for name in ("desc_cmd_ready", "desc_data_valid", "desc_data_last", "desc_err", "rec_ready", "rec_done",
-                     "rec_err", "job_ready", "ret_valid", "sched_busy", "event_ecc_corr", "event_ecc_uncorr",
-                     "event_read_error", "event_write_error"):
+        self.manual_ar = False
+        self.status_setups = deque()
+        self.busy_cycles = 0
+        for name in ("desc_cmd_ready", "desc_data_valid", "desc_data_last", "desc_err", "desc_ar_accept",
+                     "rec_ready", "rec_done", "rec_err", "job_ready", "ret_valid", "event_ecc_corr",
+                     "event_ecc_uncorr", "event_read_error", "event_write_error"):
             getattr(dut, name).value = 0
         dut.desc_data.value = 0
         self.set_ret(None)
@@ -166,6 +169,7 @@ class Bench:
         cocotb.start_soon(self.fetch_model())
         cocotb.start_soon(self.record_model())
         cocotb.start_soon(self.scheduler_model())
+        cocotb.start_soon(self.busy_model())
 
     async def watchdog(self):
         limit = watchdog_cycles()
@@ -175,7 +179,17 @@ class Bench:
             assert self.cycle < limit, f"watchdog: {limit} cycles"
 
     async def read(self, addr):
-        return int.from_bytes(await self.apb.read(addr), "little")
+        value = int.from_bytes(await self.apb.read(addr), "little")
+        if addr == STATUS:
+            self.check_status_read(value)
+        return value
+
+    def check_status_read(self, value):
+        """STATUS.BUSY of a read equals the expected value in the cycle of the read's setup phase."""
+        assert self.status_setups, "a STATUS read without a setup phase seen by the busy model"
+        expected = self.status_setups.pop()
+        self.status_setups.clear()
+        assert value & 1 == expected, f"STATUS {value:#x}: BUSY {value & 1}, expected {expected} at the setup phase"
 
     async def write(self, addr, value):
         await self.apb.write(addr, value)
@@ -197,8 +211,19 @@ class Bench:
         while True:
             await FallingEdge(dut.clk)
             dut.desc_cmd_ready.value = self.rng.random() < 0.6
-            if not beats and pending and wait == 0:
-                addr = pending.popleft()
+
+            # the address handshake on the bus lies between the command and the first beat, and a fetch
+            # split at a 4 KB boundary has a second one
+            if not self.manual_ar:
+                dut.desc_ar_accept.value = 0
+            if pending and pending[0][1] is not None and not self.manual_ar:
+                if pending[0][1] == 0:
+                    dut.desc_ar_accept.value = 1
+                    pending[0][1] = None if self.rng.random() < 0.8 else self.rng.randint(0, 3)
+                else:
+                    pending[0][1] -= 1
+            if not beats and pending and wait == 0 and (pending[0][1] is None or self.manual_ar):
+                addr = pending.popleft()[0]
                 words = self.mem.read_words(addr, 8)
                 error = addr in self.fetch_errors
                 low = sum(w << (32 * i) for i, w in enumerate(words[:4]))
@@ -224,8 +249,8 @@ class Bench:
                 addr = int(dut.desc_cmd_addr.value)
                 assert int(dut.desc_cmd_rows.value) == 1 and int(dut.desc_cmd_bytes.value) == 32
                 self.fetches.append(addr)
-                pending.append(addr)
                 wait = max(wait, self.rng.randint(*self.fetch_latency))
+                pending.append([addr, self.rng.randint(0, max(wait - 1, 0))])
             if dut.desc_data_valid.value and dut.desc_data_ready.value:
                 beats.popleft()
 
@@ -256,6 +281,66 @@ class Bench:
                 inflight.append((due, int(dut.rec_addr.value), int(dut.rec_data.value)))
             if dut.out_commit.value:
                 self.commits.append(int(dut.out_commit_ptr.value))
+
+    def fetch_events(self):
+        """Address handshake of a fetch and an error beat of a fetch, as sampled at the coming edge."""
+        dut = self.dut
+        beat = int(dut.desc_data_valid.value) and int(dut.desc_data_ready.value)
+        return int(dut.desc_ar_accept.value), beat and int(dut.desc_err.value)
+
+    async def busy_model(self):
+        """STATUS.BUSY in every cycle, from the fetch handshakes, the ring indices, HALTED and ABORTING.
+
+        Registers are read half a cycle after the edge that set them, together with the handshakes that the
+        next edge samples, so the events of one cycle are applied to the register values of the next.
+        """
+        dut = self.dut
+        state = None
+        events = (0, 0)
+        size_writes = (0, 0)
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.rst_n.value):
+                state = None
+                continue
+            dq_head, cq_head = int(dut.dq_head.value), int(dut.cq_head.value)
+            halted, aborting = int(dut.halted.value), int(dut.aborting.value)
+            halt_code = int(dut.u_regs.halt_code_reg.value)
+            if state is None:
+                state = {"open": False, "failed": False, "consumed": 0, "dq": dq_head, "cq": cq_head,
+                         "halted": halted, "aborting": aborting, "code": halt_code}
+            ar, error_beat = events
+            if ar:
+                state["open"] = True
+            if state["failed"] and halted and (not state["halted"] or halt_code != state["code"]):
+                state["open"] = state["failed"] = False
+            if error_beat and not aborting:
+                state["failed"] = True
+            if dq_head != state["dq"] and not size_writes[0]:
+                state["consumed"] += 1
+                state["open"] = False
+            if cq_head != state["cq"] and not size_writes[1]:
+                state["consumed"] -= 1
+            if state["aborting"] and not aborting:
+                state["open"] = state["failed"] = False
+            assert state["consumed"] >= 0, "CQ_HEAD advanced past DQ_HEAD"
+            state.update(dq=dq_head, cq=cq_head, halted=halted, aborting=aborting, code=halt_code)
+            expected = int(state["open"] or state["consumed"] > 0 or bool(aborting))
+            assert int(dut.busy.value) == expected, (
+                f"cycle {self.cycle}: BUSY {int(dut.busy.value)}, expected {expected} (fetch outstanding "
+                f"{state['open']}, consumed without record {state['consumed']}, ABORTING {aborting})")
+            self.busy_cycles += expected
+
+            # this cycle's handshakes and APB phases
+            events = self.fetch_events()
+            psel, penable, pwrite = (int(getattr(dut, "s_apb_" + name).value) for name in ("psel", "penable",
+                                                                                           "pwrite"))
+            paddr = int(dut.s_apb_paddr.value) & ~3
+            if psel and not penable and not pwrite and paddr == STATUS:
+                self.status_setups.append(expected)
+            access = psel and penable and pwrite
+            size_writes = (int(access and paddr == DQ_SIZE), int(access and paddr == CQ_SIZE))
 
     def set_ret(self, result):
         dut = self.dut
@@ -295,7 +380,6 @@ class Bench:
             if presenting is None and jobs and jobs[0][0] <= self.cycle:
                 presenting = jobs.popleft()[1]
             self.set_ret(presenting)
-            dut.sched_busy.value = int(bool(jobs) or presenting is not None)
             await ReadOnly()
             if not self.out_of_reset:
                 continue
@@ -723,6 +807,7 @@ async def record_write_error(dut):
     await bench.poll(STATUS, 0x202, mask=0xF02)
     await bench.wait_cycles(300)
     assert await bench.read(CQ_HEAD) == 2
+    assert (await bench.read(STATUS)) & 1 == 1, "BUSY while the queue is halted on an unwritten record"
     assert await bench.read(CTRL) == 0, "a halt clears ENABLE"
     assert (await bench.read(INT_STATUS)) & INT_HALT
     await bench.write(CTRL, 1)
@@ -858,6 +943,66 @@ async def enable_write_in_halt_cycle(dut):
     bench.fetch_errors.clear()
     await bench.write(CTRL, 1)
     await bench.poll(CQ_HEAD, 3)
+    for index, words in enumerate(descriptors):
+        assert bench.record(index) == expected_record(words, bench.results[words[0] >> 16])
+
+
+async def manual_status_read(bench, ar_before=False, ar_in_setup=False):
+    """A STATUS read driven by hand, with the fetch's address handshake one cycle before or in its setup phase."""
+    dut = bench.dut
+    await FallingEdge(dut.clk)
+    if ar_before:
+        dut.desc_ar_accept.value = 1
+        await FallingEdge(dut.clk)
+    dut.desc_ar_accept.value = int(ar_in_setup)
+    dut.s_apb_paddr.value = STATUS
+    dut.s_apb_pwrite.value = 0
+    dut.s_apb_psel.value = 1
+    dut.s_apb_penable.value = 0
+    await FallingEdge(dut.clk)
+    dut.desc_ar_accept.value = 0
+    dut.s_apb_penable.value = 1
+    await ReadOnly()
+    value = int(dut.s_apb_prdata.value)
+    await FallingEdge(dut.clk)
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+    bench.check_status_read(value)
+    return value
+
+
+@cocotb.test()
+async def busy_from_fetch_to_record(dut):
+    """BUSY rises in the cycle after a fetch's address handshake, outlives ENABLE and falls with the last record."""
+    bench = await start_bench(dut, 12)
+    bench.manual_ar = True
+    bench.fetch_latency = (150, 150)
+    bench.job_latency = (5, 10)
+    descriptors = [encode_descriptor(800 + i) for i in range(2)]
+    assert (await bench.read(STATUS)) & 1 == 0, "BUSY after reset"
+    await run_ring(bench, descriptors)
+
+    # handshake in the read's setup phase: the read still sees the value before it
+    while not bench.fetches:
+        await bench.wait_cycles(1)
+    assert await manual_status_read(bench, ar_in_setup=True) & 1 == 0
+    await bench.poll(CQ_HEAD, 1)
+    await bench.poll(STATUS, 0, mask=1)
+
+    # handshake one cycle before the setup phase: the read sees BUSY
+    while len(bench.fetches) < 2:
+        await bench.wait_cycles(1)
+    assert await bench.read(DQ_HEAD) == 1, "the second fetch returned before its address handshake"
+    bench.job_latency = (400, 400)
+    assert await manual_status_read(bench, ar_before=True) & 1 == 1
+    await bench.poll(DQ_HEAD, 2)
+
+    # consumed descriptors keep BUSY up after ENABLE is cleared
+    await bench.write(CTRL, 0)
+    assert (await bench.read(STATUS)) & 1 == 1, "clearing ENABLE cleared BUSY"
+    assert await bench.read(CQ_HEAD) == 1
+    await bench.poll(CQ_HEAD, 2)
+    assert (await bench.read(STATUS)) & 1 == 0
     for index, words in enumerate(descriptors):
         assert bench.record(index) == expected_record(words, bench.results[words[0] >> 16])
 

@@ -699,6 +699,7 @@ Each stage counts a corrected error once, at its first read that finds the error
 
 * The encoder lanes read a coefficient word many times, and S2 counts a word with a corrected error once.
   S2 counts at most four words in each coefficient bank per segment, and errors in further words of that bank are corrected without a count.
+  The lanes can read ahead past the budget cut, so whether S2 finds an error in a word that only the passes after the cut would read depends on timing.
 * The decoder lanes write back every reconstruction word they read, with new check bits over the data as corrected, so an error that S3 finds is gone from the buffer.
 * The inverse transform reads every reconstruction word once.
 * A reconstruction word that the decoder lanes have not yet written in the segment, because none of its four coefficients has become significant, reads as zero without a check, so an error in it is not found.

@@ -10,6 +10,7 @@ module icu_coef_store #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire clear,
 
     input wire [            1:0] wr_en,
     input wire                   wr_buf,
@@ -33,6 +34,7 @@ module icu_coef_store #(
   localparam PLANE_BITS = `ICU_PLANE_BITS;
   localparam MAXPLANE_BITS = `ICU_MAXPLANE_BITS;
   localparam DEPTH = 1 << ADDR_BITS;
+  localparam COUNTED_WORDS = 4;
 
   // write slots, check bits
   wire [WORD_BITS-1:0] slot_word[0:1];
@@ -106,7 +108,9 @@ module icu_coef_store #(
       // stage 1: RAM output
       reg valid_1_reg;
       reg buf_1_reg;
+      reg [ADDR_BITS-1:0] addr_1_reg;
       reg valid_2_reg;
+      reg [ADDR_BITS-1:0] addr_2_reg;
       reg [WORD_BITS-1:0] word_2_reg;
       reg [MAXPLANE_BITS-1:0] maxplane_2_reg;
 
@@ -122,6 +126,8 @@ module icu_coef_store #(
 
       always @(posedge clk) begin
         buf_1_reg <= cr_buf;
+        addr_1_reg <= read_addr;
+        addr_2_reg <= addr_1_reg;
         word_2_reg <= buf_1_reg ? coef_rdata[1] : coef_rdata[0];
         maxplane_2_reg <= buf_1_reg ? maxplane_rdata[1] : maxplane_rdata[0];
       end
@@ -141,6 +147,37 @@ module icu_coef_store #(
           .uncorrectable(fix_uncorrectable)
       );
 
+      // The lanes read a word many times in a segment, so a corrected word is reported at its first
+      // read only, and only for the first COUNTED_WORDS words of the bank after a clear.
+      reg [COUNTED_WORDS-1:0] counted_valid_reg;
+      reg [COUNTED_WORDS*ADDR_BITS-1:0] counted_addr_reg;
+      wire [COUNTED_WORDS-1:0] counted_hit;
+      integer entry;
+
+      genvar counted_index;
+      for (counted_index = 0; counted_index < COUNTED_WORDS; counted_index = counted_index + 1) begin : g_counted
+        assign counted_hit[counted_index] = counted_valid_reg[counted_index] &&
+            (counted_addr_reg[counted_index*ADDR_BITS+:ADDR_BITS] == addr_2_reg);
+      end
+
+      wire count_first = valid_2_reg && fix_corrected && (counted_hit == {COUNTED_WORDS{1'b0}}) &&
+          !counted_valid_reg[COUNTED_WORDS-1];
+
+      // entries fill from 0 up, so the lowest free one is next
+      wire [COUNTED_WORDS-1:0] counted_insert = count_first ?
+          (~counted_valid_reg & (counted_valid_reg + 1'b1)) : {COUNTED_WORDS{1'b0}};
+
+      always @(posedge clk) begin
+        if (!rst_n || clear) counted_valid_reg <= {COUNTED_WORDS{1'b0}};
+        else counted_valid_reg <= counted_valid_reg | counted_insert;
+      end
+
+      always @(posedge clk) begin
+        for (entry = 0; entry < COUNTED_WORDS; entry = entry + 1) begin
+          if (counted_insert[entry]) counted_addr_reg[entry*ADDR_BITS+:ADDR_BITS] <= addr_2_reg;
+        end
+      end
+
       reg [QUAD_BITS-1:0] quad_3_reg;
       reg [MAXPLANE_BITS-1:0] maxplane_3_reg;
       reg corr_3_reg;
@@ -151,7 +188,7 @@ module icu_coef_store #(
           corr_3_reg   <= 1'b0;
           uncorr_3_reg <= 1'b0;
         end else begin
-          corr_3_reg   <= valid_2_reg && fix_corrected;
+          corr_3_reg   <= count_first && !clear;
           uncorr_3_reg <= valid_2_reg && fix_uncorrectable;
         end
       end

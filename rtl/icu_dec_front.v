@@ -41,7 +41,7 @@ module icu_dec_front #(
     output wire [ 2:0] cut_sub,
     output wire [31:0] crc,
     output wire        ecc_error,
-    output wire        ecc_corr,
+    output wire [LANES-1:0] ecc_corr,
 
     // read dma stream requester
     output wire         strm_cmd_valid,
@@ -419,7 +419,7 @@ module icu_dec_front #(
 
   assign y_clear   = start;
   assign ecc_error = |lane_ecc_error;
-  assign ecc_corr  = |lane_ecc_corr;
+  assign ecc_corr  = lane_ecc_corr;
 
   // crc over header and body
   wire [POS_BITS-4:0] crc_end = body_bytes_reg + 23'd16;

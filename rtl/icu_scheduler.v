@@ -59,7 +59,7 @@ module icu_scheduler #(
     // ecc events
     input  wire [LANES-1:0] x_corr,
     input  wire [LANES-1:0] x_uncorr,
-    input  wire             y_decode_corr,
+    input  wire [LANES-1:0] y_decode_corr,
     input  wire             y_decode_uncorr,
     input  wire             y_read_corr,
     input  wire             y_read_uncorr,
@@ -285,7 +285,17 @@ module icu_scheduler #(
     end
   endfunction
 
-  wire [3:0] x_corr_count = ones(x_corr);
+  // The decoder lanes hold their error flags until their next start, which is s3_start, so a flag
+  // is taken only inside the stage and not in its first cycle.
+  wire y_decode_fault = y_decode_uncorr && s3_busy_reg && !s3_start;
+
+  // A stage counts its first uncorrectable error and nothing after it.
+  wire [3:0] x_corr_count = x_error_reg ? 4'd0 : ones(x_corr);
+  wire [3:0] y_decode_corr_count = y_decode_error_reg ? 4'd0 : ones(y_decode_corr);
+  wire y_read_corr_count = y_read_corr && !y_read_error_reg;
+  wire x_uncorr_first = (x_uncorr != {LANES{1'b0}}) && !x_error_reg;
+  wire y_decode_uncorr_first = y_decode_fault && !y_decode_error_reg;
+  wire y_read_uncorr_first = y_read_uncorr && !y_read_error_reg;
 
   function automatic [15:0] add_saturate;
     input [15:0] count;
@@ -302,8 +312,8 @@ module icu_scheduler #(
       event_ecc_corr   <= 4'd0;
       event_ecc_uncorr <= 4'd0;
     end else begin
-      event_ecc_corr   <= x_corr_count + {3'd0, y_decode_corr} + {3'd0, y_read_corr};
-      event_ecc_uncorr <= ones(x_uncorr) + {3'd0, y_decode_uncorr} + {3'd0, y_read_uncorr};
+      event_ecc_corr   <= x_corr_count + y_decode_corr_count + {3'd0, y_read_corr_count};
+      event_ecc_uncorr <= {3'd0, x_uncorr_first} + {3'd0, y_decode_uncorr_first} + {3'd0, y_read_uncorr_first};
     end
   end
 
@@ -336,7 +346,7 @@ module icu_scheduler #(
   wire s3_go = s3_pending && s3_needed && !s3_busy_reg && !y_busy_reg[y_next_reg];
   wire s3_finish = s3_busy_reg && dec_done;
   wire dec_ok = (dec_status == `ICU_ST_OK) || (dec_status == `ICU_ST_TRUNCATED && decode_reg[s3_slot_reg]);
-  wire s3_failed = !dec_ok || y_decode_error_reg || y_decode_uncorr;
+  wire s3_failed = !dec_ok || y_decode_error_reg || y_decode_fault;
 
   // stage 4: everything that decoded without error
   wire s4_pending = (s4_ptr_reg != s3_ptr_reg) && done_reg[p4][2];
@@ -360,7 +370,7 @@ module icu_scheduler #(
 
   // stage 3 status
   wire       s3_encode = !decode_reg[s3_slot_reg];
-  wire       s3_y_error = y_decode_error_reg || y_decode_uncorr;
+  wire       s3_y_error = y_decode_error_reg || y_decode_fault;
   reg  [7:0] s3_status;
   always @(*) begin
     if (s3_encode) begin
@@ -682,8 +692,8 @@ module icu_scheduler #(
         y_decode_error_reg <= 1'b0;
         s3_corr_reg <= 16'd0;
       end else begin
-        if (y_decode_uncorr) y_decode_error_reg <= 1'b1;
-        s3_corr_reg <= add_saturate(s3_corr_reg, {15'd0, y_decode_corr});
+        if (y_decode_fault) y_decode_error_reg <= 1'b1;
+        s3_corr_reg <= add_saturate(s3_corr_reg, {12'd0, y_decode_corr_count});
       end
     end
   end
@@ -725,7 +735,7 @@ module icu_scheduler #(
         // the inverse transform holds its error flag until its next start, so the flag is taken
         // only with its done and cannot leak into the following segment
         if (y_read_uncorr || (inv_done && inv_ecc_error)) y_read_error_reg <= 1'b1;
-        s4_corr_reg <= add_saturate(s4_corr_reg, {15'd0, y_read_corr});
+        s4_corr_reg <= add_saturate(s4_corr_reg, {15'd0, y_read_corr_count});
       end
     end
   end

@@ -298,7 +298,7 @@ module icu_top #(
   wire                                       dec_cut;
   wire [                                2:0] dec_cut_sub;
   wire [                               31:0] dec_crc;
-  wire                                       y_decode_corr;
+  wire [                          LANES-1:0] y_decode_corr;
   wire                                       y_decode_uncorr;
   wire                                       strm_cmd_valid;
   wire                                       strm_cmd_ready;
@@ -918,6 +918,7 @@ module icu_top #(
   ) u_coef_store (
       .clk(clk),
       .rst_n(rst_n),
+      .clear(s2_start),
       .wr_en(xw_en),
       .wr_buf(xw_buf),
       .wr_bank(xw_bank),

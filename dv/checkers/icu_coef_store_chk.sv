@@ -1,8 +1,11 @@
 module icu_coef_store_chk #(
-    parameter LANES = 4
+    parameter LANES = 4,
+    parameter ADDR_BITS = 12
 ) (
     input logic clk,
     input logic rst_n,
+    input logic clear,
+    input logic [LANES*ADDR_BITS-1:0] cr_addr,
     input logic [1:0] wr_en,
     input logic wr_buf,
     input logic [3:0] wr_bank,
@@ -35,6 +38,51 @@ module icu_coef_store_chk #(
       ##3 (cr_corr | cr_uncorr) != '0 |-> ($past(cr_en, 3) & (cr_corr | cr_uncorr)) == (cr_corr | cr_uncorr));
   flags_exclusive: assert property (@(posedge clk) disable iff (!rst_n) (cr_corr & cr_uncorr) == '0);
 
+  // between clears a bank reports a corrected word once, and at most four words
+  localparam COUNTED_WORDS = 4;
+  logic [LANES*ADDR_BITS-1:0] read_addr_1;
+  logic [LANES*ADDR_BITS-1:0] read_addr_2;
+  logic [LANES*ADDR_BITS-1:0] read_addr_3;
+  logic [ADDR_BITS-1:0] reported[LANES][COUNTED_WORDS];
+  int unsigned reported_count[LANES];
+  logic [LANES-1:0] repeated_report;
+  logic [LANES-1:0] extra_report;
+
+  always_ff @(posedge clk) begin
+    read_addr_1 <= cr_addr;
+    read_addr_2 <= read_addr_1;
+    read_addr_3 <= read_addr_2;
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      repeated_report[lane] = 1'b0;
+      extra_report[lane] = cr_corr[lane] && (reported_count[lane] >= COUNTED_WORDS);
+      for (int entry = 0; entry < COUNTED_WORDS; entry++) begin
+        if (cr_corr[lane] && (entry < reported_count[lane]) &&
+            (reported[lane][entry] == read_addr_3[lane*ADDR_BITS+:ADDR_BITS]))
+          repeated_report[lane] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!rst_n || clear) begin
+        reported_count[lane] <= 0;
+      end else if (cr_corr[lane] && reported_count[lane] < COUNTED_WORDS) begin
+        reported[lane][reported_count[lane]] <= read_addr_3[lane*ADDR_BITS+:ADDR_BITS];
+        reported_count[lane] <= reported_count[lane] + 1;
+      end
+    end
+  end
+
+  corrected_word_once: assert property (@(posedge clk) disable iff (!rst_n) repeated_report == '0);
+  corrected_words_bounded: assert property (@(posedge clk) disable iff (!rst_n) extra_report == '0);
+
 endmodule
 
-bind icu_coef_store icu_coef_store_chk #(.LANES(LANES)) u_coef_store_chk (.*);
+bind icu_coef_store icu_coef_store_chk #(
+    .LANES(LANES),
+    .ADDR_BITS(ADDR_BITS)
+) u_coef_store_chk (.*);

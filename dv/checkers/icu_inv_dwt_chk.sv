@@ -1,4 +1,7 @@
+`include "icu_defs.vh"
+
 module icu_inv_dwt_chk #(
+    parameter COEF_ADDR_BITS = 12,
     parameter SAMPLES_PER_CLOCK = 2,
     parameter SAMPLE_BITS = 16,
     parameter SHARED = 3,
@@ -10,6 +13,9 @@ module icu_inv_dwt_chk #(
     input logic flush,
     input logic done,
     input logic yr_en,
+    input logic [1:0] yr_bank,
+    input logic [COEF_ADDR_BITS-1:0] yr_addr,
+    input logic [`ICU_WIDTH_BITS-1:0] width_reg,
     input logic out_valid,
     input logic out_ready,
     input logic [SAMPLES_PER_CLOCK*SAMPLE_BITS-1:0] out_data,
@@ -54,9 +60,32 @@ module icu_inv_dwt_chk #(
   no_start_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !start);
 
+  // every reconstruction word of the segment is read exactly once
+  logic [(4<<COEF_ADDR_BITS)-1:0] word_read;
+  int unsigned words_read;
+  logic word_read_twice;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      word_read <= '0;
+      words_read <= 0;
+      word_read_twice <= 1'b0;
+    end else if (yr_en) begin
+      if (word_read[{yr_bank, yr_addr}]) word_read_twice <= 1'b1;
+      word_read[{yr_bank, yr_addr}] <= 1'b1;
+      words_read <= words_read + 1;
+    end
+  end
+
+  word_read_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !word_read_twice);
+  every_word_read :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> words_read == 8 * int'(width_reg));
+
 endmodule
 
 bind icu_inv_dwt icu_inv_dwt_chk #(
+    .COEF_ADDR_BITS(COEF_ADDR_BITS),
     .SAMPLES_PER_CLOCK(SAMPLES_PER_CLOCK),
     .SAMPLE_BITS(SAMPLE_BITS),
     .SHARED(SHARED),

@@ -15,7 +15,7 @@ module icu_scheduler_chk #(
     input logic               ret_cut,
     input logic [  LANES-1:0] x_corr,
     input logic [  LANES-1:0] x_uncorr,
-    input logic               y_decode_corr,
+    input logic [  LANES-1:0] y_decode_corr,
     input logic               y_decode_uncorr,
     input logic               y_read_corr,
     input logic               y_read_uncorr,
@@ -205,7 +205,7 @@ module icu_scheduler_chk #(
     coefficient: coverpoint {|x_uncorr, |x_corr} iff (rst_n && (|x_corr || |x_uncorr)) {
       bins corrected = {2'b01}; bins uncorrectable = {2'b10, 2'b11};
     }
-    decode_back: coverpoint {y_decode_uncorr, y_decode_corr} iff (rst_n && (y_decode_corr || y_decode_uncorr)) {
+    decode_back: coverpoint {y_decode_uncorr, |y_decode_corr} iff (rst_n && (|y_decode_corr || y_decode_uncorr)) {
       bins corrected = {2'b01}; bins uncorrectable = {2'b10, 2'b11};
     }
     sample_read: coverpoint {y_read_uncorr, y_read_corr} iff (rst_n && (y_read_corr || y_read_uncorr)) {

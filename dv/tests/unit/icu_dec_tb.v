@@ -38,7 +38,7 @@ module icu_dec_tb #(
     output wire [ 2:0] cut_sub,
     output wire [31:0] crc,
     output wire        ecc_error,
-    output wire        ecc_corr,
+    output wire [LANES-1:0] ecc_corr,
 
     output wire         strm_cmd_valid,
     input  wire         strm_cmd_ready,

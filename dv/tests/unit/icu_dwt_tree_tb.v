@@ -128,6 +128,7 @@ module icu_dwt_tree_tb #(
   ) u_store (
       .clk        (clk),
       .rst_n      (rst_n),
+      .clear      (1'b0),
       .wr_en      (wr_en),
       .wr_buf     (wr_buf),
       .wr_bank    (wr_bank),

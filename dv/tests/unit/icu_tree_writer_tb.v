@@ -31,6 +31,7 @@ module icu_tree_writer_tb #(
     input  wire [          SAMPLES_PER_CLOCK-1:0] in_mask,
     input  wire [SAMPLES_PER_CLOCK*COEF_BITS-1:0] in_data,
 
+    input  wire                       cr_clear,
     input  wire [          LANES-1:0] cr_en,
     input  wire                       cr_buf,
     input  wire [LANES*ADDR_BITS-1:0] cr_addr,
@@ -93,6 +94,7 @@ module icu_tree_writer_tb #(
   ) u_store (
       .clk        (clk),
       .rst_n      (rst_n),
+      .clear      (cr_clear),
       .wr_en      (wr_en),
       .wr_buf     (wr_buf),
       .wr_bank    (wr_bank),

@@ -74,6 +74,7 @@ class Job:
             self.max_error = 0
         self.dec_status = faults.get("dec_status", TRUNCATED if self.decode and rng.random() < 0.3 else OK)
         self.corrected = 0
+        self.uncorrectable = 0
         self.uncorr_seen = False
         self.stopped = False
 
@@ -147,6 +148,8 @@ class SchedulerBench:
         self.s4_done = set()
         self.failed_stream = None
         self.inv_ecc_held = False
+        self.y_decode_held = False
+        self.counted = {"corr": 0, "uncorr": 0}
         self.out_of_reset = False
         self.route_rng = random.Random(seed + 1)
         inputs = ["job_valid", "ret_ready", "flush", "abort_rollback", "x_corr", "x_uncorr", "y_decode_corr",
@@ -237,9 +240,14 @@ class SchedulerBench:
                     getattr(dut, name).value = value
                 if values.get("inv_ecc_error"):
                     self.inv_ecc_held = True
+                if values.get("y_decode_uncorr"):
+                    self.y_decode_held = True
             # like the inverse transform, the error flag is held until the next stage 4 start
             if self.inv_ecc_held:
                 dut.inv_ecc_error.value = 1
+            # the decoder lanes hold theirs until the next stage 3 start, through a flush too
+            if self.y_decode_held:
+                dut.y_decode_uncorr.value = 1
             dut.ret_ready.value = self.rng.random() < 0.5
             dut.src_cmd_ready.value = self.rng.random() < 0.5
             dut.chk_cmd_ready.value = self.rng.random() < 0.5
@@ -257,6 +265,9 @@ class SchedulerBench:
             await ReadOnly()
 
             # outputs hold their random power-up values until the first reset
+            if self.out_of_reset:
+                self.counted["corr"] += int(dut.event_ecc_corr.value)
+                self.counted["uncorr"] += int(dut.event_ecc_uncorr.value)
             if dut.flush.value or not self.out_of_reset:
                 self.inv_ecc_held = self.inv_ecc_held and not dut.flush.value
                 continue
@@ -332,12 +343,17 @@ class SchedulerBench:
             self.next_offset += 0x1000
             delay = rng.randint(30, 150)
             self.pulse(2, {"strm_begin": 1})
-            corr = rng.randint(0, 3)
-            for k in range(corr):
-                self.pulse(5 + k, {"x_corr": 1})
-            job.corrected += corr
+            # corrected words in several lanes at once count one each, and after the first uncorrectable
+            # word the stage counts nothing more
+            for k in range(rng.randint(0, 3)):
+                mask = rng.randint(1, (1 << lanes()) - 1)
+                self.pulse(5 + k, {"x_corr": mask})
+                job.corrected += bin(mask).count("1")
             if "x_uncorr" in job.faults:
                 self.pulse(delay - 10, {"x_uncorr": 1 << (lanes() - 1)})
+                self.pulse(delay - 8, {"x_uncorr": 1})
+                self.pulse(delay - 6, {"x_corr": 1})
+                job.uncorrectable = 1
             self.pulse(delay, {"asm_done": 1, "asm_bytes": job.length, "asm_crc": job.crc,
                                "asm_last_plane": job.last_plane, "asm_cut": job.cut, "asm_cut_sub": job.cut_sub})
             self.pulse(delay + rng.randint(1, 30), {"strm_done": 1, "strm_err": int("strm_err" in job.faults),
@@ -357,12 +373,16 @@ class SchedulerBench:
                 assert int(dut.s3_bytes.value) == job.length
                 assert int(dut.s3_complete.value) == 1 and int(dut.s3_ring.value) == 1
             self.current[3] = job
+            self.y_decode_held = False
             delay = rng.randint(30, 150)
             if rng.random() < 0.5:
-                self.pulse(7, {"y_decode_corr": 1})
-                job.corrected += 1
+                mask = rng.randint(1, (1 << lanes()) - 1)
+                self.pulse(7, {"y_decode_corr": mask})
+                job.corrected += bin(mask).count("1")
             if "y_decode_uncorr" in job.faults:
                 self.pulse(delay - 3, {"y_decode_uncorr": 1})
+                self.pulse(delay - 1, {"y_decode_corr": 1})
+                job.uncorrectable = 1
             self.pulse(delay, {"dec_done": 1, "dec_status": job.dec_status, "dec_width": job.hdr_width,
                                "dec_levels": job.hdr_levels, "dec_filter": job.hdr_filter,
                                "dec_bits16": job.hdr_bits16, "dec_n_top": job.n_top,
@@ -386,7 +406,10 @@ class SchedulerBench:
                 job.corrected += 1
             if "inv_ecc" in job.faults:
                 self.pulse(delay - 20, {"y_read_uncorr": 1})
+                self.pulse(delay - 15, {"y_read_uncorr": 1})
+                self.pulse(delay - 12, {"y_read_corr": 1})
                 self.pulse(delay - 4, {"inv_ecc_error": 1})
+                job.uncorrectable = 1
             self.pulse(delay, {"inv_done": 1})
             if job.decode:
                 self.pulse(delay + rng.randint(1, 20), {"smp_done": 1, "smp_err": int("smp_err" in job.faults)})
@@ -483,6 +506,12 @@ def check_records(bench):
         assert job.stopped == stop_expected, f"job {job.index} {job.faults}: sample stop {job.stopped}"
     failed = [j for j in bench.jobs if j.runs(2) and ("strm_err" in j.faults or "x_uncorr" in j.faults)]
     assert len(bench.rollbacks) == len(failed)
+
+    # SECDED counts: each corrected word once, and one uncorrectable error per failing stage
+    corrected = sum(j.corrected for j in bench.jobs)
+    uncorrectable = sum(j.uncorrectable for j in bench.jobs)
+    assert bench.counted == {"corr": corrected, "uncorr": uncorrectable}, (
+        f"counted {bench.counted}, expected {corrected} corrected and {uncorrectable} uncorrectable")
 
 
 @cocotb.test()

@@ -10,7 +10,7 @@ import cocotb
 import numpy as np
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parent))
@@ -207,6 +207,8 @@ async def reset(dut):
     dut.cr_en.value = 0
     dut.cr_buf.value = 0
     dut.cr_addr.value = 0
+    if hasattr(dut, "cr_clear"):
+        dut.cr_clear.value = 0
     for _ in range(4):
         await RisingEdge(dut.clk)
     dut.rst_n.value = 1
@@ -482,8 +484,7 @@ async def secded_corrects_and_flags(dut):
     word_bits = 4 * build.coef_bits + 8
     cases = []
     for bank in range(build.lanes):
-        for flips in (1, 1, 2, 2):
-            addr, word, dmax, gmax, _ = rng.choice(segment.expected[bank])
+        for flips, (addr, word, dmax, gmax, _) in zip((1, 1, 2, 2), rng.sample(segment.expected[bank], 4)):
             ram = dut.u_store.g_lane[bank].g_buffer[1].u_coef_ram.mem_reg[addr]
             stored = int(ram.value)
             positions = rng.sample(range(word_bits), flips)
@@ -503,6 +504,92 @@ async def secded_corrects_and_flags(dut):
                 stored ^= 1 << position
             ram.value = stored
     dut._log.info(f"{len(cases)} injected errors checked")
+
+
+def flip_stored(dut, bank, buffer, addr, positions):
+    ram = dut.u_store.g_lane[bank].g_buffer[buffer].u_coef_ram.mem_reg[addr]
+    stored = int(ram.value)
+    for position in positions:
+        stored ^= 1 << position
+    ram.value = stored
+
+
+async def read_stream(dut, build, buffer, requests):
+    """One read a clock, (bank, address) each; returns (quad, corr, uncorr) of every read in order."""
+    quad_bits = 4 * build.coef_bits
+    results = []
+    issued = []
+    for step in range(len(requests) + CR_LATENCY):
+        if step < len(requests):
+            bank, addr = requests[step]
+            dut.cr_en.value = 1 << bank
+            dut.cr_buf.value = buffer
+            dut.cr_addr.value = addr << (bank * build.addr_bits)
+            issued.append(bank)
+        else:
+            dut.cr_en.value = 0
+        await RisingEdge(dut.clk)
+        if step >= CR_LATENCY - 1 and len(results) < len(requests):
+            await ReadOnly()
+            bank = issued[len(results)]
+            results.append(((int(dut.cr_quad.value) >> (bank * quad_bits)) & ((1 << quad_bits) - 1),
+                            (int(dut.cr_corr.value) >> bank) & 1, (int(dut.cr_uncorr.value) >> bank) & 1))
+            await FallingEdge(dut.clk)
+    dut.cr_en.value = 0
+    return results
+
+
+async def pulse_clear(dut):
+    await FallingEdge(dut.clk)
+    dut.cr_clear.value = 1
+    await FallingEdge(dut.clk)
+    dut.cr_clear.value = 0
+
+
+@cocotb.test()
+async def corrected_word_reported_once(dut):
+    """A corrected word is reported at its first read only, for at most four words of a bank between clears."""
+    build = Build(dut)
+    rng = random.Random(13)
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    cocotb.start_soon(watchdog(dut, 200000))
+    await reset(dut)
+    segment = Segment(build, "noise", 128, 3, "53", 12, seed=21)
+    await write_segment(dut, build, segment, 0, rng)
+    word_bits = 4 * build.coef_bits + 8
+    limit = 4
+    for bank in range(build.lanes):
+        chosen = rng.sample(segment.expected[bank], 7)
+        single, double = chosen[:6], chosen[6]
+        for addr, *_ in single:
+            flip_stored(dut, bank, 0, addr, [rng.randrange(word_bits)])
+        double_bits = rng.sample(range(word_bits), 2)
+        flip_stored(dut, bank, 0, double[0], double_bits)
+        await pulse_clear(dut)
+
+        # back to back reads of one word, repeats, then words past the limit, with the double word between
+        order = [0, 0, 0, 1, 0, 2, 6, 3, 1, 4, 6, 5, 2]
+        requests = [(bank, (single + [double])[k][0]) for k in order]
+        results = await read_stream(dut, build, 0, requests)
+        reported = []
+        for k, (quad, corr, uncorr) in zip(order, results):
+            addr, word = (single + [double])[k][:2]
+            if k == 6:
+                assert (corr, uncorr) == (0, 1), f"bank {bank} addr {addr}: double error flags {corr} {uncorr}"
+                continue
+            first = addr not in reported and len(reported) < limit
+            if first:
+                reported.append(addr)
+            assert quad == word, f"bank {bank} addr {addr}: quad not corrected"
+            assert (corr, uncorr) == (int(first), 0), (
+                f"bank {bank} addr {addr}: corr {corr} uncorr {uncorr}, expected corr {int(first)}")
+        assert len(reported) == limit
+
+        # a clear starts the count again
+        await pulse_clear(dut)
+        results = await read_stream(dut, build, 0, [(bank, single[5][0]), (bank, single[5][0])])
+        assert [r[1] for r in results] == [1, 0], f"bank {bank}: after a clear {results}"
+        dut._log.info(f"bank {bank}: {len(requests)} reads checked")
 
 
 async def feed_samples(dut, build, segment, buffer, rng, gap=0.1):
@@ -594,6 +681,7 @@ def test_tree_writer(build):
         module_dir=HERE,
         parameters=BUILD_PARAMS[build],
         testcase="segments_match_model,flush_and_reset_mid_segment,secded_corrects_and_flags,"
+        "corrected_word_reported_once,"
         "parents_close_behind_children,sustains_one_beat_per_clock",
         seed=1,
         checkers=False,

@@ -145,8 +145,7 @@ Every figure of this table was measured on ad56a7d or older sources, and main ha
 - No cover task reaches the encoder's re-read of a written state word (about 80 clocks from reset) or its read of a child word activated but never written. Only simulation shows the first (`state_read_coherent` of the lane checker), while the proofs themselves are unbounded (`make formal`).
 - Mutant row 36 is killed by the simulator running out of its 6 GiB of address space, not by a check of `test_enc_lane[small0]`, because its loop runs about 2^31 times in one clock edge and the watchdog never fires (`make mutants`).
 - Mutant rows 48 and 50 are proved equivalent by sby on a copy of the mutated line or loop, not by eqy of their units, because eqy of `icu_enc_search` proved one of four parameter sets in 1,460 s and that of `icu_dec_visit` did not finish partitioning in 12 minutes.
-- The SECDED counters and record word 7 are checked only to count at least one error, because the specification does not say how often a word is read in a stage (`top_ecc_*`, `top_check_ecc_data_bits`).
-- `STATUS.BUSY` has no definition in the specification, and the tests mask it.
+- The top-level SECDED cases (`top_ecc_*`, `top_check_ecc_data_bits`) still check the SECDED counters and record word 7 only for at least one count, and the top-level tests still mask `STATUS.BUSY`, although the specification now fixes both (sections Registers and Errors). The unit tests of the registers and queue, the scheduler and the coefficient store check these rules exactly.
 - The worst-case part formula is written four times (`icu_desc_check`, `icu_hdr_check`, `icu_enc_geometry` and constants in `icu_top`), where the design review asks for one.
 - The linked tops meet 480 MHz only before placement. The decoder front end, the encoder lane and both transforms have no finished layout, even reduced, so their timing after route is unknown (`make pnr`).
 - `icu_coef_store` has no finished layout. Its detailed route was stopped twice on the shared machine, at 7.3 and 9.3 GB, and after global route it has +1.2 ps setup at WC and +4.1 ps hold at BC (`make pnr`).

@@ -2,7 +2,7 @@
 
 import logging
 
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, Lock, ReadOnly, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
 
@@ -15,12 +15,16 @@ class ApbPort:
         self.master = ApbMaster(self.bus, clock, timeout_max=64)
         self.master.return_int = True
         self.master.log.setLevel(logging.WARNING)
+        # the master hands a read's data to whichever caller looks first, so callers take turns
+        self.lock = Lock()
 
     async def read(self, offset, expect_error=False):
-        return int(await self.master.read(offset, error_expected=expect_error))
+        async with self.lock:
+            return int(await self.master.read(offset, error_expected=expect_error))
 
     async def write(self, offset, value, expect_error=False):
-        await self.master.write(offset, value & 0xFFFFFFFF, error_expected=expect_error)
+        async with self.lock:
+            await self.master.write(offset, value & 0xFFFFFFFF, error_expected=expect_error)
 
     async def set_bits(self, offset, mask):
         await self.write(offset, await self.read(offset) | mask)

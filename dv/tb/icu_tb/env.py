@@ -12,6 +12,7 @@ from cocotb.utils import get_sim_time
 from . import spec
 from .apb import ApbPort
 from .axi import IcuMemory
+from .status import StatusMonitor
 
 CLOCK_PS = 2080
 DEFAULT_WATCHDOG = 2_000_000
@@ -51,6 +52,7 @@ class Env:
         for name in ("cocotb.tb.memory", "cocotb.icu_top.m_axi", "cocotb.icu_top"):
             logging.getLogger(name).setLevel(logging.WARNING)
         self.apb = ApbPort(dut, dut.clk)
+        self.status = StatusMonitor(self)
         self._watchdog_task = cocotb.start_soon(self._watchdog())
         self._irq_task = cocotb.start_soon(self._watch_irq())
 
@@ -146,6 +148,7 @@ class Env:
 
     def finish(self):
         """Fail the test with every mismatch and protocol violation seen."""
+        self.log.info("STATUS.BUSY checked in %d reads, %d of them busy", self.status.reads, self.status.busy_reads)
         problems = list(self.errors) + [f"AXI: {v}" for v in self.mem.violations]
         if self.watchdog_error:
             problems.insert(0, self.watchdog_error)

@@ -146,7 +146,8 @@ async def interrupts(env, driver):
         return await apb.read(spec.STATUS) & spec.STATUS_HALTED
     await env.wait_for(halted, 5000, poll=8, what="HALTED after a fetch error")
     status = await apb.read(spec.STATUS)
-    env.check(status >> 8 & 0xF == spec.HALT_FETCH_ERROR, f"HALT_CODE {status >> 8 & 0xF}, expected 1")
+    env.check(status == spec.HALT_FETCH_ERROR << 8 | spec.STATUS_HALTED,
+              f"STATUS 0x{status:03x} after a fetch error, expected HALTED with HALT_CODE 1")
     env.check(await apb.read(spec.DQ_HEAD) == 0, "DQ_HEAD advanced on a failed fetch")
     env.check(await apb.read(spec.CQ_HEAD) == 0, "a record was written for a failed fetch")
     env.check(await apb.read(spec.CNT_RD_ERR) >= 1, "CNT_RD_ERR did not count the failed fetch")
@@ -180,7 +181,8 @@ async def interrupts(env, driver):
     env.mem.clear_rules()
     await apb.write(spec.CTRL, spec.CTRL_ENABLE)
     status = await apb.read(spec.STATUS)
-    env.check(not status & spec.STATUS_HALTED and status >> 8 & 0xF == 0, f"STATUS 0x{status:x} after re-enable")
+    env.check(status == env.status.last_busy, f"STATUS 0x{status:03x} after re-enable, expected HALTED and "
+                                              f"HALT_CODE clear and BUSY {env.status.last_busy}")
     await driver.wait_all(200_000)
     await expect_int_status(env, spec.INT_ALL, spec.INT_DONE, "after a record with its irq bit")
     await env.cycles(2)
@@ -480,8 +482,10 @@ async def record_write_error(env, driver, width=16):
             await driver.submit(job)
         await env.wait_for(halted, 400_000, poll=16, what=f"HALTED after {what}")
         await env.cycles(3000)
+        # the consumed descriptor has no counted record, so BUSY stays set while halted
         status = await apb.read(spec.STATUS)
-        env.check(status >> 8 & 0xF == spec.HALT_RECORD_ERROR, f"{what}: HALT_CODE {status >> 8 & 0xF}, expected 2")
+        env.check(status == spec.HALT_RECORD_ERROR << 8 | spec.STATUS_HALTED | spec.STATUS_BUSY,
+                  f"{what}: STATUS 0x{status:03x}, expected HALTED with HALT_CODE 2 and BUSY")
         env.check(not await apb.read(spec.CTRL) & spec.CTRL_ENABLE, f"{what}: ENABLE still set after the halt")
         env.check(await apb.read(spec.CQ_HEAD) == driver.cq_tail, f"{what}: CQ_HEAD counts the failed record")
         env.check(await apb.read(spec.OUT_WPTR) == wptr, f"{what}: OUT_WPTR moved without a written record")
@@ -510,7 +514,7 @@ async def record_write_error(env, driver, width=16):
     await apb.write(spec.CTRL, spec.CTRL_ABORT)
 
     async def aborted():
-        return await apb.read(spec.STATUS) & 0xF02 == spec.HALT_ABORTED << 8 | spec.STATUS_HALTED
+        return await apb.read(spec.STATUS) == spec.HALT_ABORTED << 8 | spec.STATUS_HALTED
     await env.wait_for(aborted, 400_000, poll=16, what="HALT_CODE 3 after the abort")
     first = (driver.dq_tail - len(driver.pending)) % driver.dq_size
     consumed = (await apb.read(spec.DQ_HEAD) - first) % driver.dq_size

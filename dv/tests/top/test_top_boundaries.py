@@ -40,12 +40,12 @@ def record_writes(env, since):
 
 async def wait_status(env, value, limit, what):
     async def reached():
-        return await env.apb.read(spec.STATUS) & ~spec.STATUS_BUSY == value
+        return await env.apb.read(spec.STATUS) == value
     try:
         await env.wait_for(reached, limit, poll=8, what=what)
     except AssertionError as error:
         seen = await env.apb.read(spec.STATUS)
-        env.error(f"{error}: STATUS 0x{seen:03x}, expected 0x{value:03x} in bits 11:1")
+        env.error(f"{error}: STATUS 0x{seen:03x}, expected 0x{value:03x}")
         return False
     return True
 
@@ -76,7 +76,7 @@ async def top_abort_idle(dut):
     await env.apb.write(spec.INT_STATUS, spec.INT_ALL)
     await env.apb.write(spec.CTRL, spec.CTRL_ENABLE)
     status = await env.apb.read(spec.STATUS)
-    env.check(status & 0xF02 == 0, f"STATUS 0x{status:03x} after enabling again")
+    env.check(status == 0, f"STATUS 0x{status:03x} after enabling again")
     jobs = [driver.expect(driver.encode_job(segment(env, "edges", 32), budget=200))]
     await driver.run(jobs, 400_000)
     checks.all_jobs(env, jobs)
@@ -151,8 +151,8 @@ async def top_abort_full_completion_ring(dut):
     # the ABORTED records wait for room like any other record
     await env.cycles(5000)
     status = await env.apb.read(spec.STATUS)
-    env.check(status & (spec.STATUS_ABORTING | spec.STATUS_HALTED) == spec.STATUS_ABORTING,
-              f"STATUS 0x{status:03x} while the aborted records wait for room, expected ABORTING without HALTED")
+    env.check(status == spec.STATUS_ABORTING | spec.STATUS_BUSY,
+              f"STATUS 0x{status:03x} while the aborted records wait for room, expected ABORTING and BUSY")
     env.check(await head() == 3, "CQ_HEAD moved past a full ring")
 
     for job in jobs[3:consumed]:
@@ -479,7 +479,7 @@ async def top_disable_mid_traffic(dut):
     env.check(len(fetches) <= 1, f"{len(fetches)} descriptor fetches after ENABLE was cleared")
     env.check(await apb.read(spec.DQ_HEAD) == consumed, "DQ_HEAD moved with ENABLE clear")
     status = await apb.read(spec.STATUS)
-    env.check(status & 0xF06 == 0, f"STATUS 0x{status:03x} with ENABLE cleared by software")
+    env.check(status == 0, f"STATUS 0x{status:03x} with ENABLE cleared by software and every record written")
     env.check(await apb.read(spec.CQ_HEAD) == consumed, "a consumed descriptor has no record")
 
     # the rest run once the queue is enabled again

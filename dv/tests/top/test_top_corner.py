@@ -504,7 +504,7 @@ async def top_stage_abort(dut):
             return await env.apb.read(spec.STATUS) & spec.STATUS_HALTED
         await env.wait_for(halted, 400_000, poll=8, what=f"HALTED after {what}")
         status = await env.apb.read(spec.STATUS)
-        env.check(status >> 8 & 0xF == spec.HALT_ABORTED, f"{what}: HALT_CODE {status >> 8 & 0xF}")
+        env.check(status == spec.HALT_ABORTED << 8 | spec.STATUS_HALTED, f"{what}: STATUS 0x{status:03x}")
         await driver.wait_all(10_000)
         if open_burst:
             env.mem.bresp_delay = 0

@@ -229,8 +229,8 @@ async def wait_halted(env, limit=200_000):
         return await env.apb.read(spec.STATUS) & spec.STATUS_HALTED
     await env.wait_for(halted, limit, poll=16, what="HALTED after abort")
     status = await env.apb.read(spec.STATUS)
-    env.check(status >> 8 & 0xF == spec.HALT_ABORTED, f"HALT_CODE {status >> 8 & 0xF} after abort")
-    env.check(not status & spec.STATUS_ABORTING, "ABORTING still set after the halt")
+    expected = spec.HALT_ABORTED << 8 | spec.STATUS_HALTED | env.status.last_busy
+    env.check(status == expected, f"STATUS 0x{status:03x} after abort, expected 0x{expected:03x}")
     env.check(not await env.apb.read(spec.CTRL) & spec.CTRL_ENABLE, "ENABLE still set after abort")
 
 
@@ -248,8 +248,11 @@ async def abort_fetch(env, driver):
     await driver.submit(job)
     await env.wait_for(lambda: any(b.addr == DQ_BASE for b in env.mem.read_log), 2000, what="descriptor fetch")
     await env.apb.write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ABORT)
-    env.check(await env.apb.read(spec.STATUS) & (spec.STATUS_ABORTING | spec.STATUS_HALTED),
-              "STATUS shows neither ABORTING nor HALTED after the abort write")
+    status = await env.apb.read(spec.STATUS)
+    halted = spec.HALT_ABORTED << 8 | spec.STATUS_HALTED | env.status.last_busy
+    expected = (spec.STATUS_ABORTING | spec.STATUS_BUSY, halted)
+    env.check(status in expected, f"STATUS 0x{status:03x} after the abort write, expected ABORTING and BUSY, or "
+                                  f"HALTED with HALT_CODE 3")
     env.check(await env.apb.read(spec.CTRL) & spec.CTRL_ABORT == 0, "CTRL.ABORT reads 1")
     await wait_halted(env)
     await env.cycles(600)

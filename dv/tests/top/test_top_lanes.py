@@ -171,7 +171,7 @@ async def abort_in_decode(env, driver, monitor, job, target, total, what):
     await env.wait_for(halted, 400_000, poll=8, what=f"HALTED after the abort {what}")
     env.mem.read_latency = latency
     status = await env.apb.read(spec.STATUS)
-    env.check(status >> 8 & 0xF == spec.HALT_ABORTED, f"abort {what}: HALT_CODE {status >> 8 & 0xF}")
+    env.check(status == spec.HALT_ABORTED << 8 | spec.STATUS_HALTED, f"abort {what}: STATUS 0x{status:03x}")
     await driver.wait_all(10_000)
     made = len(fired) - before
     env.log.info("abort %s: lane 0 had made %d decisions when the abort was written, %d in all, of %d", what,

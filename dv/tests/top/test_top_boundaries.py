@@ -377,7 +377,7 @@ def flip_magnitude(value, bit):
 
 @cocotb.test()
 async def top_check_ecc_data_bits(dut):
-    from icu_model import dwt, tree
+    from icu_model import dwt, secded, tree
     env, driver = await bring_up(dut)
     bits = env.params["SAMPLE_BITS"]
     coef_bits = bits + 6
@@ -397,7 +397,11 @@ async def top_check_ecc_data_bits(dut):
     max_err, sse = expect.error_measures(decoded, samples)
     env.check(max_err > 0, "the flipped bits change no sample in the model")
 
-    job = driver.expect(driver.encode_job(samples, bits=bits, levels=levels), spec.ST_CHECK_ECC_ERROR)
+    job = driver.encode_job(samples, bits=bits, levels=levels)
+    counts = secded.count([secded.Fault("S4", v % env.params["LANES"], address, frozenset(flips))])
+    driver.expect(job, counts.status())
+    env.check(job.expected.status == spec.ST_CHECK_ECC_ERROR, f"model status 0x{job.expected.status:02x}")
+    job.expected.fields["corrected"] = counts.record_corrected(job.expected.status)
     job.expected.fields["max_err"] = max_err
     job.expected.fields["sse"] = sse
     await env.apb.write(spec.INT_STATUS, spec.INT_ALL)
@@ -414,10 +418,12 @@ async def top_check_ecc_data_bits(dut):
                  max_err, sse)
     await driver.wait_all(2_000_000)
     checks.all_jobs(env, [job])
+    corrected = await checks.counter(env, spec.CNT_ECC_CORR)
     uncorrectable = await checks.counter(env, spec.CNT_ECC_UNCORR)
-    env.log.info("CNT_ECC_UNCORR %d after one word with two failed data bits", uncorrectable)
-    env.check(uncorrectable >= 1, "CNT_ECC_UNCORR did not count the word")
-    await expect_int_status(env, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL | spec.INT_LOSSLESS,
+    env.check((corrected, uncorrectable) == (counts.corrected_total, counts.uncorrectable),
+              f"CNT_ECC_CORR {corrected} and CNT_ECC_UNCORR {uncorrectable} after one word with two failed data "
+              f"bits, model {counts.corrected_total} and {counts.uncorrectable}")
+    await expect_int_status(env, spec.INT_ECC_CORR | spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL | spec.INT_LOSSLESS,
                             spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, "after two data bits failed in decode-back")
     env.check(await checks.counter(env, spec.CNT_LOSSLESS) == 0, "CNT_LOSSLESS counts a CHECK_ECC_ERROR job")
     await driver.check_final_pointers()

@@ -21,6 +21,7 @@ CASES = {
     "top_corner_tiny_budget": Case(builds=BOTH),
     "top_ecc_coefficient_double": Case(builds=BOTH),
     "top_ecc_coefficient_single": Case(builds=BOTH),
+    "top_ecc_coefficient_banks": Case(builds=BOTH),
     "top_ecc_reconstruction_double": Case(builds=BOTH),
     "top_ecc_decode_double": Case(builds=BOTH),
     "top_ecc_reconstruction_next": Case(builds=BOTH),
@@ -128,12 +129,41 @@ def coefficient_quad(samples, bits, filt, levels, v, i, q):
 
 
 def late_quad(samples, bits, filt, levels, lanes):
-    """A quad near the end of the segment whose values occur nowhere else, and its buffer address."""
+    """A quad near the end of the segment whose values occur nowhere else, its bank and its buffer address."""
     _, dwt, _, tree = model()
     nodes = tree.to_tree(dwt.forward(samples, bits, filt, levels), levels)
-    _, quad, address = unique_late_quad(nodes, samples.shape[1], levels, lanes,
-                                        lambda values: sum(x != 0 for x in values) >= 2)
-    return quad, address
+    (v, _, _), quad, address = unique_late_quad(nodes, samples.shape[1], levels, lanes,
+                                                lambda values: sum(x != 0 for x in values) >= 2)
+    return quad, v % lanes, address
+
+
+def secded_expect(driver, job, faults):
+    """Status and record word 7 of `job` from the model's SECDED counts for `faults`."""
+    from icu_model import secded
+    counts = secded.count(faults)
+    decode_job = job.kind == "decode"
+    driver.expect(job, counts.status(decode_job))
+    job.expected.fields["corrected"] = counts.record_corrected(job.expected.status, decode_job)
+    return counts
+
+
+def fault(stage, quad_at, flips):
+    from icu_model import secded
+    _, bank, address = quad_at
+    return secded.Fault(stage, bank, address, frozenset(flips))
+
+
+async def expect_ecc_counters(env, counts, what):
+    corrected = await checks.counter(env, spec.CNT_ECC_CORR)
+    uncorrectable = await checks.counter(env, spec.CNT_ECC_UNCORR)
+    env.check((corrected, uncorrectable) == (counts.corrected_total, counts.uncorrectable),
+              f"{what}: CNT_ECC_CORR {corrected} and CNT_ECC_UNCORR {uncorrectable}, model "
+              f"{counts.corrected_total} and {counts.uncorrectable}")
+
+
+async def expect_no_ecc_counts(env, what):
+    from icu_model import secded
+    await expect_ecc_counters(env, secded.count([]), what)
 
 
 def find_stored(env, under, quad, coef_bits, address):
@@ -157,7 +187,7 @@ async def ecc_step(env, driver, job, stage, under, quad_at, flips, what, empty_f
     coef_bits = env.params["SAMPLE_BITS"] + 6
     await driver.submit(job)
     await stages.wait_stage(env, driver, job, stage)
-    quad, address = quad_at
+    quad, _, address = quad_at
     hits = find_stored(env, under, quad, coef_bits, address)
     for path, address in hits:
         width = stages.word_width(env.dut, path)
@@ -176,8 +206,8 @@ def coefficient_setup(env):
     width, levels = 128, 4
     samples = segment(env, "texture", width, bits=bits)
     quad = coefficient_quad(samples, bits, "53", levels, 0, 0, 0)
-    address = tree.geometry(width, levels).address(0, 0, 0, env.params["LANES"])[1]
-    return samples, bits, levels, (quad, address)
+    bank, address = tree.geometry(width, levels).address(0, 0, 0, env.params["LANES"])
+    return samples, bits, levels, (quad, bank, address)
 
 
 @cocotb.test()
@@ -187,16 +217,19 @@ async def top_ecc_coefficient_double(dut):
     coef_bits = bits + 6
 
     # two data bits fail the segment, and the next job proceeds
-    job = driver.expect(driver.encode_job(samples, bits=bits, levels=levels), spec.ST_ECC_ERROR)
-    await ecc_step(env, driver, job, "S2", stages.COEF_ROOT, quad_at, (1, coef_bits + 2), "coefficient 2-bit")
-    env.check(await checks.counter(env, spec.CNT_ECC_UNCORR) >= 1, "CNT_ECC_UNCORR did not count the double error")
+    flips = (1, coef_bits + 2)
+    job = driver.encode_job(samples, bits=bits, levels=levels)
+    counts = secded_expect(driver, job, [fault("S2", quad_at, flips)])
+    await ecc_step(env, driver, job, "S2", stages.COEF_ROOT, quad_at, flips, "coefficient 2-bit")
+    await expect_ecc_counters(env, counts, "coefficient 2-bit")
     env.check(await checks.counter(env, spec.CNT_FAILED) == 1, "CNT_FAILED after ECC_ERROR")
-    await expect_int_status(env, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL,
-                            "after a double error in a coefficient buffer")
+    await expect_int_status(env, spec.INT_ECC_CORR | spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL,
+                            spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, "after a double error in a coefficient buffer")
     env.check(env.irq_level() == 1, "irq low with ECC_UNCORR pending and enabled")
     await env.apb.write(spec.INT_STATUS, spec.INT_ALL)
     follow = driver.expect(driver.encode_job(segment(env, "edges", 64, bits=bits), budget=500))
     await finish_jobs(env, driver, [follow])
+    await expect_no_ecc_counts(env, "the job after a coefficient 2-bit error")
     env.finish()
 
 
@@ -206,16 +239,82 @@ async def top_ecc_coefficient_single(dut):
     samples, bits, levels, quad_at = coefficient_setup(env)
 
     # one data bit is corrected and counted, so the stream still matches the model
-    job = driver.expect(driver.encode_job(samples, bits=bits, levels=levels))
-    job.expected.fields.pop("corrected")
+    job = driver.encode_job(samples, bits=bits, levels=levels)
+    counts = secded_expect(driver, job, [fault("S2", quad_at, (3,))])
     await ecc_step(env, driver, job, "S2", stages.COEF_ROOT, quad_at, (3,), "coefficient 1-bit")
-    corrected = await checks.counter(env, spec.CNT_ECC_CORR)
-    env.check(job.record is not None and job.record.corrected >= 1, "record counts no corrected error")
-    env.check(job.record is not None and corrected == job.record.corrected,
-              f"CNT_ECC_CORR {corrected}, record {job.record.corrected if job.record else None}")
-    env.check(await env.apb.read(spec.CNT_ECC_UNCORR) == 0, "a single error counted as uncorrectable")
+    await expect_ecc_counters(env, counts, "coefficient 1-bit")
     await expect_int_status(env, spec.INT_ECC_CORR | spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, spec.INT_ECC_CORR,
                             "after a single error in a coefficient buffer")
+    await driver.check_final_pointers()
+    env.finish()
+
+
+def distinct_quads(nodes, geo, lanes, wanted):
+    """For each sub-stream v, wanted[v] quads with a non-zero value whose values occur nowhere else in the
+    segment, as (quad, bank, address)."""
+    quads = tree_quads(nodes, geo)
+    seen = Counter(quads.values())
+    chosen = []
+    for v, number in wanted.items():
+        found = [(quad, *geo.address(v, i, q, lanes)) for (w, i, q), quad in sorted(quads.items())
+                 if w == v and any(quad) and seen[quad] == 1]
+        if len(found) < number:
+            raise AssertionError(f"sub-stream {v} has {len(found)} distinct quads, {number} wanted")
+        chosen += found[:: len(found) // number][:number]
+    return chosen
+
+
+async def hold_faults(env, under, targets, coef_bits, limit):
+    """Invert the given bits of each target word as soon as the job writes its quad there.
+
+    Each target is (quad, address, bits), and a word that held the quad before the call is not taken."""
+    paths = [path for path in stages.find_memories(env.dut, under)
+             if stages.word_width(env.dut, path) >= 4 * coef_bits]
+    stale = {(path, address): stages.read_word(env.dut, path, address)
+             for path in paths for _, address, _ in targets}
+    waiting = list(targets)
+    start = env.cycle
+    while waiting and env.cycle - start < limit:
+        for target in list(waiting):
+            quad, address, bits = target
+            for path in paths:
+                word = stages.read_word(env.dut, path, address)
+                if word is not None and word != stale[path, address] and hier.split_quad(word, coef_bits) == quad:
+                    stages.flip_bits(env.dut, path, address, bits)
+                    waiting.remove(target)
+                    break
+        await RisingEdge(env.dut.clk)
+    for quad, address, _ in waiting:
+        env.error(f"quad {quad} never written at address {address} of {len(paths)} arrays under {under}")
+
+
+@cocotb.test()
+async def top_ecc_coefficient_banks(dut):
+    from icu_model import secded
+    _, dwt, _, tree = model()
+    env, driver = await bring_up(dut)
+    bits = largest_bits(env)
+    coef_bits = bits + 6
+    width, levels, lanes = 128, 4, env.params["LANES"]
+    samples = segment(env, "texture", width, bits=bits, seed=3)
+    nodes = tree.to_tree(dwt.forward(samples, bits, "53", levels), levels)
+
+    # single errors in six words of sub-stream 0 and two of sub-stream 1, placed before S2 reads them
+    chosen = distinct_quads(nodes, tree.geometry(width, levels), lanes, {0: 6, 1: 2})
+    targets = [(quad, address, ((5 * k + 1) % (4 * coef_bits),)) for k, (quad, _, address) in enumerate(chosen)]
+    faults = [secded.Fault("S2", bank, address, frozenset(flips))
+              for (_, bank, address), (_, _, flips) in zip(chosen, targets)]
+    job = driver.encode_job(samples, bits=bits, levels=levels)
+    counts = secded_expect(driver, job, faults)
+    env.log.info("model counts %d corrected errors in S2 for %d words in %d banks", counts.corrected_total,
+                 len(faults), len({fault.bank for fault in faults}))
+    await driver.submit(job)
+    await hold_faults(env, stages.COEF_ROOT, targets, coef_bits, 400_000)
+    await driver.wait_all(4_000_000)
+    checks.all_jobs(env, [job])
+    await expect_ecc_counters(env, counts, "single errors in eight coefficient words")
+    await expect_int_status(env, spec.INT_ECC_CORR | spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, spec.INT_ECC_CORR,
+                            "after single errors in eight coefficient words")
     await driver.check_final_pointers()
     env.finish()
 
@@ -227,44 +326,51 @@ def reconstruction_setup(env, seed=1):
     return samples, bits, levels, late_quad(samples, bits, "53", levels, env.params["LANES"])
 
 
-async def same_width_follow_up(env, driver, bits):
+async def same_width_follow_up(env, driver, bits, what):
     # same width as the faulty segment, so both buffers are rewritten over the corrupted word
     jobs = [driver.expect(driver.encode_job(segment(env, name, 128, bits=bits), budget=900))
             for name in ("edges", "noise")]
     await finish_jobs(env, driver, jobs)
+    await expect_no_ecc_counts(env, f"the jobs after {what}")
 
 
 async def reconstruction_double(env, driver, follow):
     samples, bits, levels, quad_at = reconstruction_setup(env)
-    job = driver.expect(driver.encode_job(samples, bits=bits, levels=levels), spec.ST_CHECK_ECC_ERROR)
+    what = "reconstruction 2-bit"
 
     # two check bits, so the figures are those of the clean reconstruction
-    await ecc_step(env, driver, job, "S4", stages.RECON_ROOT, quad_at, (-1, -2), "reconstruction 2-bit")
-    env.check(await checks.counter(env, spec.CNT_ECC_UNCORR) >= 1, "CNT_ECC_UNCORR did not count the double error")
+    flips = (-1, -2)
+    job = driver.encode_job(samples, bits=bits, levels=levels)
+    counts = secded_expect(driver, job, [fault("S4", quad_at, flips)])
+    await ecc_step(env, driver, job, "S4", stages.RECON_ROOT, quad_at, flips, what)
+    await expect_ecc_counters(env, counts, what)
     env.check(await checks.counter(env, spec.CNT_FAILED) == 1, "CNT_FAILED after CHECK_ECC_ERROR")
-    await expect_int_status(env, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL,
-                            "after a double error in decode-back")
+    await expect_int_status(env, spec.INT_ECC_CORR | spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL,
+                            spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, "after a double error in decode-back")
     env.check(env.irq_level() == 1, "irq low with ECC_UNCORR pending and enabled")
     await env.apb.write(spec.INT_STATUS, spec.INT_ALL)
     if follow:
-        await same_width_follow_up(env, driver, bits)
+        await same_width_follow_up(env, driver, bits, what)
 
 
 async def decode_double(env, driver, follow):
     codec, _, _, _ = model()
     samples, bits, levels, quad_at = reconstruction_setup(env, seed=2)
     stream, _ = codec.encode_segment(samples, bits, "53", levels)
-    job = driver.expect(driver.decode_job(stream, complete=True), spec.ST_ECC_ERROR)
+    what = "decode 2-bit"
 
     # two data bits, after which the destination may be partly written
-    await ecc_step(env, driver, job, "S4", stages.RECON_ROOT, quad_at, (2, bits + 6 + 5), "decode 2-bit")
-    env.check(await checks.counter(env, spec.CNT_ECC_UNCORR) >= 1, "CNT_ECC_UNCORR after a decode job's error")
+    flips = (2, bits + 6 + 5)
+    job = driver.decode_job(stream, complete=True)
+    counts = secded_expect(driver, job, [fault("S4", quad_at, flips)])
+    await ecc_step(env, driver, job, "S4", stages.RECON_ROOT, quad_at, flips, what)
+    await expect_ecc_counters(env, counts, what)
     env.check(await checks.counter(env, spec.CNT_FAILED) == 1, "CNT_FAILED after ECC_ERROR")
-    await expect_int_status(env, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL,
-                            "after a double error in a decode job")
+    await expect_int_status(env, spec.INT_ECC_CORR | spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL,
+                            spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, "after a double error in a decode job")
     await env.apb.write(spec.INT_STATUS, spec.INT_ALL)
     if follow:
-        await same_width_follow_up(env, driver, bits)
+        await same_width_follow_up(env, driver, bits, what)
 
 
 @cocotb.test()
@@ -294,16 +400,15 @@ async def top_ecc_reconstruction_single(dut):
     env, driver = await bring_up(dut)
     samples, bits, levels, quad_at = reconstruction_setup(env)
     coef_bits = bits + 6
+    what = "reconstruction 1-bit"
 
     # one data bit in decode-back is corrected, so the figures stay exact
-    job = driver.expect(driver.encode_job(samples, bits=bits, levels=levels))
-    job.expected.fields.pop("corrected")
-    await ecc_step(env, driver, job, "S4", stages.RECON_ROOT, quad_at, (coef_bits + 1,), "reconstruction 1-bit")
-    corrected = await checks.counter(env, spec.CNT_ECC_CORR)
-    env.check(job.record is not None and job.record.corrected >= 1, "record counts no corrected error")
-    env.check(job.record is not None and corrected == job.record.corrected,
-              f"CNT_ECC_CORR {corrected}, record {job.record.corrected if job.record else None}")
-    await expect_int_status(env, spec.INT_ECC_CORR | spec.INT_ECC_UNCORR, spec.INT_ECC_CORR,
+    flips = (coef_bits + 1,)
+    job = driver.encode_job(samples, bits=bits, levels=levels)
+    counts = secded_expect(driver, job, [fault("S4", quad_at, flips)])
+    await ecc_step(env, driver, job, "S4", stages.RECON_ROOT, quad_at, flips, what)
+    await expect_ecc_counters(env, counts, what)
+    await expect_int_status(env, spec.INT_ECC_CORR | spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, spec.INT_ECC_CORR,
                             "after a single error in decode-back")
     await driver.check_final_pointers()
     env.finish()
@@ -398,24 +503,29 @@ async def top_ecc_decode_destination(dut):
             env.error(f"{what}: no quad of the stream fits")
             continue
         (v, i, q), quad = found
-        _, address = tree.geometry(width, levels).address(v, i, q, env.params["LANES"])
-        job = driver.expect(driver.decode_job(stream, complete=True), spec.ST_ECC_ERROR)
+        bank, address = tree.geometry(width, levels).address(v, i, q, env.params["LANES"])
+        flips = (2, coef_bits + 5)
+
+        # one uncorrectable word, whether S3 or S4 reads it
+        job = driver.decode_job(stream, complete=True)
+        counts = secded_expect(driver, job, [fault("S4", (quad, bank, address), flips)])
+        env.check(job.expected.status == spec.ST_ECC_ERROR, f"{what}: model status 0x{job.expected.status:02x}")
         await env.apb.write(spec.INT_STATUS, spec.INT_ALL)
         await env.apb.write(spec.INT_ENABLE, spec.INT_ECC_UNCORR)
         issued, watcher = watch_issue(env, job.dest_addr, job.dest_addr + job.dest_region)
         irq_from = len(env.irq_log)
         stale = stored_words(env, paths, address)
         await driver.submit(job)
-        path, placed = await hold_fault(env, paths, address, quad, coef_bits, (2, coef_bits + 5), stale, 400_000)
+        path, placed = await hold_fault(env, paths, address, quad, coef_bits, flips, stale, 400_000)
         env.check(path is not None, f"{what}: quad {quad} of sub-stream {v} block {i} entry {q} never reached "
                                     f"address {address} of {len(paths)} reconstruction arrays")
         await driver.wait_all(2_000_000)
         watcher.cancel()
         checks.all_jobs(env, [job])
-        env.check(await checks.counter(env, spec.CNT_ECC_UNCORR) >= 1, f"{what}: CNT_ECC_UNCORR")
+        await expect_ecc_counters(env, counts, what)
         env.check(await checks.counter(env, spec.CNT_FAILED) == 1, f"{what}: CNT_FAILED")
-        await expect_int_status(env, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL,
-                                what)
+        await expect_int_status(env, spec.INT_ECC_CORR | spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL,
+                                spec.INT_ECC_UNCORR | spec.INT_SEG_FAIL, what)
 
         # no sample burst is issued after the interrupt status shows the error
         raised = next((cycle for cycle, level in env.irq_log[irq_from:] if level == 1), None)

@@ -550,12 +550,17 @@ The ring registers keep only the bits listed in their fields, and the other bits
 
 ``STATUS.BUSY`` is 1 while a descriptor fetch is outstanding, while a consumed descriptor has no record counted in ``CQ_HEAD``, and while ``STATUS.ABORTING`` is set.
 It is 0 otherwise and after reset.
-A fetch is outstanding from the cycle after its first AR handshake, so a read whose setup phase is in that cycle returns ``BUSY`` as 1.
-It stays outstanding until ``DQ_HEAD`` advances for it, or after a failed fetch until ``STATUS.HALTED`` is set, and a fetch that ends during an abort is covered by ``ABORTING``.
-Clearing ``CTRL.ENABLE`` does not clear ``BUSY``, because consumed descriptors still run to their records.
+A fetch is outstanding from the cycle after the unit starts it until ``DQ_HEAD`` advances for it, or after a failed fetch until ``STATUS.HALTED`` is set, and a fetch that ends during an abort is covered by ``ABORTING``.
+In a cycle in which ``BUSY`` is 0, the unit starts a fetch exactly when ``CTRL.ENABLE`` is 1, ``DQ_TAIL`` is below ``DQ_SIZE`` and ``DQ_HEAD`` differs from ``DQ_TAIL``, all as a read in that cycle would return them, so ``BUSY`` is 1 from the next cycle.
+The fetch's first AR handshake follows, after a delay that depends on the other traffic and on ``ARREADY``.
+While ``BUSY`` is 1 for another reason, a fetch can wait for room in the unit, and the cycle in which it starts is not visible at the ports.
+Its first AR handshake shows that it has started.
+Clearing ``CTRL.ENABLE`` does not clear ``BUSY``, because a started fetch completes and consumed descriptors run to their records.
+Once ``BUSY`` reads 0 with ``ENABLE`` clear, the unit starts no AXI transfer until ``ENABLE`` is set again.
 ``BUSY`` clears in the cycle in which ``CQ_HEAD`` advances past the record of the last consumed descriptor, so a read that returns that ``CQ_HEAD`` returns ``BUSY`` as 0.
 After a failed fetch it clears with ``HALTED``, and at the end of an abort with ``ABORTING``, which clears in the cycle in which ``HALTED`` is set.
 A record whose write failed is not counted in ``CQ_HEAD``, so ``BUSY`` stays 1 while the queue is halted on it.
+Writes of ``DQ_SIZE`` and ``CQ_SIZE`` clear the indices without changing ``BUSY``.
 
 Counters saturate at 2^32 - 1 and are cleared by any write.
 An event in the same cycle as the clearing write is counted after the clear, so the counter then reads 1.
@@ -729,7 +734,8 @@ A fetch whose beats have not all returned completes on the bus, but its descript
 Bursts in flight complete and their data is dropped.
 A decode job aborted while its samples are written leaves in its destination the bursts issued before the abort took effect, and the rest of the destination unchanged.
 Every consumed descriptor without a record gets an ``ABORTED`` record, in descriptor order.
-These records wait for room in the completion ring like any other, ``STATUS.ABORTING`` stays set until the last has its write response, and each sets ``INT_STATUS.DONE`` when its descriptor requests an interrupt.
+These records wait for room in the completion ring like any other, and each sets ``INT_STATUS.DONE`` when its descriptor requests an interrupt.
+``STATUS.ABORTING`` stays set until the last record has its write response and every burst that the unit issued on either AXI port has completed.
 A record whose write has started completes as it is.
 The fill pointer returns to ``OUT_WPTR``.
 The unit then sets ``STATUS.HALTED`` with ``HALT_CODE`` 3, clears ``STATUS.ABORTING`` and ``CTRL.ENABLE``, and sets ``INT_STATUS.HALT``.

@@ -52,7 +52,7 @@ module icu_job_queue #(
     input  wire         desc_data_last,
     input  wire         desc_err,
     output wire         desc_flush,
-    input  wire         desc_ar_accept,
+    input  wire         dma_idle,
 
     // write dma record requester and ring commit
     output reg                         rec_valid,
@@ -235,12 +235,13 @@ module icu_job_queue #(
     if (beat_accept && beat_reg) desc_reg[128+:128] <= desc_data;
   end
 
-  // A fetch counts as busy from its address handshake on the bus. A failed fetch stays busy until
+  // A fetch is busy from its start, because the read dma can hold its address for many cycles and
+  // a fetch started just before ENABLE is cleared still goes out. A failed fetch stays busy until
   // HALTED rises, one cycle after halt_set.
   reg fetch_busy_reg;
   always @(posedge clk) begin
     if (!rst_n) fetch_busy_reg <= 1'b0;
-    else if (desc_ar_accept) fetch_busy_reg <= 1'b1;
+    else if (fetch_start) fetch_busy_reg <= 1'b1;
     else if (fetch_end && !(fetch_failed && !abort_active)) fetch_busy_reg <= 1'b0;
     else if (halt_set && fetch_halt_reg) fetch_busy_reg <= 1'b0;
   end
@@ -497,8 +498,8 @@ module icu_job_queue #(
   assign rec_data = record_reg;
   assign out_commit_ptr = out_wptr_reg;
 
-  // abort
-  wire drain_end = drain_mode && record_idle && !order_out_valid;
+  // abort, which also waits for the bursts of flushed stages still on the bus
+  wire drain_end = drain_mode && record_idle && !order_out_valid && dma_idle;
 
   always @(posedge clk) begin
     if (!rst_n) abort_state_reg <= ABORT_NONE;

@@ -89,7 +89,10 @@ module icu_read_dma #(
     output wire [SAMPLES_PER_CLOCK*SAMPLE_BITS-1:0] chk_smp_data,
     output wire                                     chk_smp_last,
     output wire                                     chk_err,
-    input  wire                                     chk_flush
+    input  wire                                     chk_flush,
+
+    // no burst on the bus
+    output wire idle
 );
 
   localparam REQUESTERS = 4;
@@ -374,5 +377,6 @@ module icu_read_dma #(
   end
 
   assign m_axi_rready = rready_reg;
+  assign idle = (bursts_reg == {BURST_COUNT_BITS{1'b0}});
 
 endmodule

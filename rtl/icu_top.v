@@ -178,7 +178,8 @@ module icu_top #(
   wire                                       sched_flush;
   wire                                       abort_rollback;
   wire                                       sched_busy;
-  wire                                       desc_ar_accept;
+  wire                                       read_idle;
+  wire                                       write_idle;
 
   // s1
   wire                                       src_cmd_valid;
@@ -393,9 +394,6 @@ module icu_top #(
   assign event_read_error = {2'd0, desc_err} + {2'd0, src_err} + {2'd0, strm_rd_err} + {2'd0, chk_err};
   assign event_write_error = {2'd0, rec_done && rec_err} + {2'd0, strm_done && strm_err} + {2'd0, smp_done && smp_err};
 
-  // descriptor fetch address accepted on the bus
-  assign desc_ar_accept = m_axi_arvalid && m_axi_arready && (m_axi_arid == {`ICU_AXI_ID_BITS{1'b0}});
-
   // registers
   icu_regs #(
       .LANES(LANES),
@@ -496,7 +494,7 @@ module icu_top #(
       .desc_data_last(desc_data_last),
       .desc_err(desc_err),
       .desc_flush(desc_flush),
-      .desc_ar_accept(desc_ar_accept),
+      .dma_idle(read_idle && write_idle),
       .rec_valid(rec_valid),
       .rec_ready(rec_ready),
       .rec_addr(rec_addr),
@@ -783,7 +781,8 @@ module icu_top #(
       .chk_smp_data(chk_smp_data),
       .chk_smp_last(chk_smp_last),
       .chk_err(chk_err),
-      .chk_flush(chk_flush)
+      .chk_flush(chk_flush),
+      .idle(read_idle)
   );
 
   // axi write
@@ -844,7 +843,8 @@ module icu_top #(
       .smp_done(smp_done),
       .smp_err(smp_err),
       .smp_flush(s4_flush),
-      .smp_stop(smp_stop)
+      .smp_stop(smp_stop),
+      .idle(write_idle)
   );
 
   // s1: forward transform and tree writer

@@ -71,7 +71,10 @@ module icu_write_dma (
     output wire                          smp_done,
     output wire                          smp_err,
     input  wire                          smp_flush,
-    input  wire                          smp_stop
+    input  wire                          smp_stop,
+
+    // no burst on the bus
+    output wire idle
 );
 
   localparam SOURCES = 3;
@@ -329,6 +332,7 @@ module icu_write_dma (
   assign m_axi_awcache = 4'b0011;
   assign m_axi_awprot  = 3'b000;
   assign m_axi_awvalid = aw_valid_reg;
+  assign idle = (bursts_reg == {BURST_COUNT_BITS{1'b0}});
 
   // bursts in address order for the data channel; data follows its accepted address
   wire aw_done = m_axi_awvalid && m_axi_awready;

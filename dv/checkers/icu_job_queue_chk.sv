@@ -36,7 +36,8 @@ module icu_job_queue_chk #(
     input logic [ 15:0] cq_size,
     input logic         busy,
     input logic         aborting,
-    input logic         desc_ar_accept,
+    input logic         fetch_start,
+    input logic         dma_idle,
     input logic         halt_set
 );
 
@@ -106,8 +107,8 @@ module icu_job_queue_chk #(
   consumed_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) shadow_write - shadow_read <= ORDER_DEPTH + 1);
 
-  // STATUS.BUSY: up from a fetch's address handshake, while a consumed descriptor has no written record
-  // and while aborting, and it falls only with a record, a halt or the end of an abort
+  // STATUS.BUSY: up from a fetch's start, while a consumed descriptor has no written record and while
+  // aborting, and it falls only with a record, a halt or the end of an abort
   int unsigned unrecorded;
 
   always_ff @(posedge clk) begin
@@ -117,12 +118,16 @@ module icu_job_queue_chk #(
 
   busy_clear_after_reset :
   assert property (@(posedge clk) !rst_n |=> !busy);
-  busy_from_address :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_ar_accept |=> busy);
+  busy_from_start :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_start |=> busy);
+  busy_while_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_cmd_valid |-> busy);
   busy_while_unrecorded :
   assert property (@(posedge clk) disable iff (!rst_n) unrecorded != 0 |-> busy);
   busy_while_aborting :
   assert property (@(posedge clk) disable iff (!rst_n) aborting |-> busy);
+  abort_ends_with_bus_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(aborting) |-> $past(dma_idle, 2));
   busy_falls_with_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
       $fell(busy) |-> $past(record_ok) || $past(halt_set) || $fell(aborting));

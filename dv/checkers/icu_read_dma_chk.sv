@@ -72,7 +72,9 @@ module icu_read_dma_chk #(
     input wire [SAMPLES_PER_CLOCK*SAMPLE_BITS-1:0] chk_smp_data,
     input wire                                     chk_smp_last,
     input wire                                     chk_err,
-    input wire                                     chk_flush
+    input wire                                     chk_flush,
+
+    input wire idle
 );
 
 
@@ -96,6 +98,7 @@ module icu_read_dma_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axi_arvalid |-> m_axi_araddr[3:0] == 4'd0 && m_axi_arsize == 3'd4 && m_axi_arburst == 2'b01);
   assert property (@(posedge clk) disable iff (!rst_n) outstanding_reg <= 6'd16);
+  assert property (@(posedge clk) disable iff (!rst_n) idle == (outstanding_reg == 6'd0 && !m_axi_arvalid));
 
   // read data: never stalled while a burst is outstanding
   assert property (@(posedge clk) disable iff (!rst_n) outstanding_reg != 6'd0 |-> m_axi_rready);

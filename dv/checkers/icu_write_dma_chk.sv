@@ -45,7 +45,9 @@ module icu_write_dma_chk (
     input wire         smp_stop,
 
     input wire aw_done,
-    input wire queue_in_ready
+    input wire queue_in_ready,
+
+    input wire idle
 );
 
   // burst lengths in address order, to place WLAST
@@ -90,6 +92,7 @@ module icu_write_dma_chk (
                    m_axi_awvalid |-> m_axi_awaddr[3:0] == 4'd0 && m_axi_awsize == 3'd4 && m_axi_awburst == 2'b01);
   assert property (@(posedge clk) disable iff (!rst_n) outstanding_reg <= 6'd16);
   assert property (@(posedge clk) disable iff (!rst_n) aw_done |-> queue_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) idle == (outstanding_reg == 6'd0 && !m_axi_awvalid));
 
   // data channel: after its address, stable while stalled, last on the last beat
   assert property (@(posedge clk) disable iff (!rst_n)

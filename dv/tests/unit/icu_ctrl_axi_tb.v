@@ -110,6 +110,8 @@ module icu_ctrl_axi_tb #(
   wire [            255:0] rec_data;
   wire                     rec_done;
   wire                     rec_err;
+  wire                     read_idle;
+  wire                     write_idle;
   wire [              3:0] event_ecc_corr = 4'd0;
   wire [              3:0] event_ecc_uncorr = 4'd0;
   wire [              2:0] event_read_error = {2'd0, desc_err};
@@ -244,7 +246,7 @@ module icu_ctrl_axi_tb #(
       .desc_data_last(desc_data_last),
       .desc_err(desc_err),
       .desc_flush(desc_flush),
-      .desc_ar_accept(m_axi_arvalid && m_axi_arready && (m_axi_arid == 4'd0)),
+      .dma_idle(read_idle && write_idle),
       .rec_valid(rec_valid),
       .rec_ready(rec_ready),
       .rec_addr(rec_addr),
@@ -372,7 +374,8 @@ module icu_ctrl_axi_tb #(
       .chk_smp_data(),
       .chk_smp_last(),
       .chk_err(),
-      .chk_flush(1'b0)
+      .chk_flush(1'b0),
+      .idle(read_idle)
   );
 
   icu_write_dma u_write_dma (
@@ -431,7 +434,8 @@ module icu_ctrl_axi_tb #(
       .smp_strb(16'd0),
       .smp_done(),
       .smp_err(),
-      .smp_flush(1'b0)
+      .smp_flush(1'b0),
+      .idle(write_idle)
   );
 
 endmodule

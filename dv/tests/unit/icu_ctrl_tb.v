@@ -32,7 +32,7 @@ module icu_ctrl_tb #(
     input  wire [127:0] desc_data,
     input  wire         desc_data_last,
     input  wire         desc_err,
-    input  wire         desc_ar_accept,
+    input  wire         dma_idle,
 
     output wire         rec_valid,
     input  wire         rec_ready,
@@ -205,7 +205,7 @@ module icu_ctrl_tb #(
       .desc_data_last(desc_data_last),
       .desc_err(desc_err),
       .desc_flush(),
-      .desc_ar_accept(desc_ar_accept),
+      .dma_idle(dma_idle),
       .rec_valid(rec_valid),
       .rec_ready(rec_ready),
       .rec_addr(rec_addr),

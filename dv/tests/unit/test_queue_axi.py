@@ -57,9 +57,11 @@ class AxiBench(Bench):
         self.cycle = 0
         self.next_offset = 0
         self.out_of_reset = False
-        self.manual_ar = False
         self.status_setups = deque()
         self.busy_cycles = 0
+        self.bus_drain = 0
+        self.bus_drain_limit = 0
+        self.bus_held = False
         for name in ("job_ready", "ret_valid"):
             getattr(dut, name).value = 0
         self.set_ret(None)
@@ -72,11 +74,10 @@ class AxiBench(Bench):
         cocotb.start_soon(self.busy_model())
 
     def fetch_events(self):
-        """The fetch's address handshake and error beats on ID 0 of the AXI ports."""
+        """Error beats on ID 0 of the AXI ports."""
         dut = self.dut
-        ar = int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value) and int(dut.m_axi_arid.value) == 0
         beat = int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) and int(dut.m_axi_rid.value) == 0
-        return int(ar), int(beat and int(dut.m_axi_rresp.value) != 0)
+        return int(beat and int(dut.m_axi_rresp.value) != 0)
 
     async def commit_monitor(self):
         while True:

@@ -143,14 +143,17 @@ class Bench:
         self.cycle = 0
         self.next_offset = 0
         self.out_of_reset = False
-        self.manual_ar = False
         self.status_setups = deque()
         self.busy_cycles = 0
-        for name in ("desc_cmd_ready", "desc_data_valid", "desc_data_last", "desc_err", "desc_ar_accept",
-                     "rec_ready", "rec_done", "rec_err", "job_ready", "ret_valid", "event_ecc_corr",
-                     "event_ecc_uncorr", "event_read_error", "event_write_error"):
+        self.bus_drain = 0
+        self.bus_drain_limit = 40
+        self.bus_held = False
+        for name in ("desc_cmd_ready", "desc_data_valid", "desc_data_last", "desc_err", "rec_ready", "rec_done",
+                     "rec_err", "job_ready", "ret_valid", "event_ecc_corr", "event_ecc_uncorr", "event_read_error",
+                     "event_write_error"):
             getattr(dut, name).value = 0
         dut.desc_data.value = 0
+        dut.dma_idle.value = 1
         self.set_ret(None)
 
     async def reset(self):
@@ -170,6 +173,7 @@ class Bench:
         cocotb.start_soon(self.record_model())
         cocotb.start_soon(self.scheduler_model())
         cocotb.start_soon(self.busy_model())
+        cocotb.start_soon(self.bus_model())
 
     async def watchdog(self):
         limit = watchdog_cycles()
@@ -212,18 +216,8 @@ class Bench:
             await FallingEdge(dut.clk)
             dut.desc_cmd_ready.value = self.rng.random() < 0.6
 
-            # the address handshake on the bus lies between the command and the first beat, and a fetch
-            # split at a 4 KB boundary has a second one
-            if not self.manual_ar:
-                dut.desc_ar_accept.value = 0
-            if pending and pending[0][1] is not None and not self.manual_ar:
-                if pending[0][1] == 0:
-                    dut.desc_ar_accept.value = 1
-                    pending[0][1] = None if self.rng.random() < 0.8 else self.rng.randint(0, 3)
-                else:
-                    pending[0][1] -= 1
-            if not beats and pending and wait == 0 and (pending[0][1] is None or self.manual_ar):
-                addr = pending.popleft()[0]
+            if not beats and pending and wait == 0:
+                addr = pending.popleft()
                 words = self.mem.read_words(addr, 8)
                 error = addr in self.fetch_errors
                 low = sum(w << (32 * i) for i, w in enumerate(words[:4]))
@@ -250,7 +244,7 @@ class Bench:
                 assert int(dut.desc_cmd_rows.value) == 1 and int(dut.desc_cmd_bytes.value) == 32
                 self.fetches.append(addr)
                 wait = max(wait, self.rng.randint(*self.fetch_latency))
-                pending.append([addr, self.rng.randint(0, max(wait - 1, 0))])
+                pending.append(addr)
             if dut.desc_data_valid.value and dut.desc_data_ready.value:
                 beats.popleft()
 
@@ -283,20 +277,29 @@ class Bench:
                 self.commits.append(int(dut.out_commit_ptr.value))
 
     def fetch_events(self):
-        """Address handshake of a fetch and an error beat of a fetch, as sampled at the coming edge."""
+        """Error beat of a fetch, as sampled at the coming edge."""
         dut = self.dut
         beat = int(dut.desc_data_valid.value) and int(dut.desc_data_ready.value)
-        return int(dut.desc_ar_accept.value), beat and int(dut.desc_err.value)
+        return beat and int(dut.desc_err.value)
+
+    def fetch_wanted(self):
+        """CTRL.ENABLE, DQ_TAIL below DQ_SIZE and DQ_HEAD apart from DQ_TAIL, as a STATUS read would see them."""
+        regs = self.dut.u_regs
+        tail, size = int(regs.dq_tail_reg.value), int(regs.dq_size_reg.value)
+        return int(regs.enable_reg.value) and tail < size and int(self.dut.dq_head.value) != tail
 
     async def busy_model(self):
-        """STATUS.BUSY in every cycle, from the fetch handshakes, the ring indices, HALTED and ABORTING.
+        """STATUS.BUSY in every cycle, from fetch starts, fetch error beats, the ring indices, HALTED and ABORTING.
 
         Registers are read half a cycle after the edge that set them, together with the handshakes that the
-        next edge samples, so the events of one cycle are applied to the register values of the next.
+        next edge samples, so the events of one cycle are applied to the register values of the next. While
+        BUSY is 0 the start of a fetch follows from the registers alone. Otherwise a fetch can wait for room,
+        and its start is taken from the descriptor command.
         """
         dut = self.dut
         state = None
-        events = (0, 0)
+        error_beat = 0
+        must_start = False
         size_writes = (0, 0)
         while True:
             await FallingEdge(dut.clk)
@@ -310,8 +313,10 @@ class Bench:
             if state is None:
                 state = {"open": False, "failed": False, "consumed": 0, "dq": dq_head, "cq": cq_head,
                          "halted": halted, "aborting": aborting, "code": halt_code}
-            ar, error_beat = events
-            if ar:
+            requested = int(dut.desc_cmd_valid.value)
+            if must_start:
+                assert requested, f"cycle {self.cycle}: BUSY was 0 with a descriptor to fetch, and no fetch started"
+            if requested:
                 state["open"] = True
             if state["failed"] and halted and (not state["halted"] or halt_code != state["code"]):
                 state["open"] = state["failed"] = False
@@ -332,15 +337,26 @@ class Bench:
                 f"{state['open']}, consumed without record {state['consumed']}, ABORTING {aborting})")
             self.busy_cycles += expected
 
-            # this cycle's handshakes and APB phases
-            events = self.fetch_events()
+            # this cycle's error beat, fetch start and APB phases
+            error_beat = self.fetch_events()
             psel, penable, pwrite = (int(getattr(dut, "s_apb_" + name).value) for name in ("psel", "penable",
                                                                                            "pwrite"))
             paddr = int(dut.s_apb_paddr.value) & ~3
+            abort_write = psel and penable and pwrite and paddr == CTRL and (int(dut.s_apb_pwdata.value) & 2)
+            must_start = not expected and self.fetch_wanted() and not abort_write
             if psel and not penable and not pwrite and paddr == STATUS:
                 self.status_setups.append(expected)
             access = psel and penable and pwrite
             size_writes = (int(access and paddr == DQ_SIZE), int(access and paddr == CQ_SIZE))
+
+    async def bus_model(self):
+        """Bursts of flushed stages still on the bus after an abort request, which the abort must wait for."""
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if self.bus_drain:
+                self.bus_drain -= 1
+            dut.dma_idle.value = int(self.bus_drain == 0 and not self.bus_held)
 
     def set_ret(self, result):
         dut = self.dut
@@ -385,6 +401,7 @@ class Bench:
                 continue
             if dut.sched_flush.value:
                 self.flushes += 1
+                self.bus_drain = self.rng.randint(0, self.bus_drain_limit)
                 jobs.clear()
                 presenting = None
                 continue
@@ -947,64 +964,95 @@ async def enable_write_in_halt_cycle(dut):
         assert bench.record(index) == expected_record(words, bench.results[words[0] >> 16])
 
 
-async def manual_status_read(bench, ar_before=False, ar_in_setup=False):
-    """A STATUS read driven by hand, with the fetch's address handshake one cycle before or in its setup phase."""
+async def apb_burst(bench, transfers):
+    """APB transfers driven back to back, a setup phase right after each access phase.
+
+    Each transfer is (address, value) for a write or (address, None) for a read; returns the read values.
+    STATUS reads are checked against the busy model.
+    """
     dut = bench.dut
+    values = []
     await FallingEdge(dut.clk)
-    if ar_before:
-        dut.desc_ar_accept.value = 1
+    for addr, value in transfers:
+        dut.s_apb_paddr.value = addr
+        dut.s_apb_pwrite.value = int(value is not None)
+        dut.s_apb_pwdata.value = value or 0
+        dut.s_apb_pstrb.value = 0xF
+        dut.s_apb_psel.value = 1
+        dut.s_apb_penable.value = 0
         await FallingEdge(dut.clk)
-    dut.desc_ar_accept.value = int(ar_in_setup)
-    dut.s_apb_paddr.value = STATUS
-    dut.s_apb_pwrite.value = 0
-    dut.s_apb_psel.value = 1
-    dut.s_apb_penable.value = 0
-    await FallingEdge(dut.clk)
-    dut.desc_ar_accept.value = 0
-    dut.s_apb_penable.value = 1
-    await ReadOnly()
-    value = int(dut.s_apb_prdata.value)
-    await FallingEdge(dut.clk)
+        dut.s_apb_penable.value = 1
+        await ReadOnly()
+        if value is None:
+            values.append(int(dut.s_apb_prdata.value))
+            if addr == STATUS:
+                bench.check_status_read(values[-1])
+        await FallingEdge(dut.clk)
     dut.s_apb_psel.value = 0
     dut.s_apb_penable.value = 0
-    bench.check_status_read(value)
-    return value
+    dut.s_apb_pwrite.value = 0
+    return values
 
 
 @cocotb.test()
 async def busy_from_fetch_to_record(dut):
-    """BUSY rises in the cycle after a fetch's address handshake, outlives ENABLE and falls with the last record."""
+    """BUSY rises in the cycle after a fetch starts, outlives ENABLE and falls with the last record."""
     bench = await start_bench(dut, 12)
-    bench.manual_ar = True
     bench.fetch_latency = (150, 150)
     bench.job_latency = (5, 10)
-    descriptors = [encode_descriptor(800 + i) for i in range(2)]
+    descriptors = [encode_descriptor(800 + i) for i in range(3)]
     assert (await bench.read(STATUS)) & 1 == 0, "BUSY after reset"
-    await run_ring(bench, descriptors)
+    await bench.setup_rings(dq_size=32, cq_size=32)
+    for index, words in enumerate(descriptors):
+        bench.place(index, words)
+    await bench.write(CTRL, 1)
 
-    # handshake in the read's setup phase: the read still sees the value before it
-    while not bench.fetches:
-        await bench.wait_cycles(1)
-    assert await manual_status_read(bench, ar_in_setup=True) & 1 == 0
+    # the tail is used from the cycle after the write, the fetch starts there and BUSY follows a cycle later
+    first, second = await apb_burst(bench, [(DQ_TAIL, 1), (STATUS, None), (STATUS, None)])
+    assert (first & 1, second & 1) == (0, 1), f"STATUS reads {first:#x} and {second:#x} after the tail write"
     await bench.poll(CQ_HEAD, 1)
     await bench.poll(STATUS, 0, mask=1)
 
-    # handshake one cycle before the setup phase: the read sees BUSY
-    while len(bench.fetches) < 2:
-        await bench.wait_cycles(1)
-    assert await bench.read(DQ_HEAD) == 1, "the second fetch returned before its address handshake"
-    bench.job_latency = (400, 400)
-    assert await manual_status_read(bench, ar_before=True) & 1 == 1
-    await bench.poll(DQ_HEAD, 2)
+    # ENABLE cleared right after a fetch starts: the fetch still goes out and BUSY holds until its record
+    fetches = len(bench.fetches)
+    busy = await apb_burst(bench, [(DQ_TAIL, 3), (CTRL, 0), (STATUS, None)])
+    assert busy[0] & 1 == 1, "clearing ENABLE cleared BUSY with a fetch started"
+    await bench.poll(STATUS, 0, mask=1)
+    assert len(bench.fetches) == fetches + 1, "a fetch started before the clear did not go out"
+    assert await bench.read(DQ_HEAD) == 2
+    assert await bench.read(CQ_HEAD) == 2, "BUSY fell before the record of the last consumed descriptor"
+    await bench.wait_cycles(400)
+    assert len(bench.fetches) == fetches + 1, "a fetch went out after BUSY fell with ENABLE clear"
 
     # consumed descriptors keep BUSY up after ENABLE is cleared
+    bench.job_latency = (400, 400)
+    await bench.write(CTRL, 1)
+    await bench.poll(DQ_HEAD, 3)
     await bench.write(CTRL, 0)
     assert (await bench.read(STATUS)) & 1 == 1, "clearing ENABLE cleared BUSY"
-    assert await bench.read(CQ_HEAD) == 1
-    await bench.poll(CQ_HEAD, 2)
+    await bench.poll(CQ_HEAD, 3)
     assert (await bench.read(STATUS)) & 1 == 0
     for index, words in enumerate(descriptors):
         assert bench.record(index) == expected_record(words, bench.results[words[0] >> 16])
+
+
+@cocotb.test()
+async def abort_waits_for_bus(dut):
+    """ABORTING holds until the bursts of flushed stages have left the bus, and BUSY with it."""
+    bench = await start_bench(dut, 13)
+    bench.job_latency = (400, 800)
+    descriptors = [encode_descriptor(900 + i) for i in range(3)]
+    await run_ring(bench, descriptors)
+    await bench.poll(DQ_HEAD, 3)
+    bench.bus_held = True
+    await bench.write(CTRL, 2)
+    await bench.poll(CQ_HEAD, 3)
+    await bench.wait_cycles(200)
+    assert (await bench.read(STATUS)) & 0xF07 == 0x005, "the abort ended with bursts on the bus"
+    bench.bus_held = False
+    await bench.poll(STATUS, 0x302, mask=0xF07)
+    for index, words in enumerate(descriptors):
+        assert bench.record(index) == aborted_record(words), f"record {index}"
 
 
 @pytest.mark.parametrize("build", ["large", "small"])

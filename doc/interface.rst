@@ -345,7 +345,7 @@ For a decode job the record carries n_top from the header, the last plane from t
 Bit 25 is set when the body ended at the header's budget.
 Word 4 is the stream's CRC field when it was checked and matched, and 0 for a ``TRUNCATED`` job.
 Word 2 counts the bytes consumed: header, body and CRC when the CRC was checked, and header and body otherwise.
-Words 1, 5, 6 and 7 and bits 26 and 27 are 0.
+Words 1, 5 and 6, bits 15:0 of word 7, and bits 26 and 27 are 0.
 
 .. list-table:: Status codes
    :header-rows: 1
@@ -703,7 +703,7 @@ The encoder lanes read the coefficient buffer in S2, the decoder lanes read the 
 Each stage counts a corrected error once, at its first read that finds the error, in ``CNT_ECC_CORR``, and each count sets ``INT_STATUS.ECC_CORR``.
 
 * The encoder lanes read a coefficient word many times, and S2 counts a word with a corrected error once.
-  S2 counts at most four words in each coefficient bank per segment, and errors in further words of that bank are corrected without a count.
+  S2 counts at most four words in each of the ``LANES`` coefficient banks per segment, and errors in further words of that bank are corrected without a count.
   The lanes can read ahead past the budget cut, so whether S2 finds an error in a word that only the passes after the cut would read depends on timing.
 * The decoder lanes write back every reconstruction word they read, with new check bits over the data as corrected, so an error that S3 finds is gone from the buffer.
 * The inverse transform reads every reconstruction word once.
@@ -711,10 +711,12 @@ Each stage counts a corrected error once, at its first read that finds the error
 
 The first uncorrectable error that a stage finds fails the segment, is counted in ``CNT_ECC_UNCORR`` and sets ``INT_STATUS.ECC_UNCORR``.
 The stage then counts nothing more for that segment, although it runs to its end, and later stages do not run, so a segment counts at most one uncorrectable error.
-When a stage finds both kinds, it counts the corrected errors that it found before the uncorrectable one, which depends on the order of its reads.
+When a stage finds both kinds, it counts the corrected errors that it found in clock cycles before the uncorrectable one, which depends on the order of its reads.
+A corrected error that another lane finds in the same cycle as the uncorrectable one is not counted.
 A double-bit error in a coefficient buffer fails the segment with ``ECC_ERROR``, and the next descriptor proceeds.
 
-Record word 7 holds the corrected errors counted for the segment in S2, S3 and S4, saturating at 0xFFFF, and is 0 in a record with a status from 0x10 to 0x1F.
+Record word 7 holds the corrected errors counted for the segment in S2, S3 and S4, saturating at 0xFFFF, for encode and decode jobs alike.
+It is 0 in a record with a status from 0x10 to 0x1F, although ``CNT_ECC_CORR`` keeps the counts of that segment, and of an aborted one, made before it ended.
 
 In a decode job the inverse transform checks each reconstruction buffer word when it reads it, which is before any sample computed from that word reaches the write path.
 After a double-bit error the unit issues no further sample burst of that job.

@@ -67,6 +67,7 @@ module icu_dec_lane #(
   reg [2:0] lane_state_reg;
   reg [4:0] plane_reg;
   reg ecc_error_reg;
+  reg ecc_corr_reg;
 
   // part headers and words
   wire part_fifo_valid;
@@ -485,15 +486,18 @@ module icu_dec_lane #(
       .uncorr      (update_uncorr)
   );
 
+  // corrections are registered like the error flag, so both reach the scheduler in the same cycle
   always @(posedge clk) begin
     if (!rst_n || start) begin
       ecc_error_reg <= 1'b0;
-    end else if (update_uncorr) begin
-      ecc_error_reg <= 1'b1;
+      ecc_corr_reg  <= 1'b0;
+    end else begin
+      if (update_uncorr) ecc_error_reg <= 1'b1;
+      ecc_corr_reg <= update_corr;
     end
   end
   assign ecc_error = ecc_error_reg;
-  assign ecc_corr  = update_corr;
+  assign ecc_corr  = ecc_corr_reg;
 
   // part sequencing
   // the next part is taken as soon as the last one has drained

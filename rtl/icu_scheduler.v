@@ -289,9 +289,12 @@ module icu_scheduler #(
   // is taken only inside the stage and not in its first cycle.
   wire y_decode_fault = y_decode_uncorr && s3_busy_reg && !s3_start;
 
-  // A stage counts its first uncorrectable error and nothing after it.
-  wire [3:0] x_corr_count = x_error_reg ? 4'd0 : ones(x_corr);
-  wire [3:0] y_decode_corr_count = y_decode_error_reg ? 4'd0 : ones(y_decode_corr);
+  // A stage counts its first uncorrectable error and nothing from that cycle on. The decoder lanes
+  // delay their corrections by a cycle to line up with their held flags.
+  wire x_stopped = x_error_reg || (x_uncorr != {LANES{1'b0}});
+  wire y_decode_stopped = y_decode_error_reg || y_decode_fault;
+  wire [3:0] x_corr_count = x_stopped ? 4'd0 : ones(x_corr);
+  wire [3:0] y_decode_corr_count = y_decode_stopped ? 4'd0 : ones(y_decode_corr);
   wire y_read_corr_count = y_read_corr && !y_read_error_reg;
   wire x_uncorr_first = (x_uncorr != {LANES{1'b0}}) && !x_error_reg;
   wire y_decode_uncorr_first = y_decode_fault && !y_decode_error_reg;

@@ -349,8 +349,11 @@ class SchedulerBench:
                 mask = rng.randint(1, (1 << lanes()) - 1)
                 self.pulse(5 + k, {"x_corr": mask})
                 job.corrected += bin(mask).count("1")
+            # a correction in the cycle before the first uncorrectable word counts, one in its cycle does not
             if "x_uncorr" in job.faults:
-                self.pulse(delay - 10, {"x_uncorr": 1 << (lanes() - 1)})
+                self.pulse(delay - 11, {"x_corr": 1})
+                job.corrected += 1
+                self.pulse(delay - 10, {"x_uncorr": 1 << (lanes() - 1), "x_corr": 1 if lanes() > 1 else 0})
                 self.pulse(delay - 8, {"x_uncorr": 1})
                 self.pulse(delay - 6, {"x_corr": 1})
                 job.uncorrectable = 1
@@ -380,7 +383,9 @@ class SchedulerBench:
                 self.pulse(7, {"y_decode_corr": mask})
                 job.corrected += bin(mask).count("1")
             if "y_decode_uncorr" in job.faults:
-                self.pulse(delay - 3, {"y_decode_uncorr": 1})
+                self.pulse(delay - 4, {"y_decode_corr": 1})
+                job.corrected += 1
+                self.pulse(delay - 3, {"y_decode_uncorr": 1, "y_decode_corr": 1 << (lanes() - 1)})
                 self.pulse(delay - 1, {"y_decode_corr": 1})
                 job.uncorrectable = 1
             self.pulse(delay, {"dec_done": 1, "dec_status": job.dec_status, "dec_width": job.hdr_width,

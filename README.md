@@ -412,7 +412,6 @@ Two top-level cases are marked as known to fail (strict xfail), both on the larg
 - No cover task reaches the encoder's re-read of a written state word (about 80 clocks from reset), which is shown only in simulation (`state_read_coherent` of the lane checker), and no cover task shows the encoder reading a child word that was activated but never written. The proofs themselves are unbounded (`make formal`).
 - Mutant row 36 (`icu_enc_control.v:241`, judged by `test_enc_lane[small0]`) is killed by the simulator running out of memory, not by a check of its test. Its loop counts down from 0 and ends only when the integer wraps, after about 2^31 iterations in one clock edge, and Verilator queues a delayed write for each, so no clock edge follows and the watchdog cannot fire. `make mutants` gives every process of a row test 6 GiB of address space (`MEMORY_LIMIT` in `dv/mutants/run.py`), so that simulator stops on `std::bad_alloc` after about 30 s and the row reads "killed (simulator out of memory)". Before that bound, the kernel stopped it at 9 and 18 GB in the 2-core CI runs of 2026-12-21, and such a kill can fall on another process of the run.
 - Mutant rows 48 and 50 are proved equivalent by sby on a copy of the mutated line or loop with its inputs free, for both builds' parameters, not by eqy of their whole units. eqy of `icu_enc_search` proved one of its four instance parameter sets (large build, 1,460 s), and eqy of `icu_dec_visit` did not finish partitioning in 12 minutes.
-- The top-level SECDED cases (`top_ecc_*`, `top_check_ecc_data_bits`) still check the SECDED counters and record word 7 only for at least one count, and the top-level tests still mask `STATUS.BUSY`, although the specification now fixes both (sections Registers and Errors). The unit tests of the registers and queue, the scheduler and the coefficient store check these rules exactly.
 - The worst-case part formula is written in `icu_desc_check`, `icu_hdr_check` and `icu_enc_geometry`, and as constants in `icu_top`, where the design review asks for one formula.
 - The decoder benches run about 28% slower in simulation with the summary in RAM than with the flip-flop maps.
 - The decoder lane's read-ahead of two summary words per kind, which brought the small build's throughput run back within its lane limits, costs area: `icu_dec_front` grew from 125,106 to 152,336 cells on the small build and from 368,669 to 474,365 on the large build (`syn/run.sh synth icu_dec_front small` and `large`, 2026-12-21, against the same unit without the read-ahead). With this release's later lane changes (merges back to back, second-level bits found again when a merge lands, the limit at a level phase's entry and the loads ahead of a part) it has 153,505 and 480,605 cells at +282.1 and +438.4 ps before placement (`syn/run.sh design`, 2026-12-22).

@@ -551,7 +551,8 @@ The ring registers keep only the bits listed in their fields, and the other bits
 ``STATUS.BUSY`` is 1 while a descriptor fetch is outstanding, while a consumed descriptor has no record counted in ``CQ_HEAD``, and while ``STATUS.ABORTING`` is set.
 It is 0 otherwise and after reset.
 A fetch is outstanding from the cycle after the unit starts it until ``DQ_HEAD`` advances for it, or after a failed fetch until ``STATUS.HALTED`` is set, and a fetch that ends during an abort is covered by ``ABORTING``.
-In a cycle in which ``BUSY`` is 0, the unit starts a fetch exactly when ``CTRL.ENABLE`` is 1, ``DQ_TAIL`` is below ``DQ_SIZE`` and ``DQ_HEAD`` differs from ``DQ_TAIL``, all as a read in that cycle would return them, so ``BUSY`` is 1 from the next cycle.
+In a cycle in which ``BUSY`` is 0, the unit starts a fetch exactly when ``CTRL.ENABLE`` is 1, ``DQ_TAIL`` is below ``DQ_SIZE`` and ``DQ_HEAD`` differs from ``DQ_TAIL``, all as a read in that cycle would return them, and no abort is requested in that cycle.
+Either the fetch or the abort makes ``BUSY`` 1 from the next cycle.
 The fetch's first AR handshake follows, after a delay that depends on the other traffic and on ``ARREADY``.
 While ``BUSY`` is 1 for another reason, a fetch can wait for room in the unit, and the cycle in which it starts is not visible at the ports.
 Its first AR handshake shows that it has started.

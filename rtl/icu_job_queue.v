@@ -104,8 +104,8 @@ module icu_job_queue #(
     input  wire [               15:0] ret_corrected,
 
     // scheduler control
-    output reg  sched_flush,
-    output reg  abort_rollback
+    output reg sched_flush,
+    output reg abort_rollback
 );
 
   localparam DESC_BITS = 8 * `ICU_DESC_BYTES;

@@ -315,7 +315,7 @@ module icu_scheduler #(
       event_ecc_corr   <= 4'd0;
       event_ecc_uncorr <= 4'd0;
     end else begin
-      event_ecc_corr   <= x_corr_count + y_decode_corr_count + {3'd0, y_read_corr_count};
+      event_ecc_corr <= x_corr_count + y_decode_corr_count + {3'd0, y_read_corr_count};
       event_ecc_uncorr <= {3'd0, x_uncorr_first} + {3'd0, y_decode_uncorr_first} + {3'd0, y_read_uncorr_first};
     end
   end

@@ -167,12 +167,11 @@ A row that says part of a fix has no test, or that its test is known to fail, be
    * - R24
      - The worst-case part counted only D and L sets (37,760 bits at 32 by 2048), so a lane buffer of that size hung in mid-pass and a field check at that figure rejected valid streams.
      - serious
-     - One formula, ``P_v = n_v * T(L) + G_v * U(L)`` (37,856 bits at 32 by 2048 and L = 4), is to size the lane buffers, the geometry bound and the field check. The release writes it four times, in ``icu_desc_check``, ``icu_hdr_check`` and ``icu_enc_geometry`` and as constants in ``icu_top``, and the README lists this among the known issues.
+     - One formula, ``P_v = n_v * T(L) + G_v * U(L)`` (37,856 bits at 32 by 2048 and L = 4), sizes the lane buffers, the geometry bound and the field check. It is written once, in ``rtl/icu_part_bound.vh``, whose functions ``icu_desc_check``, ``icu_hdr_check``, ``icu_enc_geometry`` and the lane-buffer constants of ``icu_top`` and ``icu_enc_lane`` call.
      - ``test_every_set_first_pass`` (model, magnitudes 32 to 63 made by the inverse 5/3, at 32 by 2048 with 16-bit samples, 32 by 1024 with 12-bit samples and 32 by 128) and ``test_worst_case_part``.
        ``lane_worst_case`` (encoder lane, ``make test-slow``) and ``stage_worst_part`` (assembler, small build, the large build in ``make test-slow``) code that segment at full width, with each part equal to ``P_v`` and the width code at w, and ``top_worst_part`` (``make test-slow``) decodes a stream of worst-case parts and encodes the same segment at full width on both builds.
        Of ``test_dec_front``, ``part_bounds_deep`` checks at L = 3 and 4 that a field at ``P_v`` is accepted and one above it is refused, and ``part_bounds`` (L = 1 and 2) and ``stream_errors`` (L = 1 and 4) check the same in ``make test-slow``.
        ``top_ring_fit_worst_case`` (32 by 32, L = 4) and ``top_ring_fit_geometries`` (L = 1 to 4, 12-bit and, on the large build, 16-bit samples) check the descriptor's ring fit one beat below and at the worst-case stream on both builds.
-       Each copy of the formula is checked only at the geometries these tests run.
    * - R25
      - A table word of four ``TYPE_B`` entries that all split needed four child-word writes and its own write-back on the 1R1W port, which is 0.8 decisions per clock.
      - lesser

@@ -97,25 +97,7 @@ module icu_dec_decide #(
   wire grandchildren = group_reg ? (levels_reg >= 3'd2) : state_grandchildren;
   wire [3:0] child_tests = group_reg ? members_reg : 4'b1111;
 
-  // two or more bits set, by pairs of (any, two) so that no carry chain is built
-  function automatic two_of_56;
-    input [55:0] value;
-    integer i;
-    integer level;
-    reg [63:0] any;
-    reg [63:0] two;
-    begin
-      any = {8'd0, value};
-      two = 64'd0;
-      for (level = 32; level >= 1; level = level / 2) begin
-        for (i = 0; i < level; i = i + 1) begin
-          two[i] = two[2*i] || two[2*i+1] || (any[2*i] && any[2*i+1]);
-          any[i] = any[2*i] || any[2*i+1];
-        end
-      end
-      two_of_56 = two[0];
-    end
-  endfunction
+  `include "icu_two_of.vh"
 
   // next item: first slot with work, then refinement, tests, D set, children, L set
   wire [3:0] slot_pending;
@@ -207,7 +189,7 @@ module icu_dec_decide #(
   // Work left after a decision, found from the registers: the item decided is one pending bit, and a D set
   // found significant adds its children and its L set.
   wire [55:0] pending_bits = {refine_reg, test_reg, dtest_reg, child_reg, ltest_reg};
-  wire work_after = two_of_56(pending_bits) ||
+  wire work_after = two_of_64({8'd0, pending_bits}) ||
       ((item == ITEM_SET_D) && bit0 && ((child_tests != 4'd0) || grandchildren));
   wire changes = fire && (item != ITEM_REFINE) && bit0;
   assign visit_done = active_reg && (!has_item || stop || (fire && !work_after));

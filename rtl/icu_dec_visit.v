@@ -147,26 +147,7 @@ module icu_dec_visit #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   `include "icu_first_set.vh"
-
-  // two or more bits set, by pairs of (any, two) so that no carry chain is built
-  function automatic two_of_64;
-    input [63:0] value;
-    integer i;
-    integer level;
-    reg [63:0] any;
-    reg [63:0] two;
-    begin
-      any = value;
-      two = 64'd0;
-      for (level = 32; level >= 1; level = level / 2) begin
-        for (i = 0; i < level; i = i + 1) begin
-          two[i] = two[2*i] || two[2*i+1] || (any[2*i] && any[2*i+1]);
-          any[i] = any[2*i] || any[2*i+1];
-        end
-      end
-      two_of_64 = two[0];
-    end
-  endfunction
+  `include "icu_two_of.vh"
 
   function automatic [63:0] widen;
     input [ROW_BITS-1:0] value;

@@ -16,6 +16,7 @@
 `define ICU_PLANE_BITS 5
 `define ICU_SECDED_BITS 8
 `define ICU_MAXPLANE_BITS 10
+`define ICU_PART_BITS 24
 
 // register offsets
 `define ICU_REG_ID 12'h000

@@ -16,6 +16,7 @@ module icu_desc_check #(
   localparam STAGES = 10;
   localparam WIDTH_BITS = `ICU_WIDTH_BITS;
   localparam SUM_BITS = 18;
+  localparam PART_BITS = `ICU_PART_BITS;
   localparam FIELD_BITS = 19;
   localparam TOTAL_BITS = 24;
   localparam [WIDTH_BITS-1:0] MIN_WIDTH = 16;
@@ -91,44 +92,25 @@ module icu_desc_check #(
     budget1_reg <= word4;
   end
 
-  // stage 2: terms of n * T(L) + ceil(n / 4) * U(L), for the largest part (n = S) and for all parts
-  function [3*SUM_BITS-1:0] part_terms;
-    input [SUM_BITS-1:0] count;
-    input [SUM_BITS-1:0] groups;
-    input [2:0] level_count;
-    reg [SUM_BITS-1:0] high;
-    reg [SUM_BITS-1:0] low;
-    reg [SUM_BITS-1:0] group_part;
-    begin
-      low = {SUM_BITS{1'b0}};
-      case (level_count)
-        3'd1: high = count << 3;
-        3'd2: begin
-          high = count << 5;
-          low  = (count << 1) + count;
-        end
-        3'd3: begin
-          high = (count << 7) + (count << 4);
-          low  = count << 1;
-        end
-        default: begin
-          high = (count << 9) + (count << 6) + (count << 3);
-          low  = (count << 2) + (count << 1);
-        end
-      endcase
-      if (level_count == 3'd1) group_part = (groups << 1) + groups;
-      else group_part = (groups << 2) + (groups << 1);
-      part_terms = {high, low, group_part};
-    end
-  endfunction
+  // stage 2: terms of the largest part (n = S) and of all parts
+  `include "icu_part_bound.vh"
 
   // sub-streams own q or q + 1 blocks, so their groups add up to 4 ceil(q / 4), plus r when q is a multiple of 4
   wire [SUM_BITS-1:0] s_ext = {{(SUM_BITS - WIDTH_BITS - 1) {1'b0}}, substream1_reg};
-  wire [SUM_BITS-1:0] s_groups = (s_ext + {{(SUM_BITS - 2) {1'b0}}, 2'd3}) >> 2;
   wire [SUM_BITS-1:0] q_blocks = blocks1_reg >> 2;
   wire [SUM_BITS-1:0] q_groups = ((q_blocks + {{(SUM_BITS - 2) {1'b0}}, 2'd3}) >> 2) << 2;
   wire [SUM_BITS-1:0] all_groups = q_groups + ((q_blocks[1:0] == 2'd0) ? {{(SUM_BITS - 2) {1'b0}}, blocks1_reg[1:0]} :
       {SUM_BITS{1'b0}});
+
+  wire [PART_BITS-1:0] s_wide = {{(PART_BITS - SUM_BITS) {1'b0}}, s_ext};
+  wire [PART_BITS-1:0] blocks_wide = {{(PART_BITS - SUM_BITS) {1'b0}}, blocks1_reg};
+  wire [PART_BITS-1:0] groups_wide = {{(PART_BITS - SUM_BITS) {1'b0}}, all_groups};
+
+  // the terms stay below 2^SUM_BITS for every valid descriptor, so only their low bits are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3*PART_BITS-1:0] largest_terms = part_terms(s_wide, group_sets(s_wide), levels1_reg);
+  wire [3*PART_BITS-1:0] sum_terms = part_terms(blocks_wide, groups_wide, levels1_reg);
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg ok2_reg;
   reg decode2_reg;
@@ -141,8 +123,10 @@ module icu_desc_check #(
     ok2_reg <= ok1_reg && (decode1_reg || (stride1_reg >= {{(31 - WIDTH_BITS) {1'b0}}, row_bytes1_reg}));
     decode2_reg <= decode1_reg;
     bits16_2_reg <= bits16_1_reg;
-    largest_terms2_reg <= part_terms(s_ext, s_groups, levels1_reg);
-    sum_terms2_reg <= part_terms(blocks1_reg, all_groups, levels1_reg);
+    largest_terms2_reg <= {
+      largest_terms[2*PART_BITS+:SUM_BITS], largest_terms[PART_BITS+:SUM_BITS], largest_terms[0+:SUM_BITS]
+    };
+    sum_terms2_reg <= {sum_terms[2*PART_BITS+:SUM_BITS], sum_terms[PART_BITS+:SUM_BITS], sum_terms[0+:SUM_BITS]};
     budget2_reg <= budget1_reg;
   end
 

@@ -15,7 +15,7 @@ module icu_enc_geometry #(
 );
 
   localparam BLOCK_BITS = 17;
-  localparam PART_BITS = 24;
+  localparam PART_BITS = `ICU_PART_BITS;
 
   // stage 1: block count of the segment
   reg [2:0] levels_reg;
@@ -57,39 +57,14 @@ module icu_enc_geometry #(
   reg [4*ENTRY_COUNT_BITS-1:0] entry_limit_reg;
   reg [ENTRY_COUNT_BITS-1:0] stride_entries_reg;
   reg [2:0] quad_shift_reg;
-  reg [PART_BITS-1:0] block_high_reg;
-  reg [PART_BITS-1:0] block_low_reg;
-  reg [PART_BITS-1:0] group_part_reg;
+  reg [3*PART_BITS-1:0] part_terms_reg;
   reg [PART_BITS-1:0] part_max_reg;
   reg [FIELD_WIDTH_BITS-1:0] field_width_reg;
 
-  // largest part: S blocks of T(L) bits and ceil(S / 4) groups of U(L) bits
-  wire [PART_BITS-1:0] stride_wide = {{(PART_BITS - BLOCK_BITS) {1'b0}}, stride_blocks};
-  wire [PART_BITS-1:0] group_count = (stride_wide + {{(PART_BITS - 2) {1'b0}}, 2'd3}) >> 2;
-  reg [PART_BITS-1:0] block_high;
-  reg [PART_BITS-1:0] block_low;
-  reg [PART_BITS-1:0] group_part;
+  // largest part, S blocks and their group sets
+  `include "icu_part_bound.vh"
 
-  always @(*) begin
-    block_low = {PART_BITS{1'b0}};
-    case (levels_reg)
-      3'd1: block_high = stride_wide << 3;
-      3'd2: begin
-        block_high = stride_wide << 5;
-        block_low  = (stride_wide << 1) + stride_wide;
-      end
-      3'd3: begin
-        block_high = (stride_wide << 7) + (stride_wide << 4);
-        block_low  = stride_wide << 1;
-      end
-      default: begin
-        block_high = (stride_wide << 9) + (stride_wide << 6) + (stride_wide << 3);
-        block_low  = (stride_wide << 2) + (stride_wide << 1);
-      end
-    endcase
-    if (levels_reg == 3'd1) group_part = (group_count << 1) + group_count;
-    else group_part = (group_count << 2) + (group_count << 1);
-  end
+  wire [PART_BITS-1:0] stride_wide = {{(PART_BITS - BLOCK_BITS) {1'b0}}, stride_blocks};
 
   genvar v;
   generate
@@ -118,17 +93,13 @@ module icu_enc_geometry #(
     if (!rst_n) begin
       stride_entries_reg <= {ENTRY_COUNT_BITS{1'b0}};
       quad_shift_reg <= 3'd0;
-      block_high_reg <= {PART_BITS{1'b0}};
-      block_low_reg <= {PART_BITS{1'b0}};
-      group_part_reg <= {PART_BITS{1'b0}};
+      part_terms_reg <= {3 * PART_BITS{1'b0}};
       part_max_reg <= {PART_BITS{1'b0}};
     end else begin
       stride_entries_reg <= stride_all[ENTRY_COUNT_BITS-1:0];
       quad_shift_reg <= shift_q;
-      block_high_reg <= block_high;
-      block_low_reg <= block_low;
-      group_part_reg <= group_part;
-      part_max_reg <= block_high_reg + block_low_reg + group_part_reg;
+      part_terms_reg <= part_terms(stride_wide, group_sets(stride_wide), levels_reg);
+      part_max_reg <= part_total(part_terms_reg);
     end
   end
 

@@ -5,11 +5,7 @@ module icu_enc_lane #(
     parameter LANE = 0,
     parameter MAX_COLUMNS = 2048,
     parameter SAMPLE_BITS = 16,
-    // The buffer holds one worst-case part per sub-stream. L = 4 gives the largest part at every width,
-    // MAX_COLUMNS / 32 blocks of 2 * 256 + 63 + 15 bits and six bits for each group of four blocks.
-    parameter BUFFER_WORDS = 1 << $clog2(
-        (4 / LANES) * ((MAX_COLUMNS / 32 * 590 + (MAX_COLUMNS / 32 + 3) / 4 * 6 + 63) / 64) + 2
-    ),
+    parameter BUFFER_WORDS = 1 << $clog2(lane_part_words(LANES, MAX_COLUMNS)),
     parameter MAG_BITS = SAMPLE_BITS + 5,
     parameter COEF_BITS = MAG_BITS + 1,
     parameter QUAD_BITS = 4 * COEF_BITS,
@@ -46,6 +42,8 @@ module icu_enc_lane #(
     output wire [                63:0] buffer_read_data,
     input  wire [  BUFFER_ADDR_BITS:0] buffer_release
 );
+
+  `include "icu_part_bound.vh"
 
   localparam SUBS = 4 / LANES;
   localparam SLOT_BITS = (SUBS > 1) ? $clog2(SUBS) : 1;

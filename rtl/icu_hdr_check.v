@@ -39,7 +39,7 @@ module icu_hdr_check #(
     output wire                     limit_is_budget
 );
 
-  localparam WIDE_BITS = 24;
+  localparam WIDE_BITS = `ICU_PART_BITS;
 
   localparam STAGES = 6;
 
@@ -160,49 +160,28 @@ module icu_hdr_check #(
     end
   end
 
-  // largest part n * T(L) + ceil(n / 4) * U(L), by shifts, for each sub-stream and for S
-  function [3*WIDE_BITS-1:0] part_terms;
-    input [BLOCK_BITS-1:0] count;
-    input [2:0] level_count;
-    reg [WIDE_BITS-1:0] n;
-    reg [WIDE_BITS-1:0] group_count;
-    reg [WIDE_BITS-1:0] high;
-    reg [WIDE_BITS-1:0] low;
-    reg [WIDE_BITS-1:0] group_part;
-    begin
-      n = {{(WIDE_BITS - BLOCK_BITS) {1'b0}}, count};
-      group_count = (n + {{(WIDE_BITS - 2) {1'b0}}, 2'd3}) >> 2;
-      low = {WIDE_BITS{1'b0}};
-      case (level_count)
-        3'd1: high = n << 3;
-        3'd2: begin
-          high = n << 5;
-          low  = (n << 1) + n;
-        end
-        3'd3: begin
-          high = (n << 7) + (n << 4);
-          low  = n << 1;
-        end
-        default: begin
-          high = (n << 9) + (n << 6) + (n << 3);
-          low  = (n << 2) + (n << 1);
-        end
-      endcase
-      if (level_count == 3'd1) group_part = (group_count << 1) + group_count;
-      else group_part = (group_count << 2) + (group_count << 1);
-      part_terms = {high, low, group_part};
+  // largest part of each sub-stream and of S
+  `include "icu_part_bound.vh"
+
+  wire [WIDE_BITS-1:0] block_counts[0:4];
+  genvar count_sub;
+  generate
+    for (count_sub = 0; count_sub < 4; count_sub = count_sub + 1) begin : g_count
+      assign block_counts[count_sub] = {
+        {(WIDE_BITS - BLOCK_BITS) {1'b0}}, blocks_reg[count_sub*BLOCK_BITS+:BLOCK_BITS]
+      };
     end
-  endfunction
+  endgenerate
+  assign block_counts[4] = {{(WIDE_BITS - BLOCK_BITS) {1'b0}}, stride_reg};
 
   reg [3*WIDE_BITS-1:0] terms_reg[0:4];
   integer term;
 
   always @(posedge clk) begin
     if (valid_reg[1]) begin
-      for (term = 0; term < 4; term = term + 1) begin
-        terms_reg[term] <= part_terms(blocks_reg[term*BLOCK_BITS+:BLOCK_BITS], levels_reg);
+      for (term = 0; term < 5; term = term + 1) begin
+        terms_reg[term] <= part_terms(block_counts[term], group_sets(block_counts[term]), levels_reg);
       end
-      terms_reg[4] <= part_terms(stride_reg, levels_reg);
     end
   end
 
@@ -212,8 +191,7 @@ module icu_hdr_check #(
   genvar sum_index;
   generate
     for (sum_index = 0; sum_index < 5; sum_index = sum_index + 1) begin : g_sum
-      assign part_sum[sum_index] = terms_reg[sum_index][3*WIDE_BITS-1:2*WIDE_BITS] +
-          terms_reg[sum_index][2*WIDE_BITS-1:WIDE_BITS] + terms_reg[sum_index][WIDE_BITS-1:0];
+      assign part_sum[sum_index] = part_total(terms_reg[sum_index]);
     end
   endgenerate
 

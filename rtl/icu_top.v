@@ -72,10 +72,10 @@ module icu_top #(
   localparam PLANE_BITS = `ICU_PLANE_BITS;
   localparam ADDR_BITS = `ICU_AXI_ADDR_BITS;
   localparam DATA_BITS = `ICU_AXI_DATA_BITS;
-  // one worst-case part per sub-stream, at L = 4 where the part is largest
-  localparam LANE_BUFFER_WORDS = 1 << $clog2(
-      (4 / LANES) * ((MAX_COLUMNS / 32 * 590 + (MAX_COLUMNS / 32 + 3) / 4 * 6 + 63) / 64) + 2
-  );
+
+  `include "icu_part_bound.vh"
+
+  localparam LANE_BUFFER_WORDS = 1 << $clog2(lane_part_words(LANES, MAX_COLUMNS));
   localparam LANE_BUFFER_ADDR_BITS = $clog2(LANE_BUFFER_WORDS);
   localparam LANE_LENGTH_BITS = $clog2(MAX_COLUMNS * 19);
 

@@ -25,6 +25,7 @@ reach: bind icu_dec_decide icu_dec_lane_prop #(.WORD_BITS(WORD_BITS), .CHECK_LOA
 [files]
 ../../rtl/icu_defs.vh
 ../../rtl/icu_first_set.vh
+../../rtl/icu_two_of.vh
 ../../rtl/icu_dec_lane.v
 ../../rtl/icu_dec_fetch.v
 ../../rtl/icu_dec_visit.v

@@ -24,6 +24,7 @@ bind icu_enc_lane icu_enc_lane_prop u_prop (.*);
 [files]
 ../../rtl/icu_defs.vh
 ../../rtl/icu_first_set.vh
+../../rtl/icu_part_bound.vh
 ../../rtl/icu_enc_lane.v
 ../../rtl/icu_enc_geometry.v
 ../../rtl/icu_enc_search.v

@@ -19,6 +19,7 @@ prep -top icu_enc_table_formal
 [files]
 ../../rtl/icu_defs.vh
 ../../rtl/icu_first_set.vh
+../../rtl/icu_part_bound.vh
 ../../rtl/icu_enc_lane.v
 ../../rtl/icu_enc_geometry.v
 ../../rtl/icu_enc_search.v

@@ -3,12 +3,12 @@
 
 Candidate lines are the RTL lines of both builds' file lists on which an operator of OPERATORS applies. A line in an
 always block that holds an if, a case or a register or state assignment counts as control logic. A row is live while
-its line still reads as its old text and the survivor list does not give it as proved equivalent, so a proved
-equivalent mutant stays in the table and the next draw replaces it. Each draw orders every candidate not already in
-the table once with shuf, from a random source made from SEED plus the draw number, and appends the first control and
-other lines needed to bring both kinds back to HALF. Existing rows are never changed or renumbered. Each new line
-gets the first operator that applies, starting at its row's place in OPERATORS so that the operators are spread over
-the rows.
+the survivor list does not give it as proved equivalent, so a proved equivalent mutant stays in the table and the next
+draw replaces it. Nothing is drawn while the old text of any row is not at its line (run.py --renumber moves rows
+whose lines moved). Each draw orders every candidate not already in the table once with shuf, from a random source
+made from SEED plus the draw number, and appends the first control and other lines needed to bring both kinds back to
+HALF. A draw never changes an existing row. Each new line gets the first operator that applies, starting at its
+row's place in OPERATORS so that the operators are spread over the rows.
 """
 
 import argparse
@@ -210,7 +210,7 @@ def equivalent_rows(lines):
     return out
 
 
-def is_live(name, number, old):
+def at_line(name, number, old):
     path = RTL / name
     if not path.exists():
         return False
@@ -249,7 +249,11 @@ def main():
     lines = TABLE.read_text().splitlines() if TABLE.exists() else list(HEAD)
     existing = table_rows(lines)
     equivalent = equivalent_rows(lines)
-    live = [r for r in existing if r[1] not in equivalent and is_live(r[2], r[3], r[5])]
+    moved = [r for r in existing if not at_line(r[2], r[3], r[5])]
+    if moved:
+        sys.exit("draw: the old text of rows " + ", ".join(str(r[1]) for r in moved) + " is not at their lines; "
+                 "run.py --check-lines shows where, and run.py --renumber moves them")
+    live = [r for r in existing if r[1] not in equivalent]
     live_control = sum(r[4] == "control" for r in live)
     need_control = max(0, HALF - live_control)
     need_other = max(0, COUNT - HALF - (len(live) - live_control))

@@ -5,14 +5,15 @@ A failing test kills the mutant, and so do the testbench's cycle watchdog and a 
 wall-clock limit is neither a kill nor a survival and leaves its row undecided. A row that the survivor list gives as
 proved equivalent is not run, because its proof in dv/mutants/equiv decides it. Every test is first run on the
 unchanged RTL. The run fails when a mutant survives without a reason in the survivor list, and also when a row is not
-decided: its line is gone, it does not build, its run reaches the wall-clock limit (even for a row in the survivor
-list), or its test fails on the unchanged RTL. Rows run only from a table that is committed unchanged.
+decided: it does not build, its simulator crashes, its run reaches the wall-clock limit (even for a row in the survivor
+list), or its test fails on the unchanged RTL. Rows run only from a table that is committed unchanged, and nothing
+runs while the old text of any row is not found at its line. --check-lines makes that check alone, and --renumber
+moves a row whose old text now stands on exactly one other line of the same file to that line.
 """
 
 import argparse
 import os
 import re
-import resource
 import shutil
 import signal
 import subprocess
@@ -28,12 +29,7 @@ TABLE = HERE / "table.md"
 WORK = Path(os.environ.get("ICU_BUILD_DIR", ROOT / "build")) / "mutants"
 IGNORE = shutil.ignore_patterns(".git", "build", ".venv", "__pycache__", ".pytest_cache")
 BUILD_ERRORS = ("does not build", "%Error", "CalledProcessError", "Build failed")
-
-# A mutant that turns a loop bound into a runaway makes the simulator queue writes until the machine runs out of
-# memory, before any clock edge lets the watchdog fire, and the kernel may then stop another process of the run.
-# Every process of a row test gets this much address space, so such a simulator fails on its own.
-MEMORY_LIMIT = 6 << 30
-OUT_OF_MEMORY = ("std::bad_alloc",)
+CRASHES = ("std::bad_alloc", "Segmentation fault", "core dumped", "Simulation terminated abnormally")
 
 
 def rows():
@@ -70,23 +66,75 @@ def copy_repo(target):
     shutil.copytree(ROOT, target, ignore=IGNORE, symlinks=True)
 
 
-def apply(repo, mutant):
+def line_problem(repo, mutant):
+    """Why the row's old text is not at its line in repo/rtl, or None."""
     path = repo / "rtl" / mutant["file"]
     if not path.exists():
-        return "line gone"
+        return f"rtl/{mutant['file']} does not exist"
+    lines = path.read_text().splitlines()
+    index = mutant["line"] - 1
+    if index >= len(lines):
+        return f"rtl/{mutant['file']} has only {len(lines)} lines"
+    if lines[index].strip() != mutant["old"].strip():
+        found = [f"{path.name}:{number}" for path in sorted((repo / "rtl").glob("*.v*"))
+                 for number, text in enumerate(path.read_text().splitlines(), 1)
+                 if text.strip() == mutant["old"].strip()]
+        where = f"at {', '.join(found)}" if found else "nowhere in rtl/"
+        return f"line {mutant['line']} reads `{lines[index].strip()}`, and the old text stands {where}"
+    return None
+
+
+def check_lines(mutants):
+    """Print every row whose old text is not at its line and return their count."""
+    wrong = 0
+    for mutant in mutants:
+        problem = line_problem(ROOT, mutant)
+        if problem:
+            wrong += 1
+            print(f"mutants: row {mutant['row']} ({mutant['file']}:{mutant['line']}): {problem}", file=sys.stderr)
+    return wrong
+
+
+def renumber(mutants):
+    """Move every row whose old text now stands on exactly one other line of its file to that line, and write the
+    table. Return the count of rows left that do not match their lines."""
+    text = TABLE.read_text()
+    lines = text.splitlines()
+    left = 0
+    for mutant in mutants:
+        if not line_problem(ROOT, mutant):
+            continue
+        path = ROOT / "rtl" / mutant["file"]
+        found = []
+        if path.exists():
+            found = [number for number, line in enumerate(path.read_text().splitlines(), 1)
+                     if line.strip() == mutant["old"].strip()]
+        if len(found) != 1:
+            left += 1
+            print(f"mutants: row {mutant['row']} ({mutant['file']}:{mutant['line']}): old text found on "
+                  f"{len(found)} lines of its file, not renumbered", file=sys.stderr)
+            continue
+        pattern = re.compile(rf"^\|\s*{mutant['row']}\s*\|\s*{re.escape(mutant['file'])}:{mutant['line']}\s*\|")
+        index = next(i for i, line in enumerate(lines) if pattern.match(line))
+        lines[index] = pattern.sub(f"| {mutant['row']} | {mutant['file']}:{found[0]} |", lines[index], count=1)
+        print(f"mutants: row {mutant['row']} renumbered from {mutant['file']}:{mutant['line']} to "
+              f"{mutant['file']}:{found[0]}")
+    TABLE.write_text("\n".join(lines) + ("\n" if text.endswith("\n") else ""))
+    return left
+
+
+def apply(repo, mutant):
+    problem = line_problem(repo, mutant)
+    if problem:
+        return f"line gone ({problem})"
+    path = repo / "rtl" / mutant["file"]
     lines = path.read_text().splitlines(keepends=True)
     index = mutant["line"] - 1
-    if index >= len(lines) or lines[index].strip() != mutant["old"].strip():
-        return "line gone"
     ending = "\n" if lines[index].endswith("\n") else ""
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + mutant["new"].strip() + ending
     path.write_text("".join(lines))
     return None
-
-
-def limit_memory():
-    resource.setrlimit(resource.RLIMIT_AS, (MEMORY_LIMIT, MEMORY_LIMIT))
 
 
 def run_test(repo, test, build_dir, timeout):
@@ -103,7 +151,7 @@ def run_test(repo, test, build_dir, timeout):
     # the test runs in a session of its own, so a time-out also stops the simulator under pytest
     with open(log, "w") as sink:
         done = subprocess.Popen(command, cwd=repo, env=env, stdout=sink, stderr=subprocess.STDOUT,
-                                start_new_session=True, preexec_fn=limit_memory)
+                                start_new_session=True)
 
         def stop():
             stopped.set()
@@ -124,11 +172,14 @@ def run_test(repo, test, build_dir, timeout):
         return "watchdog", output, seconds
     if "Assertion failed" in output:
         return "assertion", output, seconds
-    # a compile that runs out of address space is a build error, which kills nothing
-    if any(marker in output for marker in BUILD_ERRORS) and "cocotb tests failed" not in output:
+    if "cocotb tests failed" in output:
+        return "failed", output, seconds
+    if any(marker in output for marker in BUILD_ERRORS):
         return "build error", output, seconds
-    if any(marker in output for marker in OUT_OF_MEMORY):
-        return "out of memory", output, seconds
+    # a simulator that dies on a signal or leaves no results has crashed, which is no check failing
+    signal_stop = re.search(r"simulator stopped with exit code (-\d+|1[3-9]\d|2\d\d)\b", output)
+    if signal_stop or any(marker in output for marker in CRASHES):
+        return "crash", output, seconds
     return "failed", output, seconds
 
 
@@ -148,9 +199,27 @@ def main():
                         help="trust that the tests pass on the unchanged RTL (make test has just run them)")
     parser.add_argument("--list-tests", action="store_true",
                         help="print the tests that judge the rows a run would test, one per line, and stop")
+    parser.add_argument("--check-lines", action="store_true",
+                        help="check that every row's old text stands at its line in rtl/, and stop")
+    parser.add_argument("--renumber", action="store_true",
+                        help="move each row whose old text stands on one other line of its file to that line, write "
+                             "table.md, and stop")
     args = parser.parse_args()
     if not TABLE.exists():
         sys.exit("mutants: table.md has not been drawn yet")
+    if args.renumber:
+        left = renumber(rows())
+        if left:
+            sys.exit(f"mutants: FAIL, {left} rows still do not match their lines in rtl/")
+        print(f"mutants: every one of the {len(rows())} rows matches its line")
+        return
+    wrong = check_lines(rows())
+    if wrong:
+        sys.exit(f"mutants: FAIL, {wrong} rows do not match their lines in rtl/; renumber them in table.md, or remove "
+                 "a row whose line is gone with its reason")
+    if args.check_lines:
+        print(f"mutants: every one of the {len(rows())} rows matches its line")
+        return
     if not table_committed():
         sys.exit("mutants: table.md has changes that are not committed; commit the table before any run")
     mutants = rows()
@@ -202,7 +271,7 @@ def main():
         if outcome == "timeout":
             return mutant, f"not decided (stopped at the wall-clock limit of {args.timeout} s)"
         verdict = {"failed": "killed", "watchdog": "killed (watchdog)", "assertion": "killed (assertion)",
-                   "out of memory": "killed (simulator out of memory)", "passed": "SURVIVED"}.get(outcome, outcome)
+                   "crash": "not decided (simulator crashed)", "passed": "SURVIVED"}.get(outcome, outcome)
         if verdict == "SURVIVED" and mutant["row"] in known:
             verdict = f"survived, listed: {known[mutant['row']]}"
         return mutant, verdict

@@ -382,7 +382,7 @@ Only the whole decoder lane, `icu_dec_lane`, holds the front end's worst path at
 
 ### Mutants
 
-`make mutants` runs the rows of `dv/mutants/table.md`, deliberate test bugs each applied to a copy of the RTL and judged by one named test. Rows 48 to 51 restore the faults of rows 16, 28 and 45, which had left the table when their files were rewritten while their logic stayed in the design, and the table names the lines that now do their jobs; no fault was redrawn or rewritten. In the run of this release on 8 cores (`.ci/run`, 2026-12-21) it ran 38 rows, killed 31, left row 51 as the one survivor, counted rows 5, 20, 35, 37, 48 and 50 as equivalent from their proofs and left none undecided, in 198 s of its 280 s step. Row 51 was then proved equivalent, so the table holds 31 live rows and `make mutants` runs 31 rows and counts 7 as equivalent, and draw.py adds no row at 31 live rows. With the row tests held to 6 GiB of address space each, `dv/mutants/run.py --jobs 2` killed 31 rows, left none surviving or undecided and counted 7 as equivalent (2026-12-22, 945 s with its baseline, on a machine loaded by layouts). Rows 5, 20 and 35 are proved equivalent by eqy on both builds (row 5 again after the RTL read-through changed its unit), row 37 by sby on a model of the whole mutated loop, rows 48 and 50 by sby on a copy of the mutated line or loop with its inputs free, and row 51 by sby on a miter of the whole `icu_inv_engine`, gold and mutant, for both of its instances in each build (`dv/mutants/equiv/prove.py 51`, 2026-12-21: ten tasks, at most three at a time on a loaded machine, the longest the column tasks of the shared engine at 1,235 s for the large build and 1,249 s for the small).
+`make mutants` runs the rows of `dv/mutants/table.md`, deliberate test bugs each applied to a copy of the RTL and judged by one named test. Rows 48 to 51 restore the faults of rows 16, 28 and 45, which had left the table when their files were rewritten while their logic stayed in the design, and the table names the lines that now do their jobs; no fault was redrawn or rewritten. In the run of this release on 8 cores (`.ci/run`, 2026-12-21) it ran 38 rows, killed 31, left row 51 as the one survivor, counted rows 5, 20, 35, 37, 48 and 50 as equivalent from their proofs and left none undecided, in 198 s of its 280 s step. Row 51 was then proved equivalent. With the row tests held to 6 GiB of address space each, `dv/mutants/run.py --jobs 2` killed 31 rows, left none surviving or undecided and counted 7 as equivalent (2026-12-22, 945 s with its baseline, on a machine loaded by layouts). Those runs count row 36 as killed when its simulator ran out of memory. Row 36 has since left the table because its mutant does not build, and run.py no longer limits memory, so the table holds 30 live rows, 15 of each kind, `make mutants` runs 30 rows and counts 7 as equivalent, and draw.py adds no row. Rows 5, 20 and 35 are proved equivalent by eqy on both builds (row 5 again after the RTL read-through changed its unit), row 37 by sby on a model of the whole mutated loop, rows 48 and 50 by sby on a copy of the mutated line or loop with its inputs free, and row 51 by sby on a miter of the whole `icu_inv_engine`, gold and mutant, for both of its instances in each build (`dv/mutants/equiv/prove.py 51`, 2026-12-21: ten tasks, at most three at a time on a loaded machine, the longest the column tasks of the shared engine at 1,235 s for the large build and 1,249 s for the small).
 
 ## Checks not run on this release
 
@@ -410,10 +410,8 @@ Two top-level cases are marked as known to fail (strict xfail), both on the larg
 - The forward transform holds its input while a coarse beat waits for the output port, so that level 1 stays within the tree writer's child table. At L = 4 and full rate this holds the input for 5,477 of 49,221 cycles at 2048 columns (large) and 5,482 of 46,532 at 1024 (small), and a segment at L = 4 takes 7.7% to 18% more cycles than without the hold (`test_fwd_keeps_up`, strict xfail). The forward 5/3 path runs the 9/7 pass schedule, and the shared engine switches level a row at a time rather than a row pair.
 - The inverse level-1 engine starts only after the shared engine has produced the first LL rows through every coarser level, so the inverse transform gives 1.573 samples per clock at 2048 columns and L = 4 against 1.879 at L = 1 (large build).
 - No cover task reaches the encoder's re-read of a written state word (about 80 clocks from reset), which is shown only in simulation (`state_read_coherent` of the lane checker), and no cover task shows the encoder reading a child word that was activated but never written. The proofs themselves are unbounded (`make formal`).
-- Mutant row 36 (`icu_enc_control.v:241`, judged by `test_enc_lane[small0]`) is killed by the simulator running out of memory, not by a check of its test. Its loop counts down from 0 and ends only when the integer wraps, after about 2^31 iterations in one clock edge, and Verilator queues a delayed write for each, so no clock edge follows and the watchdog cannot fire. `make mutants` gives every process of a row test 6 GiB of address space (`MEMORY_LIMIT` in `dv/mutants/run.py`), so that simulator stops on `std::bad_alloc` after about 30 s and the row reads "killed (simulator out of memory)". Before that bound, the kernel stopped it at 9 and 18 GB in the 2-core CI runs of 2026-12-21, and such a kill can fall on another process of the run.
 - Mutant rows 48 and 50 are proved equivalent by sby on a copy of the mutated line or loop with its inputs free, for both builds' parameters, not by eqy of their whole units. eqy of `icu_enc_search` proved one of its four instance parameter sets (large build, 1,460 s), and eqy of `icu_dec_visit` did not finish partitioning in 12 minutes.
 - The specification does not say how often a reconstruction or coefficient word is read in a stage, so the SECDED counters and record word 7, which count each read of a word with an error, are checked only to count at least one (`top_ecc_*`, `top_check_ecc_data_bits`). `STATUS.BUSY` has no definition in the specification, and the tests mask it.
-- The worst-case part formula is written in `icu_desc_check`, `icu_hdr_check` and `icu_enc_geometry`, and as constants in `icu_top`, where the design review asks for one formula.
 - The decoder benches run about 28% slower in simulation with the summary in RAM than with the flip-flop maps.
 - The decoder lane's read-ahead of two summary words per kind, which brought the small build's throughput run back within its lane limits, costs area: `icu_dec_front` grew from 125,106 to 152,336 cells on the small build and from 368,669 to 474,365 on the large build (`syn/run.sh synth icu_dec_front small` and `large`, 2026-12-21, against the same unit without the read-ahead). With this release's later lane changes (merges back to back, second-level bits found again when a merge lands, the limit at a level phase's entry and the loads ahead of a part) it has 153,505 and 480,605 cells at +282.1 and +438.4 ps before placement (`syn/run.sh design`, 2026-12-22).
 - The linked tops meet 480 MHz by 238.4 ps (small, from the scheduler into the decoder front end's header check) and 268.0 ps (large, in an encoder lane) before placement. The decoder front end, the encoder lane and both transforms are too large to lay out whole on this machine, and none of their reduced layouts has finished (section Layout), so their timing after route has not been measured. The detailed route of the inverse column engine, `icu_inv_col`, needs more than 11 GB and did not finish on the shared machine, after a hold repair that adds 2,648 buffers on its input registers.

@@ -5,7 +5,10 @@ run.py and never to rtl/ itself. The lines are drawn by draw.py with shuf, half 
 random source of 64 KiB that draw.py makes from the seed of each draw. A row leaves the table only when its mutant
 does not build or its line is gone, and a later draw only adds rows until 30 are live. A row whose mutant is
 proved equivalent stays in the table but is not live, so the next draw replaces it. The table is committed
-before any run.
+before any run. `run.py --check-lines` checks that the old text of every row stands at its line, and run.py and
+draw.py stop with the rows that do not. `run.py --renumber` moves a row whose old text now stands on exactly one
+other line of the same file to that line and rewrites the table. Any other row is renumbered by hand or leaves
+the table with its reason.
 
 Each row names the one test that judges it, and run.py stops that test's regression at its first failing
 cocotb test. Row 6 (a FIFO's write pointer) is judged by the read DMA's unit test, where the FIFO RAM's checker
@@ -37,10 +40,22 @@ odd buffer on every beat, and a probe outside the table that sets the odd buffer
 
 Rows 1, 2, 7, 12, 13, 19, 22, 26, 27 and 29 left in the same rework after their tests had killed them (the
 survivor list of that time names rows 5, 8, 16, 20 and 28 only), so they do not come back. No fault has been
-rewritten and no line redrawn. Rows whose lines moved follow them to their new line numbers or files (rows 15 and
-36 into `icu_enc_control.v`). Three rows name another test than at their draw: row 6 the read DMA's unit test
-instead of a top-level codec case, row 38 `part_bounds` instead of `corrupted_headers`, and row 47 the visit
-stage's bit-length bench instead of `test_enc_lane[small0]`.
+rewritten and no line redrawn. Rows whose lines moved follow them to their new line numbers or files (row 15 into
+`icu_enc_control.v`, and row 38 into `icu_part_bound.vh`, the worst-case part shared by the header check, the
+descriptor check, the encoder geometry and the lane buffer sizes, so its mutant reaches all of them). Three rows name another test than at their draw: row 6 the read DMA's
+unit test instead of a top-level codec case, row 38 `part_bounds` instead of `corrupted_headers`, and row 47 the
+visit stage's bit-length bench instead of `test_enc_lane[small0]`.
+
+Row 36 (`icu_enc_control.v:241`, `` for (s = 0; s < SUBS; s = s + 1) begin `` with `s = s - 1`) left the table
+because its mutant does not build. Its loop ends only when the integer wraps, and `make elab` on a copy of the
+repository with the row applied fails in both builds at that line:
+
+```
+rtl/icu_enc_control.v:241:7: error: unroll limit of 4000 exhausted [--unroll-limit=]
+```
+
+Verilator does build it, and its simulation runs out of memory within the first clock edge, before the
+testbench's watchdog can fire. That is a crash, which kills nothing.
 
 run.py prints every row's result with its wall-clock and processor seconds, and at the end the counts of rows
 killed, survived, equivalent and not decided. Equivalent rows are reported from their proofs and not run.
@@ -70,11 +85,10 @@ killed, survived, equivalent and not decided. Equivalent rows are reported from 
 | 33 | icu_inv_dwt.v:624 | control | swap_constant | `` if (start) ecc_error_reg <= 1'b0; `` | `` if (start) ecc_error_reg <= 1'b1; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
 | 34 | icu_scheduler.v:507 | control | plus_to_minus | `` s4_ptr_reg  <= s4_ptr_reg + 1'b1; `` | `` s4_ptr_reg  <= s4_ptr_reg - 1'b1; `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
 | 35 | icu_dec_update.v:45 | control | plus_to_minus | `` valid_reg <= {(READ_DELAY + 1) {1'b0}}; `` | `` valid_reg <= {(READ_DELAY - 1) {1'b0}}; `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[small] |
-| 36 | icu_enc_control.v:241 | data | plus_to_minus | `` for (s = 0; s < SUBS; s = s + 1) begin `` | `` for (s = 0; s < SUBS; s = s - 1) begin `` | dv/tests/unit/test_enc_lane.py::test_enc_lane[small0] |
 | 37 | icu_dec_front.v:238 | data | plus_to_minus | `` for (b = 0; b < 16; b = b + 1) swap_bytes[(15-b)*8+:8] = word[b*8+:8]; `` | `` for (b = 0; b < 16; b = b - 1) swap_bytes[(15-b)*8+:8] = word[b*8+:8]; `` | dv/tests/unit/test_dec_front.py::test_dec_front[lossless_round_trip-small] |
-| 38 | icu_hdr_check.v:177 | data | off_by_one | `` 3'd1: high = n << 3; `` | `` 3'd2: high = n << 3; `` | dv/tests/unit/test_dec_front.py::test_dec_front[part_bounds-small] |
+| 38 | icu_part_bound.vh:13 | data | off_by_one | `` 3'd1: high = n << 3; `` | `` 3'd2: high = n << 3; `` | dv/tests/unit/test_dec_front.py::test_dec_front[part_bounds-small] |
 | 39 | icu_read_port.v:77 | data | swap_constant | `` assign row_len = (beats_left_reg < {{(ROW_BEAT_BITS - LEN_BITS) {1'b0}}, MAX_LEN}) ? `` | `` assign row_len = (beats_left_reg < {{(ROW_BEAT_BITS - LEN_BITS) {1'b1}}, MAX_LEN}) ? `` | dv/tests/unit/test_read_dma.py::test_read_dma[small] |
-| 40 | icu_dec_decide.v:230 | data | ne_to_eq | `` (split_set && (sig != 4'b1111)); `` | `` (split_set && (sig == 4'b1111)); `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[small] |
+| 40 | icu_dec_decide.v:212 | data | ne_to_eq | `` (split_set && (sig != 4'b1111)); `` | `` (split_set && (sig == 4'b1111)); `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[small] |
 | 41 | icu_scheduler.v:478 | data | swap_constant | `` x_busy_reg[xbuf_reg[s2_slot_reg]] <= 1'b0; `` | `` x_busy_reg[xbuf_reg[s2_slot_reg]] <= 1'b1; `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
 | 42 | icu_inv_engine.v:193 | data | drop_term | `` assign kind[KIND_EMIT_ODD] = pass_odd && pass_late; `` | `` assign kind[KIND_EMIT_ODD] = pass_odd; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
 | 43 | icu_quality.v:163 | control | or_to_and | `` if (!rst_n \|\| start) begin `` | `` if (!rst_n && start) begin `` | dv/tests/unit/test_quality.py::test_quality[small] |
@@ -83,7 +97,7 @@ killed, survived, equivalent and not decided. Equivalent rows are reported from 
 | 47 | icu_enc_visit.v:61 | data | plus_to_minus | `` for (n = 0; n < MAG_BITS; n = n + 1) begin `` | `` for (n = 0; n < MAG_BITS; n = n - 1) begin `` | dv/tests/unit/test_enc_lane.py::test_enc_visit_bit_length[small] |
 | 48 | icu_enc_search.v:107 | data | off_by_one | `` wire [63:0] later_padded = {{(64 - SLOT_CHUNKS) {1'b0}}, later_chunks}; `` | `` wire [63:0] later_padded = {{(65 - SLOT_CHUNKS) {1'b0}}, later_chunks}; `` | dv/tests/unit/test_enc_lane.py::test_enc_lane[small0] |
 | 49 | icu_inv_col.v:90 | data | drop_term | `` wire write = valid_reg[USE_STAGE] && use_kind[WRITE_KIND]; `` | `` wire write = valid_reg[USE_STAGE]; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
-| 50 | icu_dec_visit.v:261 | data | less_to_less_equal | `` for (chunk_index = 0; chunk_index < CHUNKS; chunk_index = chunk_index + 1) begin `` | `` for (chunk_index = 0; chunk_index <= CHUNKS; chunk_index = chunk_index + 1) begin `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[small] |
+| 50 | icu_dec_visit.v:242 | data | less_to_less_equal | `` for (chunk_index = 0; chunk_index < CHUNKS; chunk_index = chunk_index + 1) begin `` | `` for (chunk_index = 0; chunk_index <= CHUNKS; chunk_index = chunk_index + 1) begin `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[small] |
 | 51 | icu_inv_engine.v:191 | data | drop_term | `` assign kind[KIND_WRITE_ODD] = !pass_odd && pass_late; `` | `` assign kind[KIND_WRITE_ODD] = !pass_odd; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
 
 ## Draws
@@ -98,8 +112,7 @@ killed, survived, equivalent and not decided. Equivalent rows are reported from 
 
 Rows 48 to 51 are not drawn. They restore rows 16, 28 and 45 as described above.
 
-With row 51 proved equivalent the table holds 31 live rows, 15 or more of each kind, so draw.py adds no row (run on
-2026-12-21).
+With row 51 proved equivalent and row 36 gone, the table holds 30 live rows, 15 of each kind, so draw.py adds no row.
 
 ## Survivors
 

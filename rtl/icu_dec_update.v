@@ -116,9 +116,11 @@ module icu_dec_update #(
   // history supplies it
   wire recent = (hist_valid_reg[1] && (hist_addr_reg[1] == yl_rd_addr)) ||
       (hist_valid_reg[2] && (hist_addr_reg[2] == yl_rd_addr));
-  assign yl_rd_en = valid_reg[0] && !recent;
 
-  assign yl_wr_en = hist_valid_reg[1];
+  // A read or write in a flush clock is dropped, because an abort moves the store's buffer select
+  // on the next edge and the store would finish the access in the other buffer.
+  assign yl_rd_en = valid_reg[0] && !recent && !flush;
+  assign yl_wr_en = hist_valid_reg[1] && !flush;
   assign yl_wr_addr = hist_addr_reg[1];
   assign yl_wr_quad = hist_quad_reg[1];
 

@@ -16,6 +16,9 @@ module icu_dec_update_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || flush) yl_rd_en |-> valid_reg[0]);
   assert property (@(posedge clk) disable iff (!rst_n || flush) op_valid |=> busy);
 
+  // nothing reaches the store in a flush clock, as its buffer select may move on at the next edge
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !yl_rd_en && !yl_wr_en);
+
 endmodule
 
 bind icu_dec_update icu_dec_update_chk #(

@@ -33,6 +33,13 @@ module icu_recon_store_chk #(
       wr_buf
   ));
 
+  // a lane read takes its data and written flag one clock later by the same select
+  assert property (@(posedge clk) disable iff (!rst_n) (|ln_rd_en) |=> wr_buf == $past(wr_buf));
+
+  // A lane write lands one clock after it is taken. One taken with a clear would land after it and
+  // leave a written flag of the old segment in the new one.
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> !(|ln_wr_en));
+
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane

@@ -17,15 +17,12 @@ import lane_cases  # noqa: E402
 
 BOTH = ("small", "large")
 
-ABORT_FLIP = ("an abort inside a part of a full-width decode stops the run on icu_recon_store_chk: the lanes' "
-              "reconstruction buffer changes in the clock after a lane write")
-
 CASES = {
     "top_lanes_cut_then_narrow": Case(builds=BOTH, watchdog=4_000_000),
     "top_lanes_phase_ends": Case(builds=BOTH),
     "top_lanes_sparse_full_width": Case(builds=BOTH, slow=True, watchdog=20_000_000),
-    "top_lanes_abort_decode_then_narrow": Case(builds=BOTH, watchdog=8_000_000, known={"large": ABORT_FLIP}),
-    "top_lanes_abort_check_then_narrow": Case(builds=BOTH, watchdog=12_000_000, known={"large": ABORT_FLIP}),
+    "top_lanes_abort_decode_then_narrow": Case(builds=BOTH, watchdog=8_000_000),
+    "top_lanes_abort_check_then_narrow": Case(builds=BOTH, watchdog=12_000_000),
 }
 
 # read latency while a decode is aborted before its first part, so no byte of the stream returns before the abort

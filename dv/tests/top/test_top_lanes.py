@@ -5,6 +5,7 @@ import cocotb
 import pytest
 
 from icu_tb import checks, lanes, launch, spec, stages
+from icu_tb.driver import OUT_BASE
 from icu_tb.flows import bring_up, expect_int_status
 from icu_tb.params import Case, params
 
@@ -17,12 +18,16 @@ import lane_cases  # noqa: E402
 
 BOTH = ("small", "large")
 
+ABORT_WORST = ("an abort halfway through the first part of a full-width worst-case decode stops the run on an "
+               "icu_recon_store_chk assertion a few clocks after the abort is written, on both builds")
+
 CASES = {
     "top_lanes_cut_then_narrow": Case(builds=BOTH, watchdog=4_000_000),
     "top_lanes_phase_ends": Case(builds=BOTH),
     "top_lanes_sparse_full_width": Case(builds=BOTH, slow=True, watchdog=20_000_000),
     "top_lanes_abort_decode_then_narrow": Case(builds=BOTH, watchdog=8_000_000),
     "top_lanes_abort_check_then_narrow": Case(builds=BOTH, watchdog=12_000_000),
+    "top_lanes_abort_worst_then_worst": Case(builds=BOTH, watchdog=12_000_000, known=ABORT_WORST),
 }
 
 # read latency while a decode is aborted before its first part, so no byte of the stream returns before the abort
@@ -231,6 +236,111 @@ async def top_lanes_abort_decode_then_narrow(dut):
 @cocotb.test()
 async def top_lanes_abort_check_then_narrow(dut):
     await wide_then_narrow(dut, True)
+
+
+# abort inside a worst-case part, then worst-case decodes
+
+def worst_case(env, seed):
+    """A full-width segment whose magnitudes all lie from 32 to 63, coded in two passes: its samples, stream and
+    the decisions of every sub-stream in the first pass."""
+    from coder_cases import every_set_first_pass
+    from icu_model import codec, coder, tree
+    bits = env.params["SAMPLE_BITS"]
+    width = env.params["MAX_COLUMNS"]
+    _, samples = every_set_first_pass(width, bits, 4, seed=seed)
+    final = 4
+    hdr, passes = codec.prepare(samples, bits, "53", 4, final=final)
+    geo = tree.geometry(width, 4)
+    first = coder.pass_decisions(passes[:1], geo.counts, 4, hdr.n_top)[0]
+    stream, _ = codec.encode_segment(samples, bits, "53", 4, 0, final)
+    return samples, final, stream, first
+
+
+def first_part_end(stream, build):
+    """Byte offset in the stream just past the first part of its first pass."""
+    from icu_model import stream as model_stream, tree
+    _, hdr, _, info = model_stream.parse_stream(stream, complete=True, build=build, decode=False)
+    lengths = [len(part) for part in info.passes[0]]
+    bits = tree.geometry(hdr.width, hdr.levels).code_bits + 4 * max(lengths).bit_length() + lengths[0]
+    return spec.HEADER_BYTES + (bits + 7) // 8
+
+
+async def counters_are(env, expected, what):
+    for name, value in expected.items():
+        seen = await checks.counter(env, getattr(spec, name))
+        env.check(seen == value, f"{what}: {name} {seen}, expected {value}")
+
+
+@cocotb.test()
+async def top_lanes_abort_worst_then_worst(dut):
+    """A full-width worst-case segment aborted halfway through the first part of its decode, once as a decode job
+    and once as the decode-back of an encode job, each time followed by two full-width worst-case decode jobs.
+    Every coefficient of those is significant in their first pass, so each of them reads every reconstruction quad
+    of its buffer, and the two cover both buffers when the unit alternates between them."""
+    env, driver = await bring_up(dut, dq_size=16, cq_size=16)
+    monitor = lanes.LaneMonitor(env)
+    fired = monitor.cycles["decoder"][0]
+    bits = env.params["SAMPLE_BITS"]
+    seed = env.seed
+
+    for kind in ("decode job", "decode-back"):
+        samples, final, stream, first = worst_case(env, seed)
+        target = first[0] // 2
+        if kind == "decode job":
+            job = driver.expect(driver.decode_job(stream, complete=True))
+            start = job.stream_addr
+        else:
+            job = driver.expect(driver.encode_job(samples, bits=bits, levels=4, final=final))
+            start = None
+        job.allow_abort = True
+        before = len(fired)
+        await env.apb.write(spec.INT_STATUS, spec.INT_ALL)
+        await driver.submit(job)
+        await env.wait_for(lambda: len(fired) - before >= target, 4_000_000,
+                           what=f"decision {target} of the {kind}")
+        if start is None:
+            start = OUT_BASE + driver.fill
+        end = start + first_part_end(stream, env.build)
+        read_back = max((b.addr + 16 * b.beats for b in env.mem.read_log[job.reads_before:]
+                         if b.arid == 2 and start <= b.addr < start + len(stream)), default=start)
+        env.check(read_back >= end, f"abort of the {kind}: the stream was read up to 0x{read_back - start:x}, "
+                                    f"before the end of its first part at 0x{end - start:x}")
+        env.log.info("abort of the %s written after %d decisions of lane 0", kind, len(fired) - before)
+        await env.apb.write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ABORT)
+
+        async def halted():
+            return await env.apb.read(spec.STATUS) & spec.STATUS_HALTED
+        await env.wait_for(halted, 400_000, poll=8, what=f"HALTED after the abort of the {kind}")
+        await driver.wait_all(10_000)
+        made = len(fired) - before
+        env.log.info("abort of the %s: lane 0 made %d decisions in all, of %d in its first part", kind, made,
+                     first[0])
+        env.check(made < first[0], f"abort of the {kind}: lane 0 made {made} decisions, its first part has "
+                                   f"{first[0]}, so the abort came too late")
+        env.check(job.record is not None and job.record.status == spec.ST_ABORTED,
+                  f"abort of the {kind}: record status {job.record.status if job.record else None}")
+        await expect_int_status(env, spec.INT_ALL, spec.INT_DONE | spec.INT_HALT | spec.INT_SEG_FAIL,
+                                f"abort of the {kind}")
+        await counters_are(env, {"CNT_DONE": 0, "CNT_FAILED": 1, "CNT_ECC_CORR": 0, "CNT_ECC_UNCORR": 0,
+                                 "CNT_LOSSLESS": 0, "CNT_RD_ERR": 0, "CNT_WR_ERR": 0}, f"abort of the {kind}")
+
+        await env.apb.write(spec.INT_STATUS, spec.INT_ALL)
+        await env.apb.write(spec.CTRL, spec.CTRL_ENABLE)
+        decodes = []
+        for offset in (1, 2):
+            other = worst_case(env, seed + offset)[2]
+            decodes.append(driver.expect(driver.decode_job(other, complete=True)))
+        await driver.run(decodes, 4_000_000)
+        checks.all_jobs(env, [job] + decodes)
+        await expect_int_status(env, spec.INT_ALL, spec.INT_DONE, f"decodes after the abort of the {kind}")
+        await counters_are(env, {"CNT_DONE": 2, "CNT_FAILED": 0, "CNT_ECC_CORR": 0, "CNT_ECC_UNCORR": 0,
+                                 "CNT_LOSSLESS": 0, "CNT_RD_ERR": 0, "CNT_WR_ERR": 0},
+                           f"decodes after the abort of the {kind}")
+        seed += 3
+
+    await driver.check_final_pointers()
+    monitor.stop()
+    env.finish()
 
 
 @pytest.mark.parametrize("build,case", params(CASES))

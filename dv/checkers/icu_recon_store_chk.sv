@@ -50,13 +50,24 @@ module icu_recon_store_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
                        ln_rd_en[lane] && ln_wr_en[lane] |-> rd_addr != wr_addr);
       reg last_wr_en;
+      reg last_wr_buf;
       reg [ADDR_BITS-1:0] last_wr_addr;
       always @(posedge clk) begin
         last_wr_en   <= rst_n && ln_wr_en[lane];
+        last_wr_buf  <= wr_buf;
         last_wr_addr <= wr_addr;
       end
       assert property (@(posedge clk) disable iff (!rst_n)
                        last_wr_en && ln_rd_en[lane] |-> rd_addr != last_wr_addr);
+
+      // A segment starts on a buffer whose written flags are all clear, with no write of the last
+      // segment left in the store's pipeline to set one afterwards.
+      wire [1:0] all_cleared = {
+        &icu_recon_store.g_bank[lane].g_buf[1].cleared_reg, &icu_recon_store.g_bank[lane].g_buf[0].cleared_reg
+      };
+      flags_clear_at_start: assert property (@(posedge clk) disable iff (!rst_n)
+          $past(clear) |-> all_cleared[$past(wr_buf)] && !icu_recon_store.g_bank[lane].wr_valid_reg &&
+          !icu_recon_store.g_bank[lane].flag_valid_reg);
 
       // reference written flags, one per quad
       logic [BANK_QUADS-1:0] written[2];
@@ -65,7 +76,7 @@ module icu_recon_store_chk #(
         for (int buffer = 0; buffer < 2; buffer++) begin
           if (!rst_n || (clear && wr_buf == buffer[0])) begin
             written[buffer] <= '0;
-          end else if (last_wr_en && wr_buf == buffer[0]) begin
+          end else if (last_wr_en && last_wr_buf == buffer[0]) begin
             written[buffer][last_wr_addr] <= 1'b1;
           end
         end

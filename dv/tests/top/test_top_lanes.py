@@ -18,16 +18,13 @@ import lane_cases  # noqa: E402
 
 BOTH = ("small", "large")
 
-ABORT_WORST = ("an abort halfway through the first part of a full-width worst-case decode stops the run on an "
-               "icu_recon_store_chk assertion a few clocks after the abort is written, on both builds")
-
 CASES = {
     "top_lanes_cut_then_narrow": Case(builds=BOTH, watchdog=4_000_000),
     "top_lanes_phase_ends": Case(builds=BOTH),
     "top_lanes_sparse_full_width": Case(builds=BOTH, slow=True, watchdog=20_000_000),
     "top_lanes_abort_decode_then_narrow": Case(builds=BOTH, watchdog=8_000_000),
     "top_lanes_abort_check_then_narrow": Case(builds=BOTH, watchdog=12_000_000),
-    "top_lanes_abort_worst_then_worst": Case(builds=BOTH, watchdog=12_000_000, known=ABORT_WORST),
+    "top_lanes_abort_worst_then_worst": Case(builds=BOTH, watchdog=12_000_000),
 }
 
 # read latency while a decode is aborted before its first part, so no byte of the stream returns before the abort

@@ -7,6 +7,8 @@ A second reading of the plan against the requirements added R16 to R20.
 The later change to group sets and compact length fields was reviewed in the same way, which gave R21 to R26, and its written coder rules were reviewed once more before the RTL was written, which gave R27 to R30.
 The move of the lanes' summary maps from flip-flops into RAM behind a two-level search was reviewed against the requirements, the plan and the specification, which gave R31 to R34. The decoder lane searches its summary in RAM as these rows describe. The encoder lane keeps its summary maps in flip-flops, where the faults of these rows, which concern summary words in RAM and the registers beside it, do not arise in that form. An encoder lane built with the summary in RAM passed the cases of these rows but missed 480 MHz, and the README's known issues give its figures. The encoder's cases below run on the lane with its flip-flop maps.
 
+R35 is a fault that the top-level tests found in the RTL, recorded in the same form.
+
 Each row gives the failing case, its severity, the fix and the tests or runs that cover it.
 A test named here is in the default ``make test`` set unless the row names another target (``make test-slow``, ``make formal``, ``make psnr`` or ``make synth``).
 Unit and top-level tests are named by their cocotb test, with the pytest test that runs it where the name alone is not clear.
@@ -214,7 +216,7 @@ A row that says part of a fix has no test, or that its test is known to fail, be
      - serious
      - The plan gives each first-level word a valid bit in flip-flops, cleared at segment start, so that a word not written in the segment reads as its kind's initial word, and discards held words and pending sets at segment start, abort and reset. Built in the decoder lane. The encoder lane's maps are still flip-flops cleared at segment start.
      - ``encoder_stale_tables`` and ``decoder_stale_tables`` of ``test_lane_cases`` (a full-width segment cut in its third pass, then 32 by 16 at L = 4, with and without a reset between, both builds), ``test_encoder_first_segment`` and ``test_decoder_first_segment`` (the first segment after power-up, with the RAM models holding the random words of the simulator's initial state), and ``top_lanes_cut_then_narrow`` on both builds.
-       ``top_lanes_abort_decode_then_narrow`` and ``top_lanes_abort_check_then_narrow`` abort a full-width decode job, or the decode-back of a full-width encode job, before its first part, inside a part and in its last pass. Each abort is followed by 32 by 16 segments at L = 4 and L = 1, encoded with decode-back and decoded again as decode jobs, and after the three aborts the same runs without one. The small build runs the decode-back case in the default set and the decode-job case in ``make test-slow``, and both pass. The large build runs the decode-job case in the default set and the decode-back case in ``make test-slow``, and both are known to fail, because ``icu_recon_store_chk`` stops them after the abort inside a part.
+       ``top_lanes_abort_decode_then_narrow`` and ``top_lanes_abort_check_then_narrow`` abort a full-width decode job, or the decode-back of a full-width encode job, before its first part, inside a part and in its last pass. Each abort is followed by 32 by 16 segments at L = 4 and L = 1, encoded with decode-back and decoded again as decode jobs, and after the three aborts the same runs without one. The small build runs the decode-back case in the default set and the decode-job case in ``make test-slow``, and both pass. The large build runs the decode-job case in the default set and the decode-back case in ``make test-slow``, and both pass with the fix of R35.
    * - R32
      - A read-ahead copy of the held chunk lost a split. At 32 by 128 and L = 4 each table is one chunk per kind, a split in level phase 2 set its child word in the held word, and level phase 3 read the same chunk from RAM before the held word's write-back landed, so the copy lacked the bit and its later write-back erased it.
      - serious
@@ -235,3 +237,9 @@ A row that says part of a fix has no test, or that its test is known to fail, be
      - The plan reads more than one chunk ahead and counts any fixed cost per chunk change in the rate allowance, which the specification must then state. The specification allows the decoder lane 3 clocks per first-level word it does not hold. The decoder lane reads the next two chunks with work ahead. The encoder's flip-flop maps cost no clock per chunk change, and its rate cases allow none.
      - The sparse rate cases (``encoder_rates_sparse``, ``decoder_rates_sparse``, one word of work per chunk across the tables at full width, L = 3 and 4, both builds) report decisions per clock and fail beyond the allowance.
        The dense and queue-full rate cases run in ``make test-slow``. The encoder's queue-full case is known to fail and is listed in the README's known issues.
+   * - R35
+     - An abort inside a part of a full-width decode, as a decode job or as decode-back. The scheduler clears its stage state at the end of the one-clock flush, so the lanes' reconstruction buffer select moves to the other buffer at that edge, but ``icu_dec_update`` still presented reads and writes in the flush clock. The store completes a lane write one clock after taking it and selects a lane read's data and written flag one clock after the read, both under the new select. The large build wrote the quad and its written flag into the other buffer, and on both builds a read in the flush clock returned stale data from the other buffer marked as written. Every record, stream and sample still matched the model, because the flushed lanes drop that read and the other buffer is cleared before its next segment, but the store's rule that the lanes' buffer does not change under an access was broken.
+     - serious
+     - ``icu_dec_update`` presents no reconstruction read or write in a flush clock. A write taken before the abort lands in its own segment's buffer, and a buffer is cleared in the start clock of the segment that uses it, with no lane write in the store.
+     - ``top_lanes_abort_decode_then_narrow`` and ``top_lanes_abort_check_then_narrow`` (R31), and ``top_lanes_abort_worst_then_worst``, which aborts a full-width segment with every coefficient significant in its first pass halfway through that pass's first part, as a decode job and as decode-back, and follows each abort with two such decode jobs, so that every quad of both buffers is read. All three compare records and reconstructions with the model on both builds.
+       ``icu_recon_store_chk`` asserts that the select does not change in the clock after a lane read or write, that no lane write is taken with a clear, and that a segment starts on a buffer whose written flags are all clear with no write of the last segment in the store. Its reference flags follow the buffer selected when a write is taken. ``icu_dec_update_chk`` asserts that nothing reaches the store in a flush clock.

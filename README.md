@@ -144,13 +144,14 @@ A unit case moves when its unit keeps a default run and the other default runs r
 | design review R20 (an encode job reading a decode job's destination, queued after its record) | `top_decode_then_encode` |
 | design review R30 (the first segment after reset splits every group set) | `test_encoder_groups_first`, `test_decoder_groups_first` |
 | design review R31 | `top_lanes_cut_then_narrow`, `encoder_stale_tables`, `decoder_stale_tables`, `test_encoder_first_segment`, `test_decoder_first_segment` |
-| design review R31, abort in mid-decode before narrow segments (one build each, the other in `make test-slow`) | `top_lanes_abort_check_then_narrow` (small), `top_lanes_abort_decode_then_narrow` (large, strict xfail) |
+| design review R31, abort in mid-decode before narrow segments (one build each, the other in `make test-slow`) | `top_lanes_abort_check_then_narrow` (small), `top_lanes_abort_decode_then_narrow` (large) |
+| design review R35 (an abort halfway through the first part of a full-width worst-case decode, then two such decodes) | `top_lanes_abort_worst_then_worst` |
 | design review R32 and R33 | `top_lanes_phase_ends`, `encoder_phase_ends`, `decoder_phase_ends`, `test_dec_lane` (`tables_across_chunks`) |
 | design review R34 | `encoder_rates_sparse`, `decoder_rates_sparse` |
 
 `make test-slow` runs the cases marked slow in their files and those in `SLOW_CASES`:
 
-- top level: the full sweep (`top_sweep_full_*`), the two sweeps of each build that repeat the other filter and level pair, the small build's `top_codec_*` and `top_codec_1024`, the wide cross-build decode, the small build's own runs of `top_interrupts`, `top_completion_ring_full`, `top_s1_buffers`, `top_small_output_ring`, `top_bresp_delays`, `top_stream_write_error`, `top_decode_length_fields`, `top_decode_flat_and_empty`, `top_abort_fetch`, `top_abort_mid_segment` and `top_read_errors`, `top_ecc_reconstruction_next`, `top_ecc_decode_double`, `top_rich_then_tight` and `top_reset_first_access` on both builds, the throughput runs (`top_throughput`, `top_throughput_small`, `top_throughput_periodic`, `top_alternating_throughput`), `top_worst_part`, `top_lanes_sparse_full_width`, `top_lanes_abort_decode_then_narrow` (small) and `top_lanes_abort_check_then_narrow` (large, strict xfail), and the decode runs with unequal parts (`top_skew_positions`, `top_skew_empty_parts`, `top_skew_budgets`, `top_skew_back_to_back`, `top_skew_random_latency` and `top_skew_full_width`)
+- top level: the full sweep (`top_sweep_full_*`), the two sweeps of each build that repeat the other filter and level pair, the small build's `top_codec_*` and `top_codec_1024`, the wide cross-build decode, the small build's own runs of `top_interrupts`, `top_completion_ring_full`, `top_s1_buffers`, `top_small_output_ring`, `top_bresp_delays`, `top_stream_write_error`, `top_decode_length_fields`, `top_decode_flat_and_empty`, `top_abort_fetch`, `top_abort_mid_segment` and `top_read_errors`, `top_ecc_reconstruction_next`, `top_ecc_decode_double`, `top_rich_then_tight` and `top_reset_first_access` on both builds, the throughput runs (`top_throughput`, `top_throughput_small`, `top_throughput_periodic`, `top_alternating_throughput`), `top_worst_part`, `top_lanes_sparse_full_width`, `top_lanes_abort_decode_then_narrow` (small) and `top_lanes_abort_check_then_narrow` (large), and the decode runs with unequal parts (`top_skew_positions`, `top_skew_empty_parts`, `top_skew_budgets`, `top_skew_back_to_back`, `top_skew_random_latency` and `top_skew_full_width`)
 - units: `test_assembler[large]`, `[large_buffer128]` and `[small_buffer256]`, `test_tree_writer[large]` and `test_transform_into_tree_writer`, the decoder front end's `prefixes`, `stream_errors`, `part_bounds`, `budget_passes`, `ring_wrap_and_read_error`, `budget_ladder`, `full_width`, `lane_feed_port` and `lane_feed_wide` on both builds, the decoder lane's full, full-width and rate runs, the encoder lane's own runs (lanes 0 to 3, the small buffers, all cases, full width), `test_fwd_keeps_up`, the refinement-heavy, dense and queue-full lane rate cases, `test_encoder_phase_ends_all` and `test_decoder_phase_ends_all`
 - model: `test_lossless_full_width`, `test_bijection_full_width`, `test_truncated_sweep`, `test_cut_pass_lengths`, `test_prefix_decodes_parts_in_order`, `test_budget_and_prefix[128-4]`, `test_budget_at_stream_length[2048]` and `test_report_layout_matches_stream`
 
@@ -395,11 +396,10 @@ Only the whole decoder lane, `icu_dec_lane`, holds the front end's worst path at
 
 This is release 1.0 of Chimes-ICU. The `VERSION` register reads 0x00010000, and `doc/interface.rst` specifies this release.
 Both builds run the whole path at the top level: descriptor fetch and checks, 5/3 and 9/7 encoding at one to four levels, budget cuts, the output ring, decode-back with the quality figures, decode-only jobs (also of streams written by the other build), SECDED correction and uncorrectable errors, AXI errors and abort at each stage, and reset in mid-traffic.
-Two top-level cases are marked as known to fail (strict xfail), both on the large build, for an abort inside a part of a full-width decode. They and the unit and lane rate cases that are strict xfails are listed below.
+The unit and lane rate cases that are strict xfails are listed below.
 
 ## Known issues
 
-- On the large build an abort inside a part of a full-width decode job or decode-back trips the reconstruction store's bound checker (`dv/checkers/icu_recon_store_chk.sv`). With the abort inside a part, the store's lane buffer select changes in the clock after a lane write, against the rule that the lanes' buffer does not change while they use it. With the abort in the last pass, a lane read reports a quad as written that the checker's reference holds unwritten (`written_flag` of lane 1). Without the checkers every record, stream and decoded sample of these cases matches the model, and the small build passes them. `top_lanes_abort_decode_then_narrow[large]` (`make test`) and `top_lanes_abort_check_then_narrow[large]` (`make test-slow`) are strict xfails for this.
 - The scan-order target of 0.3 dB against classic SPIHT is met at 32 by 2048 and missed at 32 by 128 (1.25, 0.80 and 0.43 dB at 12 bits, 1.35, 0.39 and 0.49 dB at 16 bits, table above). Width codes and length fields cause 0.16 to 0.88 dB of it. In the model, a four-way tree of sets above the groups of four blocks measured 0.15 dB better at 16 bits and 0.03 dB at 12 bits (`make psnr`); it is not built.
 - Both builds miss their area budget after two attempts (`make synth`): the small build has 646,408 logic cells outside the RAM macros against 300,000, and the large build 1,219,523 against 700,000 (2026-12-22). The largest units are the decoder front end with its lanes, the encoder lanes and the transforms (section Synthesis). The encoder lane's summary in RAM would take about 35,000 cells out of the small build.
 - The encoder lane keeps its search maps in flip-flops, against the architecture's rule that arrays over 4,096 bits sit behind the RAM wrappers: each of its two searches holds its three maps as one 6,144-bit vector on the small build. The two-level summary in RAM was built and passed the lane's tests and proofs, but missed 480 MHz by 267.8 ps after two attempts and lost rate (Synthesis above), so this release keeps the flip-flop maps, which meet 480 MHz at +316.0 ps (small) and +261.8 ps (large).

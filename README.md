@@ -130,7 +130,6 @@ Every figure of this table was measured on ad56a7d or older sources, and main ha
 
 ## Known issues
 
-- On the large build an abort inside a part of a full-width decode trips the reconstruction store's checker, because the lanes' buffer select changes in the clock after a lane write. Without the checkers, records, streams and samples match the model. `top_lanes_abort_decode_then_narrow[large]` (`make test`) and `top_lanes_abort_check_then_narrow[large]` (`make test-slow`) are strict xfails.
 - The scan-order target is missed at 32 by 128 (up to 1.35 dB against 0.3 dB, `make psnr`), because width codes and length fields cost 0.16 to 0.88 dB there. A four-way tree of sets above the groups of four blocks gained up to 0.15 dB in the model and is not built.
 - Both builds miss the area budget, with 646,408 logic cells against 300,000 (small) and 1,219,523 against 700,000 (large) in `make synth`. The decoder's visit, the encoder's searches and the transforms' column engines hold most of it, the decoder lane's summary read-ahead added 27,230 cells (small) and 105,696 (large), and no unit was redesigned for area.
 - The encoder lane keeps its search maps in flip-flops (two searches of three 2,048-bit maps on the small build), although arrays over 4,096 bits belong behind the RAM wrappers. The two-level summary in RAM passed the lane's tests and proofs but missed 480 MHz by 267.8 ps (`syn/run.sh synth icu_enc_lane small`).

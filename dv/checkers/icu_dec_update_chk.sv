@@ -22,6 +22,9 @@ module icu_dec_update_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       yl_rd_en |-> ##4 yl_wr_en && yl_wr_addr == $past(yl_rd_addr, 4));
 
+  // nothing reaches the store in a flush clock, as its buffer select may move on at the next edge
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !yl_rd_en && !yl_wr_en);
+
 endmodule
 
 bind icu_dec_update icu_dec_update_chk #(

@@ -130,7 +130,6 @@ Every figure of this table was measured on ad56a7d or older sources, and main ha
 
 ## Known issues
 
-- On the large build an abort inside a part of a full-width decode trips the reconstruction store's checker, because the lanes' buffer select changes in the clock after a lane write. Without the checkers, records, streams and samples match the model. `top_lanes_abort_decode_then_narrow[large]` (`make test`) and `top_lanes_abort_check_then_narrow[large]` (`make test-slow`) are strict xfails.
 - The scan-order target is missed at 32 by 128 (up to 1.35 dB against 0.3 dB, `make psnr`), because width codes and length fields cost 0.16 to 0.88 dB there. A four-way tree of sets above the groups of four blocks gained up to 0.15 dB in the model and is not built.
 - Both builds miss the area budget, with 646,408 logic cells against 300,000 (small) and 1,219,523 against 700,000 (large) in `make synth`. The decoder's visit, the encoder's searches and the transforms' column engines hold most of it, the decoder lane's summary read-ahead added 27,230 cells (small) and 105,696 (large), and no unit was redesigned for area.
 - The encoder lane keeps its search maps in flip-flops (two searches of three 2,048-bit maps on the small build), although arrays over 4,096 bits belong behind the RAM wrappers. The two-level summary in RAM passed the lane's tests and proofs but missed 480 MHz by 267.8 ps (`syn/run.sh synth icu_enc_lane small`).
@@ -143,9 +142,7 @@ Every figure of this table was measured on ad56a7d or older sources, and main ha
 - The inverse level-1 engine starts only after the shared engine has produced the first LL rows of every coarser level, so the large build's inverse transform gives 1.573 samples per clock at 2048 columns and L = 4 against 1.879 at L = 1 (`test_inv_dwt`, `make test`).
 - The read DMA's 64-beat stream port keeps the decoder lanes fed at a read latency of 100 cycles (`lane_feed_port` of `test_dec_front`, `make test-slow`). A longer latency needs more bursts in flight, and reading each lane's part by address is not built.
 - No cover task reaches the encoder's re-read of a written state word (about 80 clocks from reset) or its read of a child word activated but never written. Only simulation shows the first (`state_read_coherent` of the lane checker), while the proofs themselves are unbounded (`make formal`).
-- Mutant row 36 is killed by the simulator running out of its 6 GiB of address space, not by a check of `test_enc_lane[small0]`, because its loop runs about 2^31 times in one clock edge and the watchdog never fires (`make mutants`).
 - Mutant rows 48 and 50 are proved equivalent by sby on a copy of the mutated line or loop, not by eqy of their units, because eqy of `icu_enc_search` proved one of four parameter sets in 1,460 s and that of `icu_dec_visit` did not finish partitioning in 12 minutes.
-- The worst-case part formula is written four times (`icu_desc_check`, `icu_hdr_check`, `icu_enc_geometry` and constants in `icu_top`), where the design review asks for one.
 - The linked tops meet 480 MHz only before placement. The decoder front end, the encoder lane and both transforms have no finished layout, even reduced, so their timing after route is unknown (`make pnr`).
 - `icu_coef_store` has no finished layout. Its detailed route was stopped twice on the shared machine, at 7.3 and 9.3 GB, and after global route it has +1.2 ps setup at WC and +4.1 ps hold at BC (`make pnr`).
 - `icu_tree_writer` has no finished layout. Its detailed route was stopped by the kernel at 12.7 GB, and after global route it has +10.6 ps setup at WC and -0.3 ps hold at BC (`make pnr`).

@@ -52,6 +52,7 @@ module icu_job_queue #(
     input  wire         desc_data_last,
     input  wire         desc_err,
     output wire         desc_flush,
+    input  wire         dma_idle,
 
     // write dma record requester and ring commit
     output reg                         rec_valid,
@@ -103,9 +104,8 @@ module icu_job_queue #(
     input  wire [               15:0] ret_corrected,
 
     // scheduler control
-    output reg  sched_flush,
-    output reg  abort_rollback,
-    input  wire sched_busy
+    output reg sched_flush,
+    output reg abort_rollback
 );
 
   localparam DESC_BITS = 8 * `ICU_DESC_BYTES;
@@ -136,6 +136,7 @@ module icu_job_queue #(
   reg [1:0] fetch_state_reg;
   reg [2:0] record_state_reg;
   reg [1:0] abort_state_reg;
+  reg abort_closing_reg;
   reg fetch_halt_reg;
   reg [15:0] dq_head_reg;
   reg [15:0] cq_head_reg;
@@ -232,6 +233,17 @@ module icu_job_queue #(
     if (fetch_start) desc_cmd_addr <= fetch_addr_reg;
     if (beat_accept && !beat_reg) desc_reg[0+:128] <= desc_data;
     if (beat_accept && beat_reg) desc_reg[128+:128] <= desc_data;
+  end
+
+  // A fetch is busy from its start, because the read dma can hold its address for many cycles and
+  // a fetch started just before ENABLE is cleared still goes out. A failed fetch stays busy until
+  // HALTED rises, one cycle after halt_set.
+  reg fetch_busy_reg;
+  always @(posedge clk) begin
+    if (!rst_n) fetch_busy_reg <= 1'b0;
+    else if (fetch_start) fetch_busy_reg <= 1'b1;
+    else if (fetch_end && !(fetch_failed && !abort_active)) fetch_busy_reg <= 1'b0;
+    else if (halt_set && fetch_halt_reg) fetch_busy_reg <= 1'b0;
   end
 
   assign desc_cmd_rows = 6'd1;
@@ -486,14 +498,20 @@ module icu_job_queue #(
   assign rec_data = record_reg;
   assign out_commit_ptr = out_wptr_reg;
 
-  // abort
-  wire drain_end = drain_mode && record_idle && !order_out_valid;
+  // abort, which also waits for the bursts of flushed stages still on the bus
+  wire drain_end = drain_mode && record_idle && !order_out_valid && dma_idle;
 
   always @(posedge clk) begin
     if (!rst_n) abort_state_reg <= ABORT_NONE;
     else if (abort_start) abort_state_reg <= ABORT_FLUSH;
     else if (drain_start) abort_state_reg <= ABORT_DRAIN;
     else if (drain_end) abort_state_reg <= ABORT_NONE;
+  end
+
+  // ABORTING is held one more cycle so that it clears together with the rise of HALTED
+  always @(posedge clk) begin
+    if (!rst_n) abort_closing_reg <= 1'b0;
+    else abort_closing_reg <= drain_end;
   end
 
   // every halt also clears CTRL.ENABLE, so software restarts with a 0 to 1 write
@@ -535,8 +553,8 @@ module icu_job_queue #(
   assign dq_head = dq_head_reg;
   assign cq_head = cq_head_reg;
   assign out_wptr = out_wptr_reg;
-  assign aborting = (abort_state_reg != ABORT_NONE);
-  assign busy = (fetch_state_reg != FETCH_IDLE) || order_out_valid || !record_idle || sched_busy || aborting;
+  assign aborting = (abort_state_reg != ABORT_NONE) || abort_closing_reg;
+  assign busy = fetch_busy_reg || (fetch_state_reg == FETCH_CHECK) || order_out_valid || !record_idle || aborting;
 
   wire unused_queue = &{1'b0, order_in_ready, job_in_ready, ret_tag, desc_word0[15:10], desc_word1[15:12], job_word0[8]};
 

@@ -178,6 +178,8 @@ module icu_top #(
   wire                                       sched_flush;
   wire                                       abort_rollback;
   wire                                       sched_busy;
+  wire                                       read_idle;
+  wire                                       write_idle;
 
   // s1
   wire                                       src_cmd_valid;
@@ -297,7 +299,7 @@ module icu_top #(
   wire                                       dec_cut;
   wire [                                2:0] dec_cut_sub;
   wire [                               31:0] dec_crc;
-  wire                                       y_decode_corr;
+  wire [                          LANES-1:0] y_decode_corr;
   wire                                       y_decode_uncorr;
   wire                                       strm_cmd_valid;
   wire                                       strm_cmd_ready;
@@ -492,6 +494,7 @@ module icu_top #(
       .desc_data_last(desc_data_last),
       .desc_err(desc_err),
       .desc_flush(desc_flush),
+      .dma_idle(read_idle && write_idle),
       .rec_valid(rec_valid),
       .rec_ready(rec_ready),
       .rec_addr(rec_addr),
@@ -536,8 +539,7 @@ module icu_top #(
       .ret_sse(ret_sse),
       .ret_corrected(ret_corrected),
       .sched_flush(sched_flush),
-      .abort_rollback(abort_rollback),
-      .sched_busy(sched_busy)
+      .abort_rollback(abort_rollback)
   );
 
   // segment scheduler
@@ -779,7 +781,8 @@ module icu_top #(
       .chk_smp_data(chk_smp_data),
       .chk_smp_last(chk_smp_last),
       .chk_err(chk_err),
-      .chk_flush(chk_flush)
+      .chk_flush(chk_flush),
+      .idle(read_idle)
   );
 
   // axi write
@@ -840,7 +843,8 @@ module icu_top #(
       .smp_done(smp_done),
       .smp_err(smp_err),
       .smp_flush(s4_flush),
-      .smp_stop(smp_stop)
+      .smp_stop(smp_stop),
+      .idle(write_idle)
   );
 
   // s1: forward transform and tree writer
@@ -914,6 +918,7 @@ module icu_top #(
   ) u_coef_store (
       .clk(clk),
       .rst_n(rst_n),
+      .clear(s2_start),
       .wr_en(xw_en),
       .wr_buf(xw_buf),
       .wr_bank(xw_bank),
@@ -1181,9 +1186,9 @@ module icu_top #(
 
   // outputs left open on purpose: status and header echoes not used by the record, the queue's copy
   // of the output ring pointer, the tree writer's block counts, lane handshakes the assembler already
-  // tracks, and the read requesters' own last flags
+  // tracks, the read requesters' own last flags, and the scheduler's busy flag
   wire unused_top = &{1'b0, halted, queue_wptr, tw_block_count, lane_busy, lane_done, asm_busy, asm_n_top,
                       dec_band, dec_tag, dec_final, dec_budget, src_smp_last, chk_smp_last, inv_out_last,
-                      dec_cut_sub};
+                      dec_cut_sub, sched_busy};
 
 endmodule

@@ -5,6 +5,8 @@ module icu_dec_update_chk #(
     input wire rst_n,
     input wire flush,
     input wire yl_rd_en,
+    input wire [ADDR_BITS-1:0] yl_rd_addr,
+    input wire [ADDR_BITS-1:0] yl_wr_addr,
     input wire [3:0] valid_reg,
     input wire yl_wr_en,
     input wire busy,
@@ -18,6 +20,10 @@ module icu_dec_update_chk #(
 
   // nothing reaches the store in a flush clock, as its buffer select may move on at the next edge
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> !yl_rd_en && !yl_wr_en);
+
+  // every quad read from the buffer is written back, so an error found here is gone from the buffer
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      yl_rd_en |-> ##4 yl_wr_en && yl_wr_addr == $past(yl_rd_addr, 4));
 
 endmodule
 

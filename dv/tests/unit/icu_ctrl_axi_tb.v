@@ -87,8 +87,7 @@ module icu_ctrl_axi_tb #(
     input  wire [15:0] ret_corrected,
 
     output wire sched_flush,
-    output wire abort_rollback,
-    input  wire sched_busy
+    output wire abort_rollback
 );
 
   wire                     desc_cmd_valid;
@@ -111,6 +110,8 @@ module icu_ctrl_axi_tb #(
   wire [            255:0] rec_data;
   wire                     rec_done;
   wire                     rec_err;
+  wire                     read_idle;
+  wire                     write_idle;
   wire [              3:0] event_ecc_corr = 4'd0;
   wire [              3:0] event_ecc_uncorr = 4'd0;
   wire [              2:0] event_read_error = {2'd0, desc_err};
@@ -245,6 +246,7 @@ module icu_ctrl_axi_tb #(
       .desc_data_last(desc_data_last),
       .desc_err(desc_err),
       .desc_flush(desc_flush),
+      .dma_idle(read_idle && write_idle),
       .rec_valid(rec_valid),
       .rec_ready(rec_ready),
       .rec_addr(rec_addr),
@@ -289,8 +291,7 @@ module icu_ctrl_axi_tb #(
       .ret_sse(ret_sse),
       .ret_corrected(ret_corrected),
       .sched_flush(sched_flush),
-      .abort_rollback(abort_rollback),
-      .sched_busy(sched_busy)
+      .abort_rollback(abort_rollback)
   );
 
 
@@ -373,7 +374,8 @@ module icu_ctrl_axi_tb #(
       .chk_smp_data(),
       .chk_smp_last(),
       .chk_err(),
-      .chk_flush(1'b0)
+      .chk_flush(1'b0),
+      .idle(read_idle)
   );
 
   icu_write_dma u_write_dma (
@@ -432,7 +434,8 @@ module icu_ctrl_axi_tb #(
       .smp_strb(16'd0),
       .smp_done(),
       .smp_err(),
-      .smp_flush(1'b0)
+      .smp_flush(1'b0),
+      .idle(write_idle)
   );
 
 endmodule

@@ -57,7 +57,12 @@ class AxiBench(Bench):
         self.cycle = 0
         self.next_offset = 0
         self.out_of_reset = False
-        for name in ("job_ready", "ret_valid", "sched_busy"):
+        self.status_setups = deque()
+        self.busy_cycles = 0
+        self.bus_drain = 0
+        self.bus_drain_limit = 0
+        self.bus_held = False
+        for name in ("job_ready", "ret_valid"):
             getattr(dut, name).value = 0
         self.set_ret(None)
 
@@ -66,6 +71,13 @@ class AxiBench(Bench):
         cocotb.start_soon(self.watchdog())
         cocotb.start_soon(self.scheduler_model())
         cocotb.start_soon(self.commit_monitor())
+        cocotb.start_soon(self.busy_model())
+
+    def fetch_events(self):
+        """Error beats on ID 0 of the AXI ports."""
+        dut = self.dut
+        beat = int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) and int(dut.m_axi_rid.value) == 0
+        return int(beat and int(dut.m_axi_rresp.value) != 0)
 
     async def commit_monitor(self):
         while True:

@@ -143,11 +143,17 @@ class Bench:
         self.cycle = 0
         self.next_offset = 0
         self.out_of_reset = False
+        self.status_setups = deque()
+        self.busy_cycles = 0
+        self.bus_drain = 0
+        self.bus_drain_limit = 40
+        self.bus_held = False
         for name in ("desc_cmd_ready", "desc_data_valid", "desc_data_last", "desc_err", "rec_ready", "rec_done",
-                     "rec_err", "job_ready", "ret_valid", "sched_busy", "event_ecc_corr", "event_ecc_uncorr",
-                     "event_read_error", "event_write_error"):
+                     "rec_err", "job_ready", "ret_valid", "event_ecc_corr", "event_ecc_uncorr", "event_read_error",
+                     "event_write_error"):
             getattr(dut, name).value = 0
         dut.desc_data.value = 0
+        dut.dma_idle.value = 1
         self.set_ret(None)
 
     async def reset(self):
@@ -166,6 +172,8 @@ class Bench:
         cocotb.start_soon(self.fetch_model())
         cocotb.start_soon(self.record_model())
         cocotb.start_soon(self.scheduler_model())
+        cocotb.start_soon(self.busy_model())
+        cocotb.start_soon(self.bus_model())
 
     async def watchdog(self):
         limit = watchdog_cycles()
@@ -175,7 +183,17 @@ class Bench:
             assert self.cycle < limit, f"watchdog: {limit} cycles"
 
     async def read(self, addr):
-        return int.from_bytes(await self.apb.read(addr), "little")
+        value = int.from_bytes(await self.apb.read(addr), "little")
+        if addr == STATUS:
+            self.check_status_read(value)
+        return value
+
+    def check_status_read(self, value):
+        """STATUS.BUSY of a read equals the expected value in the cycle of the read's setup phase."""
+        assert self.status_setups, "a STATUS read without a setup phase seen by the busy model"
+        expected = self.status_setups.pop()
+        self.status_setups.clear()
+        assert value & 1 == expected, f"STATUS {value:#x}: BUSY {value & 1}, expected {expected} at the setup phase"
 
     async def write(self, addr, value):
         await self.apb.write(addr, value)
@@ -197,6 +215,7 @@ class Bench:
         while True:
             await FallingEdge(dut.clk)
             dut.desc_cmd_ready.value = self.rng.random() < 0.6
+
             if not beats and pending and wait == 0:
                 addr = pending.popleft()
                 words = self.mem.read_words(addr, 8)
@@ -224,8 +243,8 @@ class Bench:
                 addr = int(dut.desc_cmd_addr.value)
                 assert int(dut.desc_cmd_rows.value) == 1 and int(dut.desc_cmd_bytes.value) == 32
                 self.fetches.append(addr)
-                pending.append(addr)
                 wait = max(wait, self.rng.randint(*self.fetch_latency))
+                pending.append(addr)
             if dut.desc_data_valid.value and dut.desc_data_ready.value:
                 beats.popleft()
 
@@ -256,6 +275,88 @@ class Bench:
                 inflight.append((due, int(dut.rec_addr.value), int(dut.rec_data.value)))
             if dut.out_commit.value:
                 self.commits.append(int(dut.out_commit_ptr.value))
+
+    def fetch_events(self):
+        """Error beat of a fetch, as sampled at the coming edge."""
+        dut = self.dut
+        beat = int(dut.desc_data_valid.value) and int(dut.desc_data_ready.value)
+        return beat and int(dut.desc_err.value)
+
+    def fetch_wanted(self):
+        """CTRL.ENABLE, DQ_TAIL below DQ_SIZE and DQ_HEAD apart from DQ_TAIL, as a STATUS read would see them."""
+        regs = self.dut.u_regs
+        tail, size = int(regs.dq_tail_reg.value), int(regs.dq_size_reg.value)
+        return int(regs.enable_reg.value) and tail < size and int(self.dut.dq_head.value) != tail
+
+    async def busy_model(self):
+        """STATUS.BUSY in every cycle, from fetch starts, fetch error beats, the ring indices, HALTED and ABORTING.
+
+        Registers are read half a cycle after the edge that set them, together with the handshakes that the
+        next edge samples, so the events of one cycle are applied to the register values of the next. While
+        BUSY is 0 the start of a fetch follows from the registers alone. Otherwise a fetch can wait for room,
+        and its start is taken from the descriptor command.
+        """
+        dut = self.dut
+        state = None
+        error_beat = 0
+        must_start = False
+        size_writes = (0, 0)
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.rst_n.value):
+                state = None
+                continue
+            dq_head, cq_head = int(dut.dq_head.value), int(dut.cq_head.value)
+            halted, aborting = int(dut.halted.value), int(dut.aborting.value)
+            halt_code = int(dut.u_regs.halt_code_reg.value)
+            if state is None:
+                state = {"open": False, "failed": False, "consumed": 0, "dq": dq_head, "cq": cq_head,
+                         "halted": halted, "aborting": aborting, "code": halt_code}
+            requested = int(dut.desc_cmd_valid.value)
+            if must_start:
+                assert requested, f"cycle {self.cycle}: BUSY was 0 with a descriptor to fetch, and no fetch started"
+            if requested:
+                state["open"] = True
+            if state["failed"] and halted and (not state["halted"] or halt_code != state["code"]):
+                state["open"] = state["failed"] = False
+            if error_beat and not aborting:
+                state["failed"] = True
+            if dq_head != state["dq"] and not size_writes[0]:
+                state["consumed"] += 1
+                state["open"] = False
+            if cq_head != state["cq"] and not size_writes[1]:
+                state["consumed"] -= 1
+            if state["aborting"] and not aborting:
+                state["open"] = state["failed"] = False
+            assert state["consumed"] >= 0, "CQ_HEAD advanced past DQ_HEAD"
+            state.update(dq=dq_head, cq=cq_head, halted=halted, aborting=aborting, code=halt_code)
+            expected = int(state["open"] or state["consumed"] > 0 or bool(aborting))
+            assert int(dut.busy.value) == expected, (
+                f"cycle {self.cycle}: BUSY {int(dut.busy.value)}, expected {expected} (fetch outstanding "
+                f"{state['open']}, consumed without record {state['consumed']}, ABORTING {aborting})")
+            self.busy_cycles += expected
+
+            # this cycle's error beat, fetch start and APB phases
+            error_beat = self.fetch_events()
+            psel, penable, pwrite = (int(getattr(dut, "s_apb_" + name).value) for name in ("psel", "penable",
+                                                                                           "pwrite"))
+            paddr = int(dut.s_apb_paddr.value) & ~3
+            abort_write = psel and penable and pwrite and paddr == CTRL and (int(dut.s_apb_pwdata.value) & 2)
+            must_start = not expected and self.fetch_wanted() and not abort_write
+            if psel and not penable and not pwrite and paddr == STATUS:
+                self.status_setups.append(expected)
+            access = psel and penable and pwrite
+            size_writes = (int(access and paddr == DQ_SIZE), int(access and paddr == CQ_SIZE))
+
+    async def bus_model(self):
+        """Bursts of flushed stages still on the bus after an abort request, which the abort must wait for."""
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if self.bus_drain:
+                self.bus_drain -= 1
+            dut.dma_idle.value = int(self.bus_drain == 0 and not self.bus_held)
 
     def set_ret(self, result):
         dut = self.dut
@@ -295,12 +396,12 @@ class Bench:
             if presenting is None and jobs and jobs[0][0] <= self.cycle:
                 presenting = jobs.popleft()[1]
             self.set_ret(presenting)
-            dut.sched_busy.value = int(bool(jobs) or presenting is not None)
             await ReadOnly()
             if not self.out_of_reset:
                 continue
             if dut.sched_flush.value:
                 self.flushes += 1
+                self.bus_drain = self.rng.randint(0, self.bus_drain_limit)
                 jobs.clear()
                 presenting = None
                 continue
@@ -723,6 +824,7 @@ async def record_write_error(dut):
     await bench.poll(STATUS, 0x202, mask=0xF02)
     await bench.wait_cycles(300)
     assert await bench.read(CQ_HEAD) == 2
+    assert (await bench.read(STATUS)) & 1 == 1, "BUSY while the queue is halted on an unwritten record"
     assert await bench.read(CTRL) == 0, "a halt clears ENABLE"
     assert (await bench.read(INT_STATUS)) & INT_HALT
     await bench.write(CTRL, 1)
@@ -860,6 +962,97 @@ async def enable_write_in_halt_cycle(dut):
     await bench.poll(CQ_HEAD, 3)
     for index, words in enumerate(descriptors):
         assert bench.record(index) == expected_record(words, bench.results[words[0] >> 16])
+
+
+async def apb_burst(bench, transfers):
+    """APB transfers driven back to back, a setup phase right after each access phase.
+
+    Each transfer is (address, value) for a write or (address, None) for a read; returns the read values.
+    STATUS reads are checked against the busy model.
+    """
+    dut = bench.dut
+    values = []
+    await FallingEdge(dut.clk)
+    for addr, value in transfers:
+        dut.s_apb_paddr.value = addr
+        dut.s_apb_pwrite.value = int(value is not None)
+        dut.s_apb_pwdata.value = value or 0
+        dut.s_apb_pstrb.value = 0xF
+        dut.s_apb_psel.value = 1
+        dut.s_apb_penable.value = 0
+        await FallingEdge(dut.clk)
+        dut.s_apb_penable.value = 1
+        await ReadOnly()
+        if value is None:
+            values.append(int(dut.s_apb_prdata.value))
+            if addr == STATUS:
+                bench.check_status_read(values[-1])
+        await FallingEdge(dut.clk)
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = 0
+    return values
+
+
+@cocotb.test()
+async def busy_from_fetch_to_record(dut):
+    """BUSY rises in the cycle after a fetch starts, outlives ENABLE and falls with the last record."""
+    bench = await start_bench(dut, 12)
+    bench.fetch_latency = (150, 150)
+    bench.job_latency = (5, 10)
+    descriptors = [encode_descriptor(800 + i) for i in range(3)]
+    assert (await bench.read(STATUS)) & 1 == 0, "BUSY after reset"
+    await bench.setup_rings(dq_size=32, cq_size=32)
+    for index, words in enumerate(descriptors):
+        bench.place(index, words)
+    await bench.write(CTRL, 1)
+
+    # the tail is used from the cycle after the write, the fetch starts there and BUSY follows a cycle later
+    first, second = await apb_burst(bench, [(DQ_TAIL, 1), (STATUS, None), (STATUS, None)])
+    assert (first & 1, second & 1) == (0, 1), f"STATUS reads {first:#x} and {second:#x} after the tail write"
+    await bench.poll(CQ_HEAD, 1)
+    await bench.poll(STATUS, 0, mask=1)
+
+    # ENABLE cleared right after a fetch starts: the fetch still goes out and BUSY holds until its record
+    fetches = len(bench.fetches)
+    busy = await apb_burst(bench, [(DQ_TAIL, 3), (CTRL, 0), (STATUS, None)])
+    assert busy[0] & 1 == 1, "clearing ENABLE cleared BUSY with a fetch started"
+    await bench.poll(STATUS, 0, mask=1)
+    assert len(bench.fetches) == fetches + 1, "a fetch started before the clear did not go out"
+    assert await bench.read(DQ_HEAD) == 2
+    assert await bench.read(CQ_HEAD) == 2, "BUSY fell before the record of the last consumed descriptor"
+    await bench.wait_cycles(400)
+    assert len(bench.fetches) == fetches + 1, "a fetch went out after BUSY fell with ENABLE clear"
+
+    # consumed descriptors keep BUSY up after ENABLE is cleared
+    bench.job_latency = (400, 400)
+    await bench.write(CTRL, 1)
+    await bench.poll(DQ_HEAD, 3)
+    await bench.write(CTRL, 0)
+    assert (await bench.read(STATUS)) & 1 == 1, "clearing ENABLE cleared BUSY"
+    await bench.poll(CQ_HEAD, 3)
+    assert (await bench.read(STATUS)) & 1 == 0
+    for index, words in enumerate(descriptors):
+        assert bench.record(index) == expected_record(words, bench.results[words[0] >> 16])
+
+
+@cocotb.test()
+async def abort_waits_for_bus(dut):
+    """ABORTING holds until the bursts of flushed stages have left the bus, and BUSY with it."""
+    bench = await start_bench(dut, 13)
+    bench.job_latency = (400, 800)
+    descriptors = [encode_descriptor(900 + i) for i in range(3)]
+    await run_ring(bench, descriptors)
+    await bench.poll(DQ_HEAD, 3)
+    bench.bus_held = True
+    await bench.write(CTRL, 2)
+    await bench.poll(CQ_HEAD, 3)
+    await bench.wait_cycles(200)
+    assert (await bench.read(STATUS)) & 0xF07 == 0x005, "the abort ended with bursts on the bus"
+    bench.bus_held = False
+    await bench.poll(STATUS, 0x302, mask=0xF07)
+    for index, words in enumerate(descriptors):
+        assert bench.record(index) == aborted_record(words), f"record {index}"
 
 
 @pytest.mark.parametrize("build", ["large", "small"])

@@ -109,7 +109,7 @@ A row that says part of a fix has no test, or that its test is known to fail, be
      - The 9/7 gain bound was misstated, the row-pairing buffer was missing from the memory table, and the 5/3 adds and the squared-error accumulator were not pipelined.
      - lesser
      - Bound, memory table and pipelining corrected.
-     - ``make synth`` times every unit at 480 MHz. Every unit and both linked tops meet setup at the slow corner and hold at both corners before placement (README, section Synthesis).
+     - ``make synth`` times every unit at 480 MHz. Every unit and both linked tops meet setup at the slow corner and hold at both corners before placement (Results, section Synthesis).
        ``test_checkerboard_coefficients`` and ``test_node_bounds_hold`` (model) and ``top_corner_checkerboard`` (both builds, so 12 and 16 bits) cover the bound.
    * - R15
      - The header's budget field differs between budgets, so the prefix property as stated was false.

@@ -7,7 +7,7 @@ HERE = Path(__file__).resolve().parent
 # Cases left to make test-slow because the default set already runs what they check. Each top-level case here repeats
 # a feature, filter, level count or corner case that a default case runs on both builds, and each unit case a unit
 # that keeps at least one default run: on both builds, unless the other default runs reach every line, branch and
-# cover bin that its run on the build it leaves reaches. README.md maps each feature to the default cases that cover it.
+# cover bin that its run on the build it leaves reaches. doc/verification.rst maps each feature to the default cases that cover it.
 SLOW_CASES = {
     # every segment at every filter and level count, in the two sweeps kept per build
     *(f"top/test_top.py::test_top[small-top_codec_{name}]"

@@ -7,7 +7,7 @@ The stream is then read back, decoded on chip and compared with a second read of
 Software drives the unit through APB4 registers and descriptor rings in memory.
 
 The RTL is Verilog-2005 in `rtl/`, and the testbench is cocotb on Verilator in `dv/`.
-`doc/interface.rst` specifies the block at its ports, registers and memory formats, `doc/design_review.rst` lists the review findings and the tests that cover them, `doc/results.rst` gives the synthesis, layout, gate-level and rate figures, and `sw/icu_regs.h` is the register header.
+`doc/interface.rst` specifies the block at its ports, registers and memory formats, `doc/design_review.rst` lists the review findings and the tests that cover them, `doc/verification.rst` describes the testbench and maps each feature to its default test cases, `doc/results.rst` gives the synthesis, layout, gate-level and rate figures, and `sw/icu_regs.h` is the register header.
 
 The RTL is version 1.0 (`VERSION` reads 0x00010000) and runs the whole path at the top level on both builds, but it is not released.
 Three release checks are outstanding: `make pnr`, which has not laid out every unit, `make gate`, whose top-level test and forward transform check fail, and `make synth` of the shipped sources, whose last recorded run is of ad56a7d.

@@ -143,6 +143,10 @@ Every figure of this table was measured on ad56a7d or older sources, and main ha
 - The read DMA's 64-beat stream port keeps the decoder lanes fed at a read latency of 100 cycles (`lane_feed_port` of `test_dec_front`, `make test-slow`). A longer latency needs more bursts in flight, and reading each lane's part by address is not built.
 - No cover task reaches the encoder's re-read of a written state word (about 80 clocks from reset) or its read of a child word activated but never written. Only simulation shows the first (`state_read_coherent` of the lane checker), while the proofs themselves are unbounded (`make formal`).
 - Mutant rows 48 and 50 are proved equivalent by sby on a copy of the mutated line or loop, not by eqy of their units, because eqy of `icu_enc_search` proved one of four parameter sets in 1,460 s and that of `icu_dec_visit` did not finish partitioning in 12 minutes.
+- S2 counts at most four corrected coefficient words per bank and segment (one bank on the small build), and further words of that bank are corrected without a count, as the specification's section Errors allows. Whether S2 meets an error in a word beyond the budget cut depends on the lanes' read-ahead, an error in a reconstruction word not yet written in the segment is never found because such a word reads as zero unchecked, and with both kinds of error in one stage the corrected count depends on the order of reads.
+- A decode job whose stream read stops early can still have read bursts in flight when its record is written, so `STATUS.BUSY` can read 0 while they complete. No test checks this case.
+- Line and branch coverage and the mutant draw take only the `.v` files, so the functions in `rtl/*.vh` (the part formula, the two-of test, the lowest set bit) are outside both (`make coverage`, `dv/mutants/draw.py`).
+- `decoder_held_cancel` reaches the decoder summary's cancel of a held word on both builds, but its data check alone would not see a missing cancel. Only the summary checker's hit count, which the case requires, shows that the cancel ran.
 - The linked tops meet 480 MHz only before placement. The decoder front end, the encoder lane and both transforms have no finished layout, even reduced, so their timing after route is unknown (`make pnr`).
 - `icu_coef_store` has no finished layout. Its detailed route was stopped twice on the shared machine, at 7.3 and 9.3 GB, and after global route it has +1.2 ps setup at WC and +4.1 ps hold at BC (`make pnr`).
 - `icu_tree_writer` has no finished layout. Its detailed route was stopped by the kernel at 12.7 GB, and after global route it has +10.6 ps setup at WC and -0.3 ps hold at BC (`make pnr`).

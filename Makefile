@@ -150,18 +150,23 @@ synth:
 	@test -n "$${FLOW_HOME:-}" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
 	@status=0; for build in $(BUILDS); do syn/run.sh design $$build || status=1; done; exit $$status
 
-# the synthesized top of GATE_BUILD, from syn/run.sh design, on the ASAP7 cell models, from X in Icarus: the
-# forward transform's unit netlist alone, the reset check and one top-level job (GATE_SIMULATOR=verilator runs
+# the synthesized top of GATE_BUILD, from syn/run.sh design, on the ASAP7 cell models in Icarus: the forward
+# transform's unit netlist alone, the reset check from X and one top-level job (GATE_SIMULATOR=verilator runs
 # the job from a random state)
 GATE_BUILD ?= small
 GATE_NETLIST ?= $(ICU_BUILD_DIR)/syn/netlists/$(GATE_BUILD)/linked
 GATE_SIMULATOR ?= icarus
+# The cell models keep a counter bit X through its synchronous reset where its own output and its inverse
+# reconverge, so in Icarus the forward transform and the job start with every flip-flop at 0. The reset check
+# stays from X.
+GATE_START ?= zero
 GATE_ARGS ?= --watchdog 20000
 
 gate: tools-test
 	@for tool in iverilog vvp; do command -v $$tool >/dev/null || { echo "gate: $$tool not found" >&2; exit 1; }; done
 	@test -n "$${FLOW_HOME:-}" || { echo "gate: FLOW_HOME is not set" >&2; exit 1; }
-	@$(PYTHON) dv/gate/run.py --build $(GATE_BUILD) --netlist $(GATE_NETLIST) --simulator $(GATE_SIMULATOR) $(GATE_ARGS)
+	@$(PYTHON) dv/gate/run.py --build $(GATE_BUILD) --netlist $(GATE_NETLIST) --simulator $(GATE_SIMULATOR) \
+	  --start $(GATE_START) $(GATE_ARGS)
 
 pnr:
 	@for tool in yosys openroad; do command -v $$tool >/dev/null || { echo "pnr: $$tool not found" >&2; exit 1; }; done

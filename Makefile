@@ -157,9 +157,9 @@ synth:
 GATE_BUILD ?= small
 GATE_NETLIST ?= $(ICU_BUILD_DIR)/syn/netlists/$(GATE_BUILD)/linked
 GATE_SIMULATOR ?= icarus
-# The cell models keep a counter bit X through its synchronous reset where its own output and its inverse
-# reconverge, so in Icarus the forward transform and the job start with every flip-flop at 0. The reset check
-# stays from X.
+# The forward transform check and the job start with every flip-flop at 0. From X, a counter bit of the forward
+# engine stayed X through reset, because its mapped reset logic reads the bit both directly and inverted and the
+# cell models then give X where the function is 0. The reset check still starts from X.
 GATE_START ?= zero
 GATE_ARGS ?= --watchdog 20000
 

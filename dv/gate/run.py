@@ -115,10 +115,15 @@ def cell_models(start, files, out):
 
     library = (path / SEQUENTIAL).read_text()
     match = re.search(r"^primitive altos_dff \(.*?^endprimitive\n", library, re.S | re.M)
-    primitive, count = re.subn(r"^(\s*)table\b", r"\1initial q = 1'b0;\n\1table", match.group(0) if match else "",
-                               count=1, flags=re.M)
-    if not count:
-        raise GateError(f"no primitive altos_dff in {path / SEQUENTIAL}")
+    primitive = match.group(0) if match else ""
+    primitive, initial = re.subn(r"^(\s*)table\b", r"\1initial q = 1'b0;\n\1table", primitive, count=1, flags=re.M)
+
+    # The library's table turns the state X on a data change while the clock is X, which is the case at time 0
+    # before the testbench drives the clock, so the copy holds its state then.
+    primitive, held = re.subn(r"^(\s*)\?\s+b\s+\*\s+\?\s+:\s+\?\s+:\s+-\s*;\n", r"\g<0>\1?  x   * ? : ? : -;\n",
+                              primitive, count=1, flags=re.M)
+    if not (initial and held):
+        raise GateError(f"the primitive altos_dff in {path / SEQUENTIAL} is not the one this start was written for")
 
     # every sequential cell of the netlist must hold its state in that primitive
     cells = re.findall(r"^module (\w+)(.*?)^endmodule", library, re.S | re.M)

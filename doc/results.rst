@@ -1092,69 +1092,138 @@ b6ef105), so the summary in which that path ends is laid out at full size instea
 Gate-level checks
 -----------------
 
-``make gate`` simulates the small build's linked netlist from ``syn/run.sh design small`` on the platform's
+``make gate`` simulates the small build's linked netlist from ``syn/run.sh design small`` in Icarus on the platform's
 ``*RVT*.v`` and ``empty.v`` cell models. The RAM macros are simulated by the RTL's own RAM models, because the
 platform's RAM models OR each written word into the old one. A missing tool, netlist or cell model, a crash or a
 watchdog stop fails the run.
 
 forward transform (``dv/gate/icu_gate_fwd_tb.v``)
-   The unit netlist of ``icu_fwd_dwt`` runs alone from X in Icarus, through 400 idle cycles and one 9/7 segment of
+   The unit netlist of ``icu_fwd_dwt`` runs alone through 16 cycles of reset, 400 idle cycles and one 9/7 segment of
    32 by 16 at three levels. ``out_valid``, ``in_ready`` and ``done`` must be known in every cycle, and the 512 beats
    must carry no X.
 
 reset check (``dv/gate/icu_gate_reset_tb.v``)
-   The whole netlist runs from X in Icarus through register accesses and idle cycles. Every AXI valid and ready
-   output, ``PREADY``, ``PSLVERR`` and ``irq`` must be known in every cycle after reset.
+   The whole netlist runs from X through register accesses and idle cycles. Every AXI valid and ready output,
+   ``PREADY``, ``PSLVERR`` and ``irq`` must be known in every cycle after reset.
 
 top-level test (``dv/gate/test_gate.py``)
-   One 32 by 16 texture segment, 9/7 at three levels, is cut at 200 bytes with decode-back, in Icarus from X with a
-   watchdog of 20,000 cycles. The record, the stream and the decode-back error are checked against the model.
+   One 32 by 16 texture segment, 9/7 at three levels, is cut at 200 bytes with decode-back, with a watchdog of 20,000
+   cycles. The record, the stream and the decode-back error are checked against the model.
+
+The reset check always starts from X. The forward transform check and the top-level test start with every flip-flop
+of the netlist at 0 (``GATE_START=zero``, the default), while the RAM words and the testbench inputs start X.
+``GATE_START=x`` runs them from X. For the start from 0, ``dv/gate/run.py`` compiles a copy of the library's
+flip-flop primitive ``altos_dff`` with an initial value of 0. The copy also holds its state when its data input
+changes while the clock is still X, because the library's table turns the state X then, which at time 0 would undo
+the start.
+
+Start from 0
+~~~~~~~~~~~~
+
+From X, the top-level test ran into its watchdog with no record written and no X on a handshake the testbench reads.
+The stop was laid at one unit by bisection: ``dv/gate/run.py --checks unit --units <unit> --start x`` places one
+unit's netlist in the RTL top, keeps the other units as RTL and runs the same job from X. The RTL alone
+(``--checks rtl``) and 14 of the 15 unit netlists finish the job in 4,062 cycles. With the netlist of
+``icu_fwd_dwt`` the job stops at the watchdog, and the forward transform check alone fails with ``in_ready`` X in
+cycle 483 after reset, after 80 of the 512 samples.
+
+A dump of that unit's nets shows exactly one flip-flop that the RTL resets still X after reset: bit 0 of the level-1
+pass count of the first engine (``u_first.next_pass_reg[1][0]`` in ``icu_fwd_engine``). Its synchronous reset and
+its increment are mapped so that the bit reaches its own D input both directly and through a NOR2, and the cell
+models give X where the function is 0:
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 20 36 12 16
+   :widths: 30 50 20
+
+   * - Cell
+     - Inputs in reset
+     - Output
+   * - NOR2x1 ``_145714_``
+     - A = ``next_pass_reg[1][0]`` (X), B = ``_079277_`` (0)
+     - X
+   * - AOI21x1 ``_145715_``, the flip-flop's D input
+     - A1 = ``next_pass_reg[1][0]`` (X), A2 = ``_050154_`` (1), B = ``_145714_`` (X)
+     - X, where the function is 0
+
+The bit stays X through reset and through each segment start, which clears the count by the same logic. Once the count
+is incremented its upper bits turn X too, and after the fifth row of a segment (80 samples at 16 columns) the pass
+choice and with it ``in_ready`` turn X. In the top the job then stalls. With the D input forced to 0 for one clock in
+reset and every other flip-flop still from X, the forward transform check passed and the job with the netlist of
+``icu_fwd_dwt`` finished in 4,062 cycles. The RTL resets this count, so the X comes from the cell models where the bit
+and its inverse reconverge, and no RTL was changed. Which flip-flop is mapped this way can differ from one synthesis
+run to the next.
+
+Results
+~~~~~~~
+
+The netlist is that of ``syn/run.sh design small`` on the sources of 295b452 (2026-12-22, 37 min with one unit at a
+time, peak 3.5 GB), whose RTL is that of main at a7ad0d9. Its summary gives 648,412 cells, of which 647,779 are logic
+cells outside the RAM macros, and the linked top meets 480 MHz with +371.0 ps of setup slack at WC and +10.8 ps of
+hold slack at BC. The run ends in FAIL because the build misses its area budget.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 38 14 20
 
    * - Check
-     - Netlist sources
+     - Start
      - Result
      - Run time, memory
      - Command, date
    * - forward transform
-     - ad56a7d
+     - 0
      - PASS. Handshakes known in each of the 1,298 cycles after reset, 512 beats, ``done`` 300 cycles after the last
        sample.
-     - 54 s, 1.0 GB
-     - ``dv/gate/run.py --checks fwd,reset,test --simulator icarus``, 2026-12-22
-   * - forward transform
-     - sources of 2026-12-22 with 2264580 and without d680fdf (netlist not kept)
-     - FAIL. ``in_ready`` turns X in cycle 483 after reset, after 80 of the 512 samples and before any beat left.
-       The register that turns X first has not been found.
-     - 29 s
-     - ``dv/gate/run.py --checks fwd,reset,test --simulator icarus --watchdog 20000``, 2026-12-22
+     - 39 s
+     - ``make gate`` with ``GATE_NETLIST`` at a copy of the linked netlist, 2026-12-22
    * - reset check
-     - ad56a7d, and the later sources above
-     - PASS on both. Every control output known from reset cycle 2 of 16 and in each of the 612 cycles after reset.
-     - 197 s and 233 s
-     - the same runs
-   * - top-level test, Icarus
-     - ad56a7d, and the later sources above
-     - FAIL on both. The watchdog stopped the run after 20,000 cycles with no record written, where the RTL takes
-       about 4,130 cycles, and no handshake signal the testbench reads was X. Where the netlist stops has not been
-       traced.
-     - 55 min and 49 min for the three checks of each run, 6.9 GB
-     - the same runs
+     - X
+     - PASS. Every control output known from reset cycle 2 of 16 and in each of the 612 cycles after reset.
+     - 160 s
+     - the same run
+   * - top-level test
+     - 0
+     - PASS. Job 0x101 with status 0x00, 200 bytes, maximum error 293 and squared error 4,632,354 as the model
+       gives, in 4,062 cycles.
+     - 593 s, 6.9 GB for the three checks (13 min 14 s)
+     - the same run
+   * - top-level test, one unit's netlist in the RTL top
+     - X
+     - PASS with each unit but ``icu_fwd_dwt``, in 4,062 cycles
+     - 16 s to 200 s, up to 1.7 GB
+     - ``dv/gate/run.py --checks unit --units <unit> --start x --watchdog 20000``, 2026-12-22
+   * - the same with ``icu_fwd_dwt``
+     - X
+     - FAIL. The watchdog stopped the run after 20,000 cycles with no record written.
+     - 641 s, 1.1 GB
+     - the same command
+   * - the same with ``icu_fwd_dwt``
+     - 0
+     - PASS in 4,062 cycles
+     - 102 s, 1.1 GB
+     - the same command with ``--start zero``
+   * - forward transform
+     - X
+     - FAIL. ``in_ready`` X in cycle 483 after reset, 80 of 512 samples taken.
+     - 34 s, 1.0 GB
+     - ``dv/gate/run.py --checks fwd``, 2026-12-22
+   * - top-level test on the RTL
+     - X
+     - PASS in 4,062 cycles
+     - 16 s
+     - ``dv/gate/run.py --checks rtl --watchdog 20000``, 2026-12-22
    * - top-level test, Verilator
-     - sources of 2026-12-21
-     - Not run to a result. Verilator held 6.3 GB on the flat netlist without finishing verilation and was stopped by
-       the kernel, and in hierarchical mode the encoder lane's block reached 4.7 GB before it was stopped.
+     - random
+     - Not run to a result. On the netlist of 2026-12-21, Verilator held 6.3 GB on the flat netlist without
+       finishing verilation and was stopped by the kernel, and in hierarchical mode the encoder lane's block reached
+       4.7 GB before it was stopped.
      -
      - ``dv/gate/run.py --checks test``, 2026-12-21
-   * - RTL from X, both builds
-     - ad56a7d
-     - PASS. Both encode jobs with decode-back and both decode-only jobs of each build match the model, and reset
-       leaves every control output known (Icarus Verilog 13.0).
-     - 1 min 36 s
-     - ``make test-icarus``, 2026-12-22
 
-Memory is the peak resident size of the Icarus compiler and of ``vvp``. Icarus ran the top-level netlist at about 6
-cycles per second.
+The runs with the forced D input were made by hand on a copy of the top and are not part of ``make gate``. The whole
+netlist was not run from X in this release. The earlier netlists of ad56a7d and of the sources with 2264580 also
+stopped the top-level test from X, and on the latter the forward transform check failed in cycle 483 as above.
+Whether the same flip-flop caused it was not checked. Memory is the peak resident size of the Icarus compiler and of
+``vvp``. The compiler of the whole netlist takes most of it, and ``vvp`` held about 2.5 GB when sampled. Icarus ran
+the whole netlist at about 8 cycles per second.

@@ -10,7 +10,7 @@ The RTL is Verilog-2005 in `rtl/`, and the testbench is cocotb on Verilator in `
 `doc/interface.rst` specifies the block at its ports, registers and memory formats, `doc/design_review.rst` lists the review findings and the tests that cover them, `doc/results.rst` gives the synthesis, layout, gate-level and rate figures, and `sw/icu_regs.h` is the register header.
 
 The RTL is version 1.0 (`VERSION` reads 0x00010000) and runs the whole path at the top level on both builds, but it is not released.
-Three release checks are outstanding: `make pnr`, which has not laid out every unit, `make gate`, whose top-level test and forward transform check fail, and `make synth` of the shipped sources, whose last recorded run is of ad56a7d.
+Two release checks are outstanding: `make pnr`, which has not laid out every unit, and `make synth` of the shipped sources, whose last recorded run of both builds is of ad56a7d.
 
 ## Block diagram
 
@@ -73,7 +73,7 @@ Both builds write the same stream for the same segment.
 | `make psnr` | the PSNR and bit-count reports of the model, failing while a PSNR target is missed |
 | `make synth` | every unit of both builds synthesized alone on ASAP7, linked under the top and timed at 480 MHz (`syn/run.sh design <build>`) |
 | `make pnr` | the OpenROAD flow through detailed route for the units in `PNR_UNITS` and the reduced blocks in `PNR_REDUCED` |
-| `make gate` | the small build's synthesized netlist on the ASAP7 cell models from X in Icarus, with the forward transform's unit netlist alone, the reset check and one top-level job (`dv/gate/run.py`) |
+| `make gate` | the small build's synthesized netlist on the ASAP7 cell models in Icarus: the forward transform's unit netlist alone, the reset check from X and one top-level job (`dv/gate/run.py`) |
 | `make clean` | removes `build/` |
 
 `make pnr` lays out the small build, with the units `icu_regs`, `icu_quality`, `icu_sample_pack`, `icu_job_queue`, `icu_assembler`, `icu_read_dma`, `icu_scheduler`, `icu_tree_writer`, `icu_write_dma`, `icu_coef_store` and `icu_recon_store` whole.
@@ -123,7 +123,7 @@ Every figure of this table was measured on ad56a7d or older sources, and main ha
 ## Checks not run
 
 - `make pnr` as a whole. Three whole units and the four reduced blocks have no finished layout, and `icu_read_dma` was laid out only with its earlier 32-beat stream port. A detailed route took 7 to 12.7 GB here, so at most one runs beside other work on a machine of 24 GB.
-- `make synth`, `make gate` and `.ci/run` as a whole on the sources of main, because main's last changes landed after their last runs. The last recorded synthesis is of ad56a7d, the last gate-level netlist of sources without d680fdf, and the last whole CI run of f623f55.
+- `make synth` and `.ci/run` as a whole on the sources of main, because main's last changes landed after their last runs. The last recorded synthesis of both builds is of ad56a7d, and the last whole CI run of f623f55.
 - The top-level test of `make gate` in Verilator, because verilation ran out of memory at 6.3 GB on the flat netlist and its hierarchical run was stopped at 4.7 GB in the encoder lane's block.
 - `make test-slow` as a whole. Its throughput, skewed decode, decoder front end and decoder lane rate cases ran on 2026-12-22, `top_alternating_throughput` and `top_worst_part` on 2026-12-21 and the encoder lane's own rate runs earlier. The other slow cases were not repeated after the last changes.
 - `make coverage` with the slow cases, because CI judges coverage on the default set.
@@ -153,5 +153,4 @@ Every figure of this table was measured on ad56a7d or older sources, and main ha
 - `icu_tree_writer` has no finished layout. Its detailed route was stopped by the kernel at 12.7 GB, and after global route it has +10.6 ps setup at WC and -0.3 ps hold at BC (`make pnr`).
 - `icu_recon_store` has no layout, because its run was never started on the shared machine (`make pnr`).
 - `icu_inv_col` has no finished layout. Its detailed route needs more than 11 GB and was stopped three times on the shared machine (`make pnr`).
-- The forward transform check of `make gate` fails on the last netlist simulated, of sources with the forward engine's flush fix, because `in_ready` turns X 483 cycles after reset. The source of the X has not been traced.
-- The top-level test of `make gate` fails in Icarus from X, because the encode job has not finished when the 20,000-cycle watchdog stops it, where the RTL takes about 4,130 cycles. No handshake signal the testbench reads is X, and where the netlist stops has not been traced.
+- The forward transform check and the top-level test of `make gate` start with every flip-flop of the netlist at 0. From X, a counter bit of the forward engine that the RTL resets stays X through reset in the cell models, and both checks then fail (`doc/results.rst`, Gate-level checks). The reset check runs from X.

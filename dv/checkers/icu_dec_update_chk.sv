@@ -18,12 +18,12 @@ module icu_dec_update_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || flush) yl_rd_en |-> valid_reg[0]);
   assert property (@(posedge clk) disable iff (!rst_n || flush) op_valid |=> busy);
 
+  // nothing reaches the store in a flush clock, as its buffer select may move on at the next edge
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !yl_rd_en && !yl_wr_en);
+
   // every quad read from the buffer is written back, so an error found here is gone from the buffer
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       yl_rd_en |-> ##4 yl_wr_en && yl_wr_addr == $past(yl_rd_addr, 4));
-
-  // nothing reaches the store in a flush clock, as its buffer select may move on at the next edge
-  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !yl_rd_en && !yl_wr_en);
 
 endmodule
 

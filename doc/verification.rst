@@ -8,7 +8,11 @@ coding to the same byte budgets with the same header and CRC, give the PSNR figu
 
 The top-level environment (``dv/tb/icu_tb``) drives the APB4 registers with cocotbext-apb, serves the AXI4 ports from
 cocotbext-axi memories with programmable read latency, write-response delay and back-pressure, and compares every
-completion record, stream and decoded segment with the model. Bound SystemVerilog checkers (``dv/checkers``) state
+completion record, stream and decoded segment with the model. A status monitor follows the descriptor fetches, the
+record write responses and the APB accesses at the ports and checks ``STATUS.BUSY`` and ``CQ_HEAD`` in every read of
+every top-level test. The specification does not give the number of cycles from a record's last write response to
+``CQ_HEAD``, so in that interval the monitor accepts either value of ``BUSY`` and holds it to the ``CQ_HEAD`` reads
+instead. Bound SystemVerilog checkers (``dv/checkers``) state
 the handshake, buffer and table rules of each unit, and every simulation runs with them.
 
 Test sets
@@ -68,8 +72,10 @@ Every case below runs on both builds in ``make test`` unless the row says otherw
      - ``top_stage_read_errors``, ``top_stage_write_errors``, ``top_decerr_read``, ``top_decerr_write``
    * - Lossless fault
      - ``top_lossless_fault``
-   * - SECDED in coefficients, reconstruction and a decode destination, decode-back figures after two failed data bits
-     - ``top_ecc_coefficient_single``, ``_double``, ``top_ecc_reconstruction_single``, ``_double``, ``top_ecc_decode_destination``, ``top_check_ecc_data_bits``
+   * - SECDED in coefficients, reconstruction and a decode destination, decode-back figures after two failed data bits, with the counters and record word 7 exactly as the model counts them
+     - ``top_ecc_coefficient_single``, ``_double``, ``_banks``, ``top_ecc_reconstruction_single``, ``_double``, ``top_ecc_decode_destination``, ``top_check_ecc_data_bits``
+   * - ``STATUS.BUSY`` read back to back through jobs, fetch and record write errors, a software disable, and aborts during and around a descriptor fetch
+     - ``top_status_busy_jobs``, ``top_status_busy_halts``, ``top_status_busy_disable_abort``, ``top_status_abort_after_tail``
    * - Corner segments: all zero, full-scale checkerboard, budgets inside the header and first pass
      - ``top_corner_all_zero``, ``top_corner_checkerboard``, ``top_corner_tiny_budget``
    * - Decode-only jobs: prefixes, corrupt headers, budget ladder, short complete streams

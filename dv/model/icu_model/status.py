@@ -77,7 +77,10 @@ class Busy:
     # reads
     def seen_idle(self, snapshot):
         """A read returned BUSY as 0, so every record consumed by then is counted."""
-        self.counted = max(self.counted, snapshot.consumed)
+        if snapshot.consumed > snapshot.answered:
+            # a mismatch already reported, so the model takes the unit's view to avoid a cascade
+            self.consumed -= snapshot.consumed - snapshot.answered
+        self.counted = max(self.counted, min(snapshot.consumed, snapshot.answered))
 
     def seen_head(self, snapshot, head):
         """A read returned CQ_HEAD; False when no number of counted records gives it."""
@@ -97,12 +100,10 @@ class Busy:
 
     # descriptor fetch
     def fetch_address(self, beats):
-        if self.aborting:
-            self.abort_ended()
         if self.fetches and self.fetches[-1].requested < DESCRIPTOR_BEATS:
             self.fetches[-1].requested += beats
         else:
-            self.fetches.append(Fetch(beats))
+            self.fetches.append(Fetch(beats, dropped=self.aborting))
 
     def fetch_data(self, okay, with_abort=False):
         """One read beat of a fetch. `with_abort` marks a beat in the access phase of the ABORT write."""
@@ -144,8 +145,10 @@ class Busy:
             fetch.settled |= fetch.failed
 
     def enabled(self):
-        # an ENABLE write after a failed fetch clears HALTED, so the fetch no longer counts
+        # an ENABLE write after a halt clears HALTED, so a failed fetch no longer counts and an abort has ended
         self.halted()
+        if self.aborting:
+            self.abort_ended()
 
     # record write
     def record_response(self, addresses, okay):

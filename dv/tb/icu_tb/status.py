@@ -33,6 +33,7 @@ class StatusMonitor:
         self.busy_reads = 0
         self.last_busy = None
         self.in_reset = True
+        self.ar_presented = False
         self._tasks = [cocotb.start_soon(self._watch_reset()), cocotb.start_soon(self._watch())]
 
     def stop(self):
@@ -43,6 +44,7 @@ class StatusMonitor:
         self.model.reset()
         self.record_bursts.clear()
         self.setup = None
+        self.ar_presented = False
 
     async def _watch_reset(self):
         rst_n = self.env.dut.rst_n
@@ -126,8 +128,15 @@ class StatusMonitor:
             self.model.abort_ended()
 
     def _read_channel(self, dut, abort):
-        if high(dut.m_axi_arvalid) and high(dut.m_axi_arready) and int(dut.m_axi_arid.value) == FETCH_ID:
-            self.model.fetch_address(int(dut.m_axi_arlen.value) + 1)
+        presented = self.ar_presented
+        self.ar_presented = False
+        if high(dut.m_axi_arvalid) and int(dut.m_axi_arid.value) == FETCH_ID:
+            if not presented and self.model.aborting:
+                self.env.error(f"descriptor fetch presented on AR in cycle {self.env.cycle}, while ABORTING is set")
+            if high(dut.m_axi_arready):
+                self.model.fetch_address(int(dut.m_axi_arlen.value) + 1)
+            else:
+                self.ar_presented = True
         # read data of the other IDs is not looked at while no fetch is in flight
         if not self.model.in_flight():
             return

@@ -217,3 +217,24 @@ def test_ring_size_restarts_head():
     record(busy, 0)
     counted(busy, head=1)
     assert busy.allowed() == {False}
+
+
+def test_fetch_during_abort_is_dropped():
+    busy = fresh()
+    busy.abort()
+    fetch(busy)
+    assert busy.unrecorded() == 0
+    busy.enabled()
+    assert not busy.aborting
+    fetch(busy)
+    assert busy.unrecorded() == 1
+
+
+def test_idle_read_takes_the_unit_view():
+    busy = fresh()
+    fetch(busy)
+    fetch(busy)
+    record(busy, 0)
+    busy.seen_idle(busy.snapshot())
+    assert busy.consumed == 1 and busy.allowed() == {False}
+    counted(busy)

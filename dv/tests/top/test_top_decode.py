@@ -246,7 +246,8 @@ async def abort_fetch(env, driver):
     await env.apb.write(spec.INT_ENABLE, spec.INT_HALT)
     job = driver.encode_job(segment(env, "texture", 32), budget=300)
     await driver.submit(job)
-    await env.wait_for(lambda: any(b.addr == DQ_BASE for b in env.mem.read_log), 2000, what="descriptor fetch")
+    await env.wait_for(lambda: any(b.addr == DQ_BASE for b in env.mem.read_log[job.reads_before:]), 2000,
+                       what="descriptor fetch")
     await env.apb.write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ABORT)
     status = await env.apb.read(spec.STATUS)
     halted = spec.HALT_ABORTED << 8 | spec.STATUS_HALTED | env.status.last_busy

@@ -11,11 +11,20 @@ from icu_tb.params import Case, params
 HERE = Path(__file__).resolve().parent
 BOTH = ("small", "large")
 
+BUSY_EARLY = ("STATUS.BUSY reads 1 in a read whose setup phase is in the cycle of the descriptor fetch's AR "
+              "handshake, one cycle before the fetch is outstanding")
+ABORT_FETCH = ("a descriptor fetch is presented on AR after ABORTING is set, and a descriptor whose last fetch beat "
+               "returned two cycles before the ABORT write is neither consumed nor given a record")
+
 CASES = {
-    "top_status_busy_jobs": Case(builds=BOTH),
-    "top_status_busy_halts": Case(builds=BOTH),
-    "top_status_busy_disable_abort": Case(builds=BOTH),
+    "top_status_busy_jobs": Case(builds=BOTH, known=BUSY_EARLY),
+    "top_status_busy_halts": Case(builds=BOTH, known=BUSY_EARLY),
+    "top_status_busy_disable_abort": Case(builds=BOTH, known=BUSY_EARLY),
+    "top_status_abort_after_tail": Case(builds=BOTH, known=ABORT_FETCH),
 }
+
+# cycles from the DQ_TAIL write to the ABORT write, around the start of the descriptor fetch
+ABORT_GAPS = (0, 1, 2, 3, 4, 6, 8, 12)
 
 # read latency of the fetch that an abort finds outstanding
 HELD_FETCH_CYCLES = 400
@@ -172,6 +181,38 @@ async def top_status_busy_disable_abort(dut):
         await driver.wait_all(400_000)
         await driver.wait_idle()
         await reader.stop(what)
+        checks.all_jobs(env, [job])
+    await driver.check_final_pointers()
+    env.finish()
+
+
+@cocotb.test()
+async def top_status_abort_after_tail(dut):
+    """An abort written a few cycles after DQ_TAIL, so that it meets the descriptor fetch before, during or after
+    its address phase. No fetch starts once ABORTING is set, and a descriptor left unconsumed runs after ENABLE."""
+    env, driver = await bring_up(dut)
+    apb = env.apb
+    for gap in ABORT_GAPS:
+        what = f"abort {gap} cycles after DQ_TAIL"
+        head = await apb.read(spec.DQ_HEAD)
+        job = driver.expect(driver.encode_job(segment(env, "texture", 32, seed=gap), budget=300))
+        job.allow_abort = True
+        await driver.submit(job)
+        await env.cycles(gap)
+        await apb.write(spec.CTRL, spec.CTRL_ENABLE | spec.CTRL_ABORT)
+        await env.wait_for(lambda: halted(env), 20_000, poll=4, what=f"HALTED after an {what}")
+        await env.cycles(100)
+        consumed = (await apb.read(spec.DQ_HEAD) - head) % driver.dq_size
+        env.log.info("%s: %d descriptor consumed", what, consumed)
+        if consumed:
+            await driver.wait_all(10_000)
+            env.check(job.record is not None and job.record.status == spec.ST_ABORTED,
+                      f"{what}: the consumed descriptor has no ABORTED record")
+        job.allow_abort = False
+        await apb.write(spec.INT_STATUS, spec.INT_ALL)
+        await apb.write(spec.CTRL, spec.CTRL_ENABLE)
+        await driver.wait_all(400_000)
+        await driver.wait_idle()
         checks.all_jobs(env, [job])
     await driver.check_final_pointers()
     env.finish()

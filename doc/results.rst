@@ -174,9 +174,11 @@ memory in one synthesis. OpenSTA times every netlist at 480 MHz with ``syn/const
 them. ABC maps with the flow's area script, because the speed script had not finished the large decoder front end
 after 2 h 21 min.
 
-Both runs (sources ad56a7d, 2026-12-22) reused no netlist. The small build took about 20 minutes with three units at
-a time and the large build about 70 minutes with two. ABC on the large decoder front end peaks at about 8.8 GB.
-Slack is in ps. Cells include the RAM macros, and the linked top's logic cells are its cells less its macros.
+The small build's rows are of the sources of e81db01 (2026-12-22, 16 minutes with two units at a time, no netlist
+reused, ``syn/run.sh design small``). The large build's rows are of ad56a7d (2026-12-22, about 70 minutes with two
+units at a time) and the large build has not been synthesized from the shipped sources, because a run of about 70
+minutes, with ABC peaking at about 8.8 GB on the decoder front end, could not share the machine with the detailed
+routes. Slack is in ps. Cells include the RAM macros, and the linked top's logic cells are its cells less its macros.
 
 .. list-table::
    :header-rows: 1
@@ -194,24 +196,24 @@ Slack is in ps. Cells include the RAM macros, and the linked top's logic cells a
      - BC hold
    * - ``icu_dec_front`` with one decoder lane
      - small
-     - 153,505
-     - 14,941
+     - 153,832
+     - 14,940
      - 45
      - 348,160
-     - 282.1
-     - 73.8
-     - 822.0
+     - 412.9
+     - 46.3
+     - 789.9
      - 11.8
    * - ``icu_enc_lane``
      - small
-     - 128,755
+     - 128,322
      - 15,606
      - 48
      - 393,216
-     - 316.9
-     - 24.0
-     - 910.2
-     - 24.0
+     - 359.4
+     - -6.0
+     - 922.3
+     - -6.0
    * - ``icu_inv_dwt``
      - small
      - 98,074
@@ -219,29 +221,29 @@ Slack is in ps. Cells include the RAM macros, and the linked top's logic cells a
      - 82
      - 614,720
      - 736.9
-     - 73.8
+     - 55.7
      - 1090.1
      - 10.8
    * - ``icu_fwd_dwt``
      - small
-     - 98,000
-     - 14,395
+     - 97,704
+     - 14,393
      - 51
      - 393,216
-     - 852.8
-     - 75.3
-     - 1172.2
-     - 11.0
+     - 864.8
+     - 59.5
+     - 1176.8
+     - 11.2
    * - ``icu_write_dma``
      - small
-     - 31,022
+     - 31,051
      - 5,636
      - 4
      - 5,888
-     - 729.7
-     - 24.0
-     - 783.1
-     - 24.0
+     - 727.0
+     - -6.0
+     - 786.6
+     - -6.0
    * - ``icu_tree_writer``
      - small
      - 27,478
@@ -249,18 +251,18 @@ Slack is in ps. Cells include the RAM macros, and the linked top's logic cells a
      - 46
      - 286,720
      - 474.5
-     - 73.8
+     - 55.6
      - 823.7
      - 10.9
    * - ``icu_scheduler``
      - small
-     - 26,711
+     - 26,788
      - 3,279
      - 0
      - 0
-     - 565.9
-     - 86.7
-     - 806.1
+     - 588.8
+     - 56.7
+     - 796.8
      - 43.2
    * - ``icu_recon_store``
      - small
@@ -269,39 +271,39 @@ Slack is in ps. Cells include the RAM macros, and the linked top's logic cells a
      - 260
      - 2,129,920
      - 811.5
-     - 24.0
+     - -6.0
      - 1155.4
-     - 24.0
+     - -6.0
    * - ``icu_read_dma``
      - small
-     - 24,639
+     - 24,281
      - 3,023
      - 9
      - 36,864
-     - 576.3
-     - 75.0
-     - 712.6
+     - 570.7
+     - 55.6
+     - 709.0
      - 10.8
    * - ``icu_assembler``
      - small
-     - 11,614
+     - 11,584
      - 977
      - 0
      - 0
-     - 171.3
-     - 85.6
-     - 510.4
+     - 168.7
+     - 55.6
+     - 507.6
      - 43.2
    * - ``icu_job_queue``
      - small
-     - 9,267
-     - 1,842
+     - 9,153
+     - 1,845
      - 0
      - 0
-     - 198.6
-     - 56.6
-     - 525.9
-     - 36.7
+     - 265.3
+     - 26.6
+     - 559.6
+     - 36.1
    * - ``icu_regs``
      - small
      - 3,536
@@ -309,9 +311,9 @@ Slack is in ps. Cells include the RAM macros, and the linked top's logic cells a
      - 0
      - 0
      - 525.8
-     - 71.0
+     - 41.0
      - 682.0
-     - 43.4
+     - 42.9
    * - ``icu_sample_pack``
      - small
      - 3,345
@@ -319,19 +321,19 @@ Slack is in ps. Cells include the RAM macros, and the linked top's logic cells a
      - 0
      - 0
      - 1038.0
-     - 104.0
+     - 77.9
      - 1253.8
      - 50.9
    * - ``icu_coef_store``
      - small
-     - 3,312
-     - 185
+     - 3,535
+     - 254
      - 88
      - 2,179,072
-     - 734.9
-     - 56.6
-     - 1093.3
-     - 36.7
+     - 739.4
+     - 26.6
+     - 1095.6
+     - 36.1
    * - ``icu_quality``
      - small
      - 2,094
@@ -339,13 +341,13 @@ Slack is in ps. Cells include the RAM macros, and the linked top's logic cells a
      - 0
      - 0
      - 785.0
-     - 85.6
+     - 55.6
      - 808.7
      - 43.2
    * - top-level glue
      - small
-     - 27
-     - 0
+     - 1
+     - 28
      - 0
      - 0
      -
@@ -354,12 +356,12 @@ Slack is in ps. Cells include the RAM macros, and the linked top's logic cells a
      -
    * - linked top
      - small
-     - 647,041
-     - 85,590
+     - 646,467
+     - 85,659
      - 633
      - 6,387,776
-     - 238.4
-     - 73.8
+     - 373.0
+     - 47.3
      - 819.3
      - 10.8
    * - ``icu_dec_front`` with four decoder lanes
@@ -553,21 +555,27 @@ Slack is in ps. Cells include the RAM macros, and the linked top's logic cells a
      - 819.3
      - 10.8
 
-Every unit and both linked tops meet 480 MHz with positive hold at both corners before placement. The worst path of
+Every unit and both linked tops meet 480 MHz at WC before placement. On the small build ``icu_enc_lane``,
+``icu_write_dma`` and ``icu_recon_store`` alone miss hold by 6.0 ps at both corners. The figure is the RAM macros'
+50 ps hold time against the SDC's minimum input delay of 44 ps on an input port wired straight to a macro pin, and
+hold repair in layout buffers such paths. The linked small top, where a neighbour's register drives these pins,
+keeps +47.3 ps at WC and +10.8 ps at BC. The worst path of
 the small linked top runs from the scheduler into the limit bits of the decoder front end's header check (logic depth
 53), and that of the large linked top runs in lane 0 of the encoder from ``u_control.phase`` into
 ``u_control.position`` (depth 57). The large decoder front end's worst path runs from lane 0's
 ``u_decide.refine_reg`` into a pending clear of the sorting summary (depth 46).
 
-Units that are not laid out must keep at least 200 ps of setup slack at WC before placement. The units laid out lost
-between 9 ps (``icu_job_queue``) and 383 ps (``icu_sample_pack``) of it from synthesis to route. Only
-``icu_assembler`` and ``icu_job_queue`` keep less than 200 ps. Their worst paths are port budgets of the SDC
-(``lane_part_bits`` to ``lane_part_ready`` and ``cq_size`` to ``ret_ready``), and both units meet 480 MHz after route
-on the small build.
+Units that are not laid out must keep at least 200 ps of setup slack at WC before placement. In the earlier layouts
+with port delays from the ideal clock edge, the units lost between 9 ps (``icu_job_queue``) and 383 ps
+(``icu_sample_pack``) of it from synthesis to route. On the small build only ``icu_assembler`` keeps less than
+200 ps (168.7 ps), on a port budget of the SDC (``lane_part_bits`` to ``lane_part_ready``), and it met 480 MHz after
+route in its earlier layout.
 
-The minimum input delay of 74 ps in the SDC is the earliest arrival at a RAM macro pin from another unit in the
-linked tops, from the sample packer into the write DMA's buffer (74.6 ps small and 74.9 ps large at BC, before
-placement with ideal clocks, ``syn/run.sh arrival <build>``, sources of 2026-12-21).
+The minimum input delay of 44 ps in the SDC is the earliest arrival from a register of another unit in the small
+linked top, at a register data pin (the register block's descriptor ring base into the job queue's fetch address,
+44.0 ps at BC). The earliest at a RAM macro pin is 74.6 ps (the sample packer into the write DMA's buffer). Both are
+before placement with ideal clocks (``syn/run.sh arrival small``). Earlier runs used 74 ps, the macro-pin figure
+alone.
 
 Both builds miss the design's area budget for logic outside the RAM macros:
 
@@ -580,10 +588,10 @@ Both builds miss the design's area budget for logic outside the RAM macros:
      - Sources
      - Command, date
    * - small
-     - 646,408
+     - 645,834
      - 300,000
-     - ad56a7d
-     - ``make synth``, 2026-12-22
+     - e81db01
+     - ``syn/run.sh design small``, 2026-12-22
    * - large
      - 1,219,523
      - 700,000

@@ -111,9 +111,9 @@ Throughput and PSNR are measured on the synthetic segments of `dv/tests/cases/ca
 | 9/7 mean PSNR within 0.05 dB of double precision at 0.5, 1 and 2 bits per sample | largest difference 0.017 dB | `make psnr` | 2026-12-21 | yes |
 | Tree-order scan within 0.3 dB of classic SPIHT at the same budgets | largest loss 0.19 dB at 32 by 2048 and 1.35 dB at 32 by 128 | `make psnr` | 2026-12-21 | no, at 32 by 128 |
 | 5/3 bit-exact on every test segment | every lossless case of the model, unit and top-level tests exact | `make test` | 2026-12-22 | yes |
-| 480 MHz for core, AXI and APB, no negative setup or hold slack at WC and BC | every unit and both linked tops before placement (+238.4 ps small, +268.0 ps large) | `make synth` | 2026-12-22 | before placement |
+| 480 MHz for core, AXI and APB, no negative setup or hold slack at WC and BC | before placement, setup met by every unit and both linked tops (+373.0 ps small on e81db01, +268.0 ps large on ad56a7d); hold met by both linked tops, missed by 6.0 ps by `icu_enc_lane`, `icu_write_dma` and `icu_recon_store` of the small build alone | `make synth` | 2026-12-22 | no, hold of three units alone |
 | The same after route | 8 of the 11 whole units, no reduced block | `make pnr` | 2026-12-22 | no, not every unit routed |
-| Logic outside the RAM macros of about 300,000 cells (small) and 700,000 (large), the design's area budget | 646,408 and 1,219,523 cells | `make synth` | 2026-12-22 | no |
+| Logic outside the RAM macros of about 300,000 cells (small) and 700,000 (large), the design's area budget | 645,834 (small, e81db01) and 1,219,523 (large, ad56a7d) cells | `make synth` | 2026-12-22 | no |
 | 90% of lines and branches per RTL file, every cover point | every file at 90% or more, every cover bin hit, no known gap | `make coverage` | 2026-12-22 | yes |
 | 30 one-line RTL faults caught, a survivor proved equivalent, at most two waived | 31 killed, 7 proved equivalent, none surviving or waived | `make mutants` | 2026-12-22 | yes |
 | SymbiYosys proofs at small sizes, a bounded one stating its depth | 28 of 28 tasks, 22 of them unbounded proofs by k-induction and 6 cover tasks | `make formal` | 2026-12-22 | yes |
@@ -131,7 +131,7 @@ Every figure of this table was measured on ad56a7d or older sources, and main ha
 ## Known issues
 
 - The scan-order target is missed at 32 by 128 (up to 1.35 dB against 0.3 dB, `make psnr`), because width codes and length fields cost 0.16 to 0.88 dB there. A four-way tree of sets above the groups of four blocks gained up to 0.15 dB in the model and is not built.
-- Both builds miss the area budget, with 646,408 logic cells against 300,000 (small) and 1,219,523 against 700,000 (large) in `make synth`. The decoder's visit, the encoder's searches and the transforms' column engines hold most of it, the decoder lane's summary read-ahead added 27,230 cells (small) and 105,696 (large), and no unit was redesigned for area.
+- Both builds miss the area budget, with 645,834 logic cells against 300,000 (small) and 1,219,523 against 700,000 (large) in `make synth`. The decoder's visit, the encoder's searches and the transforms' column engines hold most of it, the decoder lane's summary read-ahead added 27,230 cells (small) and 105,696 (large), and no unit was redesigned for area.
 - The encoder lane keeps its search maps in flip-flops (two searches of three 2,048-bit maps on the small build), although arrays over 4,096 bits belong behind the RAM wrappers. The two-level summary in RAM passed the lane's tests and proofs but missed 480 MHz by 267.8 ps (`syn/run.sh synth icu_enc_lane small`).
 - On sparse segments at L = 3 and 4 the encoder lane's level phase waits for undecided entries of the phase before, which costs about 9 clocks per part (88 clocks against 82 at 16 columns and L = 3). The lane's rate tests allow 10 + 2L + 1 clocks per part and pass (`test_enc_lane`).
 - The encoder lane loses runs of 7 clocks between one-decision group words in a sparse group phase, 184 clocks beyond the refill on the large build and 11 on the small (`encoder_rates_queue`, `make test-slow`, strict xfail).

@@ -1165,10 +1165,37 @@ run to the next.
 Results
 ~~~~~~~
 
-The netlist is that of ``syn/run.sh design small`` on the sources of 295b452 (2026-12-22, 37 min with one unit at a
-time, peak 3.5 GB), whose RTL is that of main at a7ad0d9. Its summary gives 648,412 cells, of which 647,779 are logic
-cells outside the RAM macros, and the linked top meets 480 MHz with +371.0 ps of setup slack at WC and +10.8 ps of
-hold slack at BC. The run ends in FAIL because the build misses its area budget.
+The release's netlist is that of ``syn/run.sh design small`` on the sources of e81db01, the shipped RTL (section
+Synthesis). ``make gate`` on it passed all three checks on 2026-12-22 in 16 min 40 s with a peak of 6.9 GB, almost
+all of it the Icarus compile of the whole netlist:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 52 20
+
+   * - Check
+     - Start
+     - Result
+     - Run time
+   * - forward transform
+     - 0
+     - PASS. Handshakes known in each of the 1,298 cycles after reset, 512 beats, ``done`` 300 cycles after the last
+       sample.
+     - 49 s
+   * - reset check
+     - X
+     - PASS. Every control output known from reset cycle 2 of 16 and in each of the 612 cycles after reset.
+     - 193 s
+   * - top-level test
+     - 0
+     - PASS. The encode job with decode-back matches the model.
+     - 756 s
+
+The bisection and the runs below are of the netlist of ``syn/run.sh design small`` on the sources of 295b452
+(2026-12-22, 37 min with one unit at a time, peak 3.5 GB), whose RTL is that of main at a7ad0d9. Its summary gives
+648,412 cells, of which 647,779 are logic cells outside the RAM macros, and the linked top meets 480 MHz with
++371.0 ps of setup slack at WC and +10.8 ps of hold slack at BC. The run ends in FAIL because the build misses its
+area budget.
 
 .. list-table::
    :header-rows: 1

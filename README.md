@@ -152,4 +152,4 @@ Every figure of this table was measured on ad56a7d or older sources, and main ha
 - `icu_tree_writer` has no finished layout. Its detailed route was stopped by the kernel at 12.7 GB, and after global route it has +10.6 ps setup at WC and -0.3 ps hold at BC (`make pnr`).
 - `icu_recon_store` has no layout, because its run was never started on the shared machine (`make pnr`).
 - `icu_inv_col` has no finished layout. Its detailed route needs more than 11 GB and was stopped three times on the shared machine (`make pnr`).
-- The forward transform check and the top-level test of `make gate` start with every flip-flop of the netlist at 0. From X, a counter bit of the forward engine that the RTL resets stays X through reset in the cell models, and both checks then fail (`doc/results.rst`, Gate-level checks). The reset check runs from X.
+- The forward transform check and the top-level test of `make gate` start with every flip-flop of the netlist at 0. From X, a counter bit of the forward engine that the RTL resets stays X through reset in the cell models, and both checks then fail (`doc/results.rst`, Gate-level checks). The reset check runs from X. `make gate` passed all three checks on the small netlist of e81db01 (16 min 40 s, 6.9 GB), and which flip-flop the cell models leave X can change with each synthesis.

@@ -14,7 +14,7 @@ from icu_tb.samples import CASE_NAMES
 HERE = Path(__file__).resolve().parent
 
 BUSY_EARLY = ("STATUS.BUSY reads 1 in a read whose setup phase is in the cycle of the descriptor fetch's AR "
-              "handshake, one cycle before the fetch is outstanding")
+              "handshake, where the status monitor, which starts the fetch at that handshake, expects 0")
 
 CASES = {
     "top_registers": Case(builds=("small", "large")),

@@ -12,7 +12,7 @@ HERE = Path(__file__).resolve().parent
 BOTH = ("small", "large")
 
 BUSY_EARLY = ("STATUS.BUSY reads 1 in a read whose setup phase is in the cycle of the descriptor fetch's AR "
-              "handshake, one cycle before the fetch is outstanding")
+              "handshake, where the status monitor, which starts the fetch at that handshake, expects 0")
 ABORT_FETCH = ("a descriptor fetch is presented on AR after ABORTING is set, and a descriptor whose last fetch beat "
                "returned two cycles before the ABORT write is neither consumed nor given a record")
 

@@ -144,7 +144,7 @@ Every figure of this table was measured on ad56a7d or older sources, and main ha
 - No cover task reaches the encoder's re-read of a written state word (about 80 clocks from reset) or its read of a child word activated but never written. Only simulation shows the first (`state_read_coherent` of the lane checker), while the proofs themselves are unbounded (`make formal`).
 - Mutant rows 48 and 50 are proved equivalent by sby on a copy of the mutated line or loop, not by eqy of their units, because eqy of `icu_enc_search` proved one of four parameter sets in 1,460 s and that of `icu_dec_visit` did not finish partitioning in 12 minutes.
 - S2 counts at most four corrected coefficient words per bank and segment (one bank on the small build), and further words of that bank are corrected without a count, as the specification's section Errors allows. Whether S2 meets an error in a word beyond the budget cut depends on the lanes' read-ahead, an error in a reconstruction word not yet written in the segment is never found because such a word reads as zero unchecked, and with both kinds of error in one stage the corrected count depends on the order of reads.
-- `STATUS.BUSY` reads 1 in a read whose setup phase is in the cycle of the descriptor fetch's AR handshake, one cycle before the specification sets it. `top_status_busy_jobs`, `top_status_busy_halts`, `top_status_busy_disable_abort` and `top_record_write_error` are strict xfails on both builds (`make test`).
+- The status monitor of the testbench sets `STATUS.BUSY` in the cycle after the descriptor fetch's AR handshake, while the RTL sets it in the cycle after the fetch starts, which the specification's start rule places before the handshake. A read whose setup phase is in the handshake cycle returns 1 where the monitor expects 0. The monitor has not been brought to the start rule, so `top_status_busy_jobs`, `top_status_busy_halts`, `top_status_busy_disable_abort` and `top_record_write_error` are strict xfails on both builds (`make test`).
 - The unit can present a descriptor fetch on AR after `STATUS.ABORTING` is set (three cycles after the ABORT write, when `DQ_TAIL` was written just before it), and a descriptor whose last fetch beat returned two cycles before the ABORT write is neither consumed nor given an `ABORTED` record. `top_status_abort_after_tail` is a strict xfail on both builds (`make test`).
 - The specification does not give the number of cycles from a record's last write response to the advance of `CQ_HEAD`, so in that interval the status monitor accepts either value of `STATUS.BUSY` and holds it to the `CQ_HEAD` reads instead.
 - A decode job whose stream read stops early can still have read bursts in flight when its record is written, so `STATUS.BUSY` can read 0 while they complete. No test checks this case.

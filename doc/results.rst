@@ -615,12 +615,124 @@ global route and ``ICU_PNR_RESUME=1`` carries it on from the stages already buil
 
 The whole top is not laid out. About 60,000 cells take 18 GB in layout, and these machines have 24 GB.
 
-The SDC gives every data input a maximum delay of 30% of the cycle and a minimum of 74 ps, and every output a
-maximum of 30% and a minimum of 0 ps. In the runs below these delays are referred to the ideal clock edge, while the
-capturing registers and macros of a unit alone see the propagated clock about 250 ps later at BC. Hold repair must
-make up the difference with buffers on the input paths (9,865 buffers and 14.6% more cell area in ``icu_write_dma``).
-In the top the driving register of the neighbouring unit sees nearly the same clock delay, so most of these buffers
-would not be needed there.
+The SDC gives every data input a maximum delay of 30% of the cycle and a minimum of 44 ps, and every output a
+maximum of 30% and a minimum of 0 ps. They count from the clock edge at the neighbouring unit's registers. Up to clock
+tree synthesis the clock is ideal, and they count from the ideal edge. From clock tree synthesis on,
+``syn/cts_ports.tcl`` refers every one of them to the clock pin of the register or macro nearest the unit's mean
+insertion delay at both corners, taken 50 ps early for skew between units, so an input's delays shrink by 50 ps and an
+output's grow by 50 ps. This happens before the hold repair that follows clock tree synthesis. The flow keeps the
+ideal-edge delays in ``ideal_port_delays.sdc`` in the unit's objects folder, and every later SDC it writes
+(``4_cts.sdc`` to ``6_final.sdc``) carries the referred ones. Referred to the ideal edge, an input path was credited
+with the whole insertion delay at setup and charged it at hold, and hold repair made up the difference with buffers
+(9,865 buffers and 14.6% more cell area in ``icu_write_dma``).
+
+Port paths after clock tree synthesis
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One input path and one output path of ``icu_quality`` (sources a7ad0d9) show the referred delays reaching the port
+paths. Both were reported by OpenSTA on the unit's clock-tree database, with propagated clocks and placement
+parasitics, once with the ideal-edge delays and once with the referred ones. The netlist is the same in both,
+including the hold buffers that the flow inserted against the referred delays (``hold139`` on the input path). The
+reference pin is ``sum_low_reg[2]$_SDFFE_PP0P_/CLK``. Clock latencies are the clock's arrival at the launching and
+capturing ends, where the referred delays put the neighbour's register on the reference pin. Times are in ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 12 10 10 10 10 10
+
+   * - Path
+     - Check
+     - Port delays
+     - Launch clock
+     - Capture clock
+     - Arrival
+     - Required
+     - Slack
+   * - ``dec_data[0]`` to ``dec_reg[0]$_DFFE_PP_/D``
+     - setup, WC
+     - ideal edge
+     - 0.0
+     - 120.3
+     - 693.1
+     - 2188.4
+     - 1495.4
+   * -
+     -
+     - referred
+     - 129.3
+     - 120.3
+     - 772.4
+     - 2188.4
+     - 1416.0
+   * -
+     - hold, BC
+     - ideal edge
+     - 0.0
+     - 80.8
+     - 80.3
+     - 90.5
+     - -10.2
+   * -
+     -
+     - referred
+     - 63.8
+     - 80.8
+     - 94.1
+     - 90.5
+     - 3.6
+   * - ``max_reg[0]$_SDFFE_PP0P_/CLK`` to ``max_error[0]``
+     - setup, WC
+     - ideal edge
+     - 128.1
+     - 0.0
+     - 273.6
+     - 1458.1
+     - 1184.5
+   * -
+     -
+     - referred
+     - 128.1
+     - 129.3
+     - 273.6
+     - 1537.4
+     - 1263.8
+   * -
+     - hold, BC
+     - ideal edge
+     - 62.9
+     - 0.0
+     - 126.7
+     - 0.0
+     - 126.7
+   * -
+     -
+     - referred
+     - 62.9
+     - 63.8
+     - 126.7
+     - 13.8
+     - 112.9
+
+The referred input delay launches at the reference pin's clock arrival, so the input path's arrival moves later by
+that arrival less 50 ps (79.3 ps at WC setup, 13.8 ps at BC hold). The output path's required time moves later by the
+same amount, and its hold check now charges the 50 ps allowance. The input path's hold check, which the ideal edge
+fails by 10.2 ps, passes by 3.6 ps. The reports were made from ``$ICU_BUILD_DIR/syn`` with ``openroad -no_init -exit``
+on these commands, once with each SDC:
+
+.. code-block:: tcl
+
+   define_corners WC BC
+   # read_liberty -corner WC for every file of the flow's WC_LIB_FILES, and likewise for BC
+   read_db results/asap7/icu_quality/small/4_cts.odb
+   read_sdc objects/asap7/icu_quality/small/ideal_port_delays.sdc
+   # the referred delays: read_sdc results/asap7/icu_quality/small/4_cts.sdc
+   set_propagated_clock [all_clocks]
+   source $env(FLOW_HOME)/platforms/asap7/setRC.tcl
+   estimate_parasitics -placement
+   report_checks -corner WC -path_delay max -from [get_ports {dec_data[0]}] -format full_clock_expanded
+   report_checks -corner BC -path_delay min -from [get_ports {dec_data[0]}] -format full_clock_expanded
+   report_checks -corner WC -path_delay max -to [get_ports {max_error[0]}] -format full_clock_expanded
+   report_checks -corner BC -path_delay min -to [get_ports {max_error[0]}] -format full_clock_expanded
 
 Three set-up files deal with problems met in the unit runs:
 
@@ -633,361 +745,188 @@ Three set-up files deal with problems met in the unit runs:
 - ``syn/hold_buffers.tcl`` raises the hold repair's buffer limit from 20% to 50% of the instances for the write DMA
   and the tree writer.
 
-Layout of this release
-~~~~~~~~~~~~~~~~~~~~~~
+Layout runs
+~~~~~~~~~~~
 
-This table holds the layout runs on the sources of this release. Its SDC column says whether the run's port delays
-were referred to the clock tree or to the ideal clock edge. A row is filled when its run has finished, and an empty
-row has not run.
+Every row was laid out with ``syn/run.sh pnr <unit> small`` on the small build's parameters, or on the reduced block's
+``PNR_PARAMS_<module>``, with the port delays referred to the clock tree. The Sources column gives the commit of the
+RTL, and the Set-up column the commit of ``syn/constraint.sdc``, ``syn/cts_ports.tcl`` and ``syn/config.mk``. Area is
+the placed area of cells and macros in µm² and its share of the core. Slack is the worst after route in ps at each
+corner, read by ``syn/report.py``, and a passing row has no negative total. The insertion delay is the mean clock
+arrival in ps at the clock pins of registers and macros after route, WC / BC. Peak memory and run time are those of
+the flow's own stages, synthesis included, with four threads (eight for ``icu_quality``), and leave out the time
+spent waiting for another detailed route.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 8 10 7 7 7 7 7 5 7 7 8
+   :widths: 12 6 6 7 5 6 5 6 5 4 5 8 5 7 13
 
    * - Unit
      - Sources
-     - SDC
-     - Cells
+     - Set-up
+     - Area
+     - Use
      - WC setup
      - WC hold
      - BC setup
      - BC hold
      - DRC
      - Unrouted nets
+     - Insertion delay
      - Peak memory
      - Run time
-   * - ``icu_regs``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``icu_quality``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``icu_sample_pack``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``icu_job_queue``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``icu_assembler``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``icu_read_dma``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``icu_scheduler``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``icu_tree_writer``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``icu_write_dma``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``icu_coef_store``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``icu_recon_store``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``icu_inv_col`` (reduced)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``icu_enc_lane`` at 128 columns (reduced)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``icu_fwd_col`` (reduced)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``icu_dec_summary_kind`` (reduced)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-
-Earlier layout runs
-~~~~~~~~~~~~~~~~~~~
-
-These runs used the SDC with port delays referred to the ideal clock edge. Each was made with
-``syn/run.sh pnr <unit> small`` and the reduced blocks' parameters where they apply. Cells are counted after
-synthesis, and slack is the worst after route in ps, with no negative total where the run passed. Run time is the
-whole flow, synthesis included, with three or four threads.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 7 7 6 6 6 6 5 6 7 14 18
-
-   * - Unit
-     - Sources
-     - Cells
-     - WC setup
-     - WC hold
-     - BC setup
-     - BC hold
-     - DRC
-     - Unrouted nets
-     - Peak memory
-     - Run time, date
      - Result
    * - ``icu_regs``
-     - 791e48c
-     - 3,536
-     - 376.4
-     - 6.5
-     - 612.9
-     - 37.1
-     - 0
-     - 0
      -
-     - 9 min, 2026-12-22
-     - pass
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run with the new port delays. With ideal-edge delays it passed on 791e48c.
    * - ``icu_quality``
-     - 791e48c
-     - 2,094
-     - 674.0
-     - 15.3
+     - a7ad0d9
+     - 1cdeb35
+     - 276.0
+     - 44%
+     - 714.8
+     - 24.2
      - 779.8
-     - 49.0
+     - 10.4
      - 0
      - 0
-     -
-     - 3 min, 2026-12-22
+     - 121.0 / 54.5
+     - 2.7 GB
+     - 2 min 59 s
      - pass
    * - ``icu_sample_pack``
-     - 791e48c
-     - 3,345
-     - 655.2
-     - 15.3
-     - 1047.9
-     - 41.6
-     - 0
-     - 0
      -
-     - 10 min, 2026-12-22
-     - pass
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run with the new port delays. With ideal-edge delays it passed on 791e48c.
    * - ``icu_job_queue``
-     - b6ef105
-     - 9,267
-     - 189.4
-     - 21.9
-     - 541.6
-     - 25.1
-     - 0
-     - 0
-     - 3.8 GB
-     - 1 h 22 min on 2 cores, 2026-12-22
-     - pass
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run with the new port delays. With ideal-edge delays it passed on b6ef105.
    * - ``icu_assembler``
-     - b6ef105
-     - 11,614
-     - 89.7
-     - 24.0
-     - 494.2
-     - 33.6
-     - 0
-     - 0
-     - 4.1 GB
-     - 1 h 34 min on 2 cores, 2026-12-22
-     - pass
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run with the new port delays. With ideal-edge delays it passed on b6ef105.
    * - ``icu_read_dma``
-     - 791e48c
-     - 23,883
-     - 370.7
-     - 64.8
-     - 623.8
-     - 2.9
-     - 0
-     - 0
      -
-     - 2 h 18 min, 2026-12-21
-     - pass with the earlier 32-beat stream port. The 64-beat port adds 756 cells and 7,872 macro bits, and it has not
-       been laid out.
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run with the new port delays, and not laid out with its 64-beat stream port.
    * - ``icu_scheduler``
-     - 791e48c
-     - 26,711
-     - 271.4
-     - 45.9
-     - 721.9
-     - 38.3
-     - 0
-     - 0
      -
-     - 1 h 07 min, then 52 min for the detailed route resumed from global route, 2026-12-22
-     - pass
-   * - ``icu_write_dma``
-     - 791e48c
-     - 31,022
-     - 400.6
-     - 61.7
-     - 648.0
-     - 13.1
-     - 0
-     - 0
-     - 12.4 GB
-     - 1 h 14 min for the detailed route resumed from global route, 2026-12-22
-     - pass
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run with the new port delays. With ideal-edge delays it passed on 791e48c.
    * - ``icu_tree_writer``
-     - 791e48c
-     - 27,478
-     - 10.6 after global route
-     - positive
-     - positive
-     - -0.3 after global route
-     - not routed
-     - not routed
-     - 12.7 GB
-     - 1 h 00 min to the stop, 2026-12-22
-     - fail. The kernel stopped the detailed route for lack of memory at 80% of its first iteration, and the hold miss
-       of global route, from the read address register of ``u_maxplane`` into a child-table macro's read enable, has
-       not been repaired.
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run with the new port delays
+   * - ``icu_write_dma``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run with the new port delays. With ideal-edge delays it passed on 791e48c, with 9,865 hold buffers.
    * - ``icu_coef_store``
-     - b6ef105
-     - 3,312
-     - 1.2 after global route
-     - not reported
-     - not reported
-     - 4.1 after global route
-     - not routed
-     - not routed
-     - 9.3 GB
-     - 9 min to global route, then two detailed routes stopped after 24 and 32 min, 2026-12-22
-     - fail. The detailed route was stopped by the kernel for lack of memory at 7.3 GB and, started again from global
-       route, from outside the flow at 9.3 GB.
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run with the new port delays
    * - ``icu_recon_store``
-     - b6ef105
-     - 25,662
      -
      -
      -
@@ -996,24 +935,28 @@ whole flow, synthesis included, with three or four threads.
      -
      -
      -
-     - not run. The run waited for memory on the shared machine and was not started. Its macro rows, power grid and
-       clock port were checked on a floorplan.
+     -
+     -
+     -
+     -
+     -
+     - not run with the new port delays
    * - ``icu_inv_col`` (reduced)
-     - b6ef105
-     - 22,572
      -
      -
      -
      -
-     - not routed
-     - not routed
-     - 11.5 GB
-     - 1 h 55 min to the stop, 2026-12-22
-     - fail. The detailed route was stopped three times on the shared machine. Clock tree synthesis repaired hold with
-       2,648 buffers on the registers that take the engine's inputs, from -374.4 ps.
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run with the new port delays
    * - ``icu_enc_lane`` at 128 columns (reduced)
-     - b6ef105
-     - 33,260
      -
      -
      -
@@ -1022,10 +965,13 @@ whole flow, synthesis included, with three or four threads.
      -
      -
      -
-     - not run
+     -
+     -
+     -
+     -
+     -
+     - not run with the new port delays
    * - ``icu_fwd_col`` (reduced)
-     - b6ef105
-     - 34,103
      -
      -
      -
@@ -1034,10 +980,13 @@ whole flow, synthesis included, with three or four threads.
      -
      -
      -
-     - not run
+     -
+     -
+     -
+     -
+     -
+     - not run with the new port delays
    * - ``icu_dec_summary_kind`` (reduced)
-     - b6ef105
-     - 32,675
      -
      -
      -
@@ -1046,7 +995,12 @@ whole flow, synthesis included, with three or four threads.
      -
      -
      -
-     - not run
+     -
+     -
+     -
+     -
+     -
+     - not run with the new port delays
 
 Reduced blocks
 ~~~~~~~~~~~~~~

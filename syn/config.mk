@@ -68,6 +68,16 @@ export MACRO_PLACE_HALO = 2 2
 # fakeram_512x8 is narrower than the platform's M5 stripe pitch, so it gets stripes of its own
 ifeq ($(ICU_UNIT),icu_tree_writer)
   export PDN_TCL = $(ICU_SYN_DIR)/pdn_asap7.tcl
+
+  # Rows start 2.3 um from the macros, not 2 um. At 2 um the row above one line of fakeram_512x8 began with
+  # its VDD rail on the very end of the core's M5 stripes, where no via to M5 fits, and had no supply
+  # (PSM-0069).
+  export MACRO_ROWS_HALO_Y = 2.3
+
+  # The tool's macro clusters of four clock pins up to 84 um across made the child tables' clock 230 ps
+  # later than the registers at BC, and their read and write enables missed hold by 55 ps after route.
+  export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
+      -macro_clustering_max_diameter 15
 endif
 
 # port delays follow the unit's own clock tree from clock tree synthesis on

@@ -610,8 +610,8 @@ Layout
 ``syn/constraint.sdc``, with the RAM macros placed. It lays out each unit of ``PNR_UNITS`` whole with the small
 build's parameters, and each block of ``PNR_REDUCED`` with its ``PNR_PARAMS_<module>``. ``syn/report.py --layout``
 then fails on a missing report, an unparsed line or a flow that stopped early. ``ICU_PNR_STOP=grt`` ends a run after
-global route and ``ICU_PNR_RESUME=1`` carries it on from the stages already built, so that detailed routes, which need
-7 to 12.7 GB, can run one at a time.
+global route and ``ICU_PNR_RESUME=1`` carries it on from the stages already built. Detailed routes need 7 to 18 GB, so
+they take turns on one lock (``/tmp/icu_detail_route.lock``).
 
 The whole top is not laid out. About 60,000 cells take 18 GB in layout, and these machines have 24 GB.
 
@@ -882,20 +882,23 @@ spent waiting for another detailed route.
      -
      - not run with the new port delays. With ideal-edge delays it passed on 791e48c.
    * - ``icu_tree_writer``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run with the new port delays
+     - a7ad0d9
+     - c21bc68
+     - 14,670.0
+     - 41%
+     - 340.4
+     - 22.6
+     - 833.2
+     - -1.1
+     - 0
+     - 0
+     - 338.5 / 201.1
+     - 13.0 GB
+     - 49 min 33 s
+     - fail after two attempts. BC hold misses by 1.1 ps from ``ev_low_reg[3]`` into the write data of a pairing RAM
+       (``fakeram_512x8``). The first attempt, on 1cdeb35, missed BC hold by 54.8 ps at the child tables' read
+       enables (WC setup +308.4 ps, 13.1 GB, 69 min), and the row above one line of pairing RAMs had no VDD
+       connection (PSM-0069). The second has the row and clock tree settings of ``syn/config.mk``.
    * - ``icu_write_dma``
      -
      -
@@ -925,8 +928,10 @@ spent waiting for another detailed route.
      -
      -
      -
-     - not run with the new port delays
+     - not run with the new port delays, because its sources were changing
    * - ``icu_recon_store``
+     - a7ad0d9
+     - 1cdeb35
      -
      -
      -
@@ -938,10 +943,12 @@ spent waiting for another detailed route.
      -
      -
      -
-     -
-     -
-     - not run with the new port delays
+     - not finished. The detailed route was stopped in its second iteration after 65 min at 18.1 GB, with 14,448
+       violations left by the first, so that units that could finish went first. After global route the worst setup
+       slack was -2.7 ps at WC.
    * - ``icu_inv_col`` (reduced)
+     - a7ad0d9
+     - 1cdeb35
      -
      -
      -
@@ -953,10 +960,10 @@ spent waiting for another detailed route.
      -
      -
      -
-     -
-     -
-     - not run with the new port delays
+     - not finished. The run reached global route (setup slack +590.2 ps at WC) and waited for the detailed route.
    * - ``icu_enc_lane`` at 128 columns (reduced)
+     - aed5de3
+     - c21bc68
      -
      -
      -
@@ -968,10 +975,10 @@ spent waiting for another detailed route.
      -
      -
      -
-     -
-     -
-     - not run with the new port delays
+     - not finished. The run reached global route (setup slack +157.8 ps at WC) and waited for the detailed route.
    * - ``icu_fwd_col`` (reduced)
+     - a7ad0d9
+     - 1cdeb35
      -
      -
      -
@@ -983,10 +990,10 @@ spent waiting for another detailed route.
      -
      -
      -
-     -
-     -
-     - not run with the new port delays
+     - not finished. The run reached global route (setup slack +328.2 ps at WC) and waited for the detailed route.
    * - ``icu_dec_summary_kind`` (reduced)
+     - aed5de3
+     - c21bc68
      -
      -
      -
@@ -998,9 +1005,7 @@ spent waiting for another detailed route.
      -
      -
      -
-     -
-     -
-     - not run with the new port delays
+     - not finished. The run reached global route (setup slack +0.7 ps at WC) and waited for the detailed route.
 
 Reduced blocks
 ~~~~~~~~~~~~~~

@@ -790,7 +790,7 @@ spent waiting for another detailed route.
      -
      -
      -
-     - not run with the new port delays. With ideal-edge delays it passed on 791e48c.
+     - not run with the new port delays, because the layout runs ended before it was reached.
    * - ``icu_quality``
      - a7ad0d9
      - 1cdeb35
@@ -820,7 +820,7 @@ spent waiting for another detailed route.
      -
      -
      -
-     - not run with the new port delays. With ideal-edge delays it passed on 791e48c.
+     - not run with the new port delays, because the layout runs ended before it was reached.
    * - ``icu_job_queue``
      -
      -
@@ -835,7 +835,7 @@ spent waiting for another detailed route.
      -
      -
      -
-     - not run with the new port delays. With ideal-edge delays it passed on b6ef105.
+     - not run with the new port delays, because the layout runs ended before it was reached.
    * - ``icu_assembler``
      -
      -
@@ -850,8 +850,10 @@ spent waiting for another detailed route.
      -
      -
      -
-     - not run with the new port delays. With ideal-edge delays it passed on b6ef105.
+     - not run with the new port delays, because the layout runs ended before it was reached.
    * - ``icu_read_dma``
+     - a98dba2
+     - c21bc68
      -
      -
      -
@@ -863,9 +865,8 @@ spent waiting for another detailed route.
      -
      -
      -
-     -
-     -
-     - not run with the new port delays, and not laid out with its 64-beat stream port.
+     - not finished. The run reached global route (setup slack +272.1 ps at WC, 90 hold buffers after clock tree
+       synthesis) and the detailed route was not started before the layout runs ended.
    * - ``icu_scheduler``
      -
      -
@@ -880,7 +881,7 @@ spent waiting for another detailed route.
      -
      -
      -
-     - not run with the new port delays. With ideal-edge delays it passed on 791e48c.
+     - not run with the new port delays, because the layout runs ended before it was reached.
    * - ``icu_tree_writer``
      - a7ad0d9
      - c21bc68
@@ -913,7 +914,7 @@ spent waiting for another detailed route.
      -
      -
      -
-     - not run with the new port delays. With ideal-edge delays it passed on 791e48c, with 9,865 hold buffers.
+     - not run with the new port delays, because the layout runs ended before it was reached.
    * - ``icu_coef_store``
      -
      -
@@ -928,7 +929,8 @@ spent waiting for another detailed route.
      -
      -
      -
-     - not run with the new port delays, because its sources were changing
+     - not run with the new port delays, because a change of its sources was still pending when the layout runs
+       ended.
    * - ``icu_recon_store``
      - a7ad0d9
      - 1cdeb35
@@ -949,18 +951,18 @@ spent waiting for another detailed route.
    * - ``icu_inv_col`` (reduced)
      - a7ad0d9
      - 1cdeb35
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not finished. The run reached global route (setup slack +590.2 ps at WC) and waited for the detailed route.
+     - 9,384.0
+     - 42%
+     - 640.8
+     - 20.9
+     - 1,078.6
+     - 3.3
+     - 0
+     - 0
+     - 289.0 / 176.5
+     - 10.8 GB
+     - 40 min 07 s
+     - pass
    * - ``icu_enc_lane`` at 128 columns (reduced)
      - aed5de3
      - c21bc68
@@ -975,7 +977,8 @@ spent waiting for another detailed route.
      -
      -
      -
-     - not finished. The run reached global route (setup slack +157.8 ps at WC) and waited for the detailed route.
+     - not finished. The run reached global route (setup slack +157.8 ps at WC) and the detailed route was not
+       started before the layout runs ended.
    * - ``icu_fwd_col`` (reduced)
      - a7ad0d9
      - 1cdeb35
@@ -990,7 +993,8 @@ spent waiting for another detailed route.
      -
      -
      -
-     - not finished. The run reached global route (setup slack +328.2 ps at WC) and waited for the detailed route.
+     - not finished. The run reached global route (setup slack +328.2 ps at WC) and the detailed route was not
+       started before the layout runs ended.
    * - ``icu_dec_summary_kind`` (reduced)
      - aed5de3
      - c21bc68
@@ -1005,7 +1009,8 @@ spent waiting for another detailed route.
      -
      -
      -
-     - not finished. The run reached global route (setup slack +0.7 ps at WC) and waited for the detailed route.
+     - not finished. The run reached global route (setup slack +0.7 ps at WC) and the detailed route was not started
+       before the layout runs ended.
 
 Reduced blocks
 ~~~~~~~~~~~~~~

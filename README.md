@@ -10,7 +10,7 @@ The RTL is Verilog-2005 in `rtl/`, and the testbench is cocotb on Verilator in `
 `doc/interface.rst` specifies the block at its ports, registers and memory formats, `doc/design_review.rst` lists the review findings and the tests that cover them, `doc/verification.rst` describes the testbench and maps each feature to its default test cases, `doc/results.rst` gives the synthesis, layout, gate-level and rate figures, and `sw/icu_regs.h` is the register header.
 
 The RTL is version 1.0 (`VERSION` reads 0x00010000) and runs the whole path at the top level on both builds, but it is not released.
-Two release checks are outstanding: `make pnr`, which has not laid out every unit, and `make synth` of the shipped sources, whose last recorded run of both builds is of ad56a7d.
+Two release checks are outstanding: `make pnr`, which has laid out two units with the port delays referred to the clock tree, and `make synth` of the large build, whose last run is of ad56a7d. The small build was synthesized from the shipped sources.
 
 ## Block diagram
 
@@ -112,7 +112,7 @@ Throughput and PSNR are measured on the synthetic segments of `dv/tests/cases/ca
 | Tree-order scan within 0.3 dB of classic SPIHT at the same budgets | largest loss 0.19 dB at 32 by 2048 and 1.35 dB at 32 by 128 | `make psnr` | 2026-12-21 | no, at 32 by 128 |
 | 5/3 bit-exact on every test segment | every lossless case of the model, unit and top-level tests exact | `make test` | 2026-12-22 | yes |
 | 480 MHz for core, AXI and APB, no negative setup or hold slack at WC and BC | before placement, setup met by every unit and both linked tops (+373.0 ps small on e81db01, +268.0 ps large on ad56a7d); hold met by both linked tops, missed by 6.0 ps by `icu_enc_lane`, `icu_write_dma` and `icu_recon_store` of the small build alone | `make synth` | 2026-12-22 | no, hold of three units alone |
-| The same after route | 8 of the 11 whole units, no reduced block | `make pnr` | 2026-12-22 | no, not every unit routed |
+| The same after route | with the port delays referred to the clock tree, `icu_quality` and the reduced `icu_inv_col` pass; `icu_tree_writer` misses BC hold by 1.1 ps after two attempts; the other units are not laid out with these delays | `make pnr` | 2026-12-22 | no |
 | Logic outside the RAM macros of about 300,000 cells (small) and 700,000 (large), the design's area budget | 645,834 (small, e81db01) and 1,219,523 (large, ad56a7d) cells | `make synth` | 2026-12-22 | no |
 | 90% of lines and branches per RTL file, every cover point | every file at 90% or more, every cover bin hit, no known gap | `make coverage` | 2026-12-22 | yes |
 | 30 one-line RTL faults caught, a survivor proved equivalent, at most two waived | 31 killed, 7 proved equivalent, none surviving or waived | `make mutants` | 2026-12-22 | yes |
@@ -122,8 +122,8 @@ Every figure of this table was measured on ad56a7d or older sources, and main ha
 
 ## Checks not run
 
-- `make pnr` as a whole. Three whole units and the four reduced blocks have no finished layout, and `icu_read_dma` was laid out only with its earlier 32-beat stream port. A detailed route took 7 to 12.7 GB here, so at most one runs beside other work on a machine of 24 GB.
-- `make synth` and `.ci/run` as a whole on the sources of main, because main's last changes landed after their last runs. The last recorded synthesis of both builds is of ad56a7d, and the last whole CI run of f623f55.
+- `make pnr` as a whole. With the port delays referred to the clock tree only `icu_quality`, `icu_tree_writer` and the reduced `icu_inv_col` finished a layout. `icu_fwd_col`, `icu_dec_summary_kind`, `icu_enc_lane` at 128 columns and `icu_read_dma` reached global route, and `icu_coef_store`, `icu_write_dma`, `icu_scheduler`, `icu_job_queue`, `icu_assembler`, `icu_regs` and `icu_sample_pack` were not run, because detailed routes of up to 18 GB run one at a time on a machine of 24 GB.
+- `make synth` of the large build on the shipped sources, because its run of about 70 minutes, at up to 8.8 GB, could not share the machine with the detailed routes. Its last run is of ad56a7d. The small build was synthesized from e81db01, the shipped RTL (`syn/run.sh design small`).
 - The top-level test of `make gate` in Verilator, because verilation ran out of memory at 6.3 GB on the flat netlist and its hierarchical run was stopped at 4.7 GB in the encoder lane's block.
 - `make test-slow` as a whole. Its throughput, skewed decode, decoder front end and decoder lane rate cases ran on 2026-12-22, `top_alternating_throughput` and `top_worst_part` on 2026-12-21 and the encoder lane's own rate runs earlier. The other slow cases were not repeated after the last changes.
 - `make coverage` with the slow cases, because CI judges coverage on the default set.
@@ -150,9 +150,8 @@ Every figure of this table was measured on ad56a7d or older sources, and main ha
 - A decode job whose stream read stops early can still have read bursts in flight when its record is written, so `STATUS.BUSY` can read 0 while they complete. No test checks this case.
 - Line and branch coverage and the mutant draw take only the `.v` files, so the functions in `rtl/*.vh` (the part formula, the two-of test, the lowest set bit) are outside both (`make coverage`, `dv/mutants/draw.py`).
 - `decoder_held_cancel` reaches the decoder summary's cancel of a held word on both builds, but its data check alone would not see a missing cancel. Only the summary checker's hit count, which the case requires, shows that the cancel ran.
-- The linked tops meet 480 MHz only before placement. The decoder front end, the encoder lane and both transforms have no finished layout, even reduced, so their timing after route is unknown (`make pnr`).
-- `icu_coef_store` has no finished layout. Its detailed route was stopped twice on the shared machine, at 7.3 and 9.3 GB, and after global route it has +1.2 ps setup at WC and +4.1 ps hold at BC (`make pnr`).
-- `icu_tree_writer` has no finished layout. Its detailed route was stopped by the kernel at 12.7 GB, and after global route it has +10.6 ps setup at WC and -0.3 ps hold at BC (`make pnr`).
-- `icu_recon_store` has no layout, because its run was never started on the shared machine (`make pnr`).
-- `icu_inv_col` has no finished layout. Its detailed route needs more than 11 GB and was stopped three times on the shared machine (`make pnr`).
+- The linked tops meet 480 MHz only before placement. The decoder front end, the encoder lane and both transforms are not laid out whole, and of their reduced blocks only `icu_inv_col` has finished a layout (`make pnr`).
+- `icu_coef_store` has no layout with the port delays referred to the clock tree. Its earlier detailed routes were stopped for memory (`make pnr`).
+- `icu_tree_writer` misses hold at BC by 1.1 ps after two attempts, from `ev_low_reg[3]` into a write-data pin of a `fakeram_512x8` child table, with every net routed, no DRC violation and +340.4 ps setup at WC (`make pnr`).
+- `icu_recon_store` has no finished layout. Its detailed route was stopped after 65 minutes at 18.1 GB with 14,448 violations left after the first iteration, and after global route it had -2.7 ps setup at WC (`make pnr`).
 - The forward transform check and the top-level test of `make gate` start with every flip-flop of the netlist at 0. From X, a counter bit of the forward engine that the RTL resets stays X through reset in the cell models, and both checks then fail (`doc/results.rst`, Gate-level checks). The reset check runs from X. `make gate` passed all three checks on the small netlist of e81db01 (16 min 40 s, 6.9 GB), and which flip-flop the cell models leave X can change with each synthesis.

@@ -87,17 +87,17 @@ It installs what is missing, starts `make formal`, `make lint` and `make elab` b
 
 | Step (8 cores) | Time | Result |
 |---|---|---|
-| `make lint`, beside the tests | 60 s | pass |
-| `make elab`, beside the tests | 101 s | pass |
-| `make formal`, beside the tests | 187 s | 28 of 28 tasks |
-| `make test` with coverage, seed 1 | 870 s | 313 passed |
+| `make lint`, beside the tests | 59 s | pass |
+| `make elab`, beside the tests | 89 s | pass |
+| `make formal`, beside the tests | 220 s | 30 of 30 tasks |
+| `make test` with coverage, seed 1 | 1,194 s | 365 passed, 10 strict xfails |
 | `make coverage-report` | | pass |
-| mutant row tests, then `make mutants` | 159 s | 31 killed, 7 equivalent, none surviving or undecided |
-| unit tests, seed 2 | 203 s | 54 passed |
-| whole run | 20 min 56 s | pass |
+| mutant row tests, then `make mutants` | 164 s | 30 killed, 7 equivalent, none surviving or undecided |
+| unit tests, seed 2 | 221 s | 64 passed |
+| whole run | 26 min 46 s | pass |
 
-These figures are of `env -u HOME .ci/run` on a clean clone of f623f55 on 2026-12-22, while a synthesis and two gate-level simulations shared the machine.
-On 2 cores (`taskset -c 0,1`) the last whole run took 43 min 53 s and passed (2026-12-22), on code before the decoder lane's merge changes, the 64-beat read port and the forward engine's resets.
+These figures are of `env -u HOME .ci/run` on a clean clone of ba1f4a4 on 2026-12-22, with no other work on the machine.
+The last run on 2 cores (`taskset -c 0,1`) took 43 min 53 s and passed (2026-12-22) on older code with about 60 fewer test cases, so this release needs more than that there.
 
 ## Measured results
 
@@ -114,11 +114,11 @@ Throughput and PSNR are measured on the synthetic segments of `dv/tests/cases/ca
 | 480 MHz for core, AXI and APB, no negative setup or hold slack at WC and BC | before placement, setup met by every unit and both linked tops (+373.0 ps small on e81db01, +268.0 ps large on ad56a7d); hold met by both linked tops, missed by 6.0 ps by `icu_enc_lane`, `icu_write_dma` and `icu_recon_store` of the small build alone | `make synth` | 2026-12-22 | no, hold of three units alone |
 | The same after route | with the port delays referred to the clock tree, `icu_quality` and the reduced `icu_inv_col` pass; `icu_tree_writer` misses BC hold by 1.1 ps after two attempts; the other units are not laid out with these delays | `make pnr` | 2026-12-22 | no |
 | Logic outside the RAM macros of about 300,000 cells (small) and 700,000 (large), the design's area budget | 645,834 (small, e81db01) and 1,219,523 (large, ad56a7d) cells | `make synth` | 2026-12-22 | no |
-| 90% of lines and branches per RTL file, every cover point | every file at 90% or more, every cover bin hit, no known gap | `make coverage` | 2026-12-22 | yes |
-| 30 one-line RTL faults caught, a survivor proved equivalent, at most two waived | 31 killed, 7 proved equivalent, none surviving or waived | `make mutants` | 2026-12-22 | yes |
-| SymbiYosys proofs at small sizes, a bounded one stating its depth | 28 of 28 tasks, 22 of them unbounded proofs by k-induction and 6 cover tasks | `make formal` | 2026-12-22 | yes |
+| 90% of lines and branches per RTL file, every cover point | every `.v` file at 90% or more and every cover bin hit; the functions in `rtl/*.vh` are not measured | `make coverage` | 2026-12-22 | yes |
+| 30 one-line RTL faults caught, a survivor proved equivalent, at most two waived | 30 killed, 7 proved equivalent, none surviving or waived | `make mutants` | 2026-12-22 | yes |
+| SymbiYosys proofs at small sizes, a bounded one stating its depth | 30 of 30 tasks, 22 of them unbounded proofs by k-induction and 8 cover tasks | `make formal` | 2026-12-22 | yes |
 
-Every figure of this table was measured on ad56a7d or older sources, and main has since gained two cover tasks in `make formal` and the three RTL changes that `doc/results.rst` lists.
+The coverage, mutant and proof figures are of the CI run above (ba1f4a4). The throughput, PSNR and large-build synthesis figures were measured on ad56a7d or older sources, before the three RTL changes that `doc/results.rst` lists and this release's changes to the decoder lanes' flush, the SECDED counts and `STATUS.BUSY`.
 
 ## Checks not run
 

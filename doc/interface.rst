@@ -870,7 +870,7 @@ Inverse saturation
 
 A decode job can be given any stream that passes the header and length checks, so the inverse transform of both filters saturates its inputs to keep every node within its width.
 Each decoded coefficient is saturated to ``±(2^m - 1)`` with m the coefficient limit of its band, and the LL region reconstructed at each level k of 2 or more is saturated to the LL-region limit, both from the tables of the section Node widths.
-Neither saturation changes a value reconstructed from any prefix of a real segment's stream.
+Saturation can change values reconstructed from a prefix of a real segment's stream.
 
 Node widths
 ~~~~~~~~~~~

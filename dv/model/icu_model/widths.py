@@ -132,8 +132,7 @@ def coef_bounds(bits, filt, levels):
 
 @lru_cache(maxsize=None)
 def coef_limits(bits, filt, levels):
-    """Magnitude bits per band: every coefficient of a real segment, and every value a decoder
-    reconstructs from any prefix of its stream, is below 2^limit."""
+    """Magnitude bits per band, the same at every L: every coefficient of a real segment is below 2^limit."""
     return {key: int(np.floor(value)).bit_length() for key, value in coef_bounds(bits, filt, levels).items()}
 
 

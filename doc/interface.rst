@@ -304,7 +304,7 @@ A record is 32 bytes, written as two 128-bit beats.
      - lossless: 5/3, final plane 0 and not cut
    * - 0
      - 27
-     - decode-back ran (encode jobs)
+     - decode-back started (encode jobs), whatever its outcome
    * - 1
      - 31:0
      - encode: offset of the stream in the output ring; decode: 0
@@ -319,7 +319,7 @@ A record is 32 bytes, written as two 128-bit beats.
      - last plane coded, the plane of the last pass present at least in part (n_top when none)
    * - 3
      - 18:16
-     - cut sub-stream: 0 to 3 where the body ended, 4 when the cut pass was ignored, 7 when not cut
+     - cut sub-stream: 0 to 3 for the first sub-stream whose part in the cut pass is shorter than its length L_v, 4 when the cut pass was ignored, 7 when not cut
    * - 4
      - 31:0
      - CRC-32 of the stream
@@ -342,7 +342,7 @@ For ``CHECK_READ_ERROR`` and ``CHECK_STREAM_ERROR`` the error figures are 0, bec
 The lossless bit is set for every 5/3 encode job with final plane 0 whose stream was not cut, with or without decode-back.
 
 For a decode job the record carries n_top from the header, the last plane from the parse (the plane of the last pass whose width code and length fields were read, or n_top when none) and cut sub-stream 7.
-Bit 25 is set when the body ended at the header's budget.
+Bit 25 is set when the body ended at the header's budget and not also at the end of the final pass or, with the complete-stream flag clear, at the available length.
 Word 4 is the stream's CRC field when it was checked and matched, and 0 for a ``TRUNCATED`` job.
 Word 2 counts the bytes consumed: header, body and CRC when the CRC was checked, and header and body otherwise.
 Words 1, 5 and 6, bits 15:0 of word 7, and bits 26 and 27 are 0.

@@ -236,7 +236,8 @@ def parse_stream(data, avail=None, complete=False, build="large", dest_stride=No
     limit_by = "avail"
     if hdr.budget and hdr.budget - HDR_BYTES - CRC_BYTES <= avail_body:
         limit = hdr.budget - HDR_BYTES - CRC_BYTES
-        limit_by = "budget"
+        # with the flag clear, a body that also ends at the available length is not reported as cut
+        limit_by = "budget" if complete or limit < avail_body else "avail"
     bits = _unpack_bits(data[HDR_BYTES:HDR_BYTES + limit])
     total = len(bits)
     room = (hdr.budget - HDR_BYTES - CRC_BYTES) * 8 if hdr.budget else None

@@ -407,7 +407,8 @@ Accesses have no wait states, and a read returns the values that the registers h
 ``PADDR`` bits 1:0, ``PSTRB`` and ``PPROT`` are ignored.
 An access to an offset not in the table completes with ``PSLVERR``, reads 0 and writes nothing.
 A write to a read-only register is ignored without an error.
-The ring registers keep only the bits listed in their fields, and the other bits read as 0.
+Bits that a register's fields do not list read as 0, and writes to them are ignored.
+A field given without bit numbers is the whole register.
 
 .. list-table::
    :header-rows: 1
@@ -548,6 +549,10 @@ The ring registers keep only the bits listed in their fields, and the other bits
      - 0
      - records written with a status of 0x10 or above
 
+RC marks a counter, which reads its count and is cleared by any write.
+Counters saturate at 2^32 - 1.
+An event in the same cycle as the clearing write is counted after the clear, so the counter then reads 1.
+
 ``STATUS.BUSY`` is 1 while a descriptor fetch is outstanding, while a consumed descriptor has no record counted in ``CQ_HEAD``, and while ``STATUS.ABORTING`` is set.
 It is 0 otherwise and after reset.
 A fetch is outstanding from the cycle after the unit starts it until ``DQ_HEAD`` advances for it, or after a failed fetch until ``STATUS.HALTED`` is set, and a fetch that ends during an abort is covered by ``ABORTING``.
@@ -559,12 +564,10 @@ Its first AR handshake shows that it has started.
 Clearing ``CTRL.ENABLE`` does not clear ``BUSY``, because a started fetch completes and consumed descriptors run to their records.
 Once ``BUSY`` reads 0 with ``ENABLE`` clear, the unit starts no AXI transfer until ``ENABLE`` is set again.
 ``BUSY`` clears in the cycle in which ``CQ_HEAD`` advances past the record of the last consumed descriptor, so a read that returns that ``CQ_HEAD`` returns ``BUSY`` as 0.
-After a failed fetch it clears with ``HALTED``, and at the end of an abort with ``ABORTING``, which clears in the cycle in which ``HALTED`` is set.
+After a failed fetch it clears with ``HALTED``.
+At the end of an abort it clears with ``ABORTING``, which clears in the cycle in which ``HALTED`` is set, unless the queue is halted on a failed record write.
 A record whose write failed is not counted in ``CQ_HEAD``, so ``BUSY`` stays 1 while the queue is halted on it.
 Writes of ``DQ_SIZE`` and ``CQ_SIZE`` clear the indices without changing ``BUSY``.
-
-Counters saturate at 2^32 - 1 and are cleared by any write.
-An event in the same cycle as the clearing write is counted after the clear, so the counter then reads 1.
 
 ``INT_STATUS`` bits are set by the events below and cleared by writing 1.
 When the unit sets a bit in the cycle that software clears it, the bit stays set.
@@ -598,9 +601,10 @@ The descriptor ring holds ``DQ_SIZE`` descriptors of 32 bytes from ``DQ_BASE``.
 Software writes descriptors and then advances ``DQ_TAIL``.
 The unit fetches while ``CTRL.ENABLE`` is set, ``STATUS.HALTED`` is clear, ``DQ_TAIL`` is below ``DQ_SIZE`` and ``DQ_HEAD`` differs from ``DQ_TAIL``.
 Clearing ``CTRL.ENABLE`` stops further fetches only: a fetch already issued completes, consumed descriptors run to their records, and ``STATUS.HALTED`` stays clear.
-``DQ_HEAD`` advances, modulo ``DQ_SIZE``, when a fetch has returned both beats with OKAY, and the descriptor is then consumed.
+When a fetch has returned both beats with OKAY, ``DQ_HEAD`` advances, modulo ``DQ_SIZE``, and the descriptor is consumed.
+``DQ_HEAD`` holds its new value from the third cycle after the cycle of the fetch's last read beat, unless an abort is requested before then (section Abort).
 Every consumed descriptor gets exactly one record.
-A write of ``DQ_TAIL`` with a value of ``DQ_SIZE`` or more is ignored.
+A write of ``DQ_TAIL`` whose 32-bit data is ``DQ_SIZE`` or more is ignored.
 Software may write ``DQ_TAIL`` at any time, including during a fetch; the new value is used from the next cycle and a fetch in progress is unaffected.
 
 Completion ring
@@ -610,6 +614,7 @@ Records are written at ``CQ_BASE + 32 * CQ_HEAD`` strictly in descriptor order.
 The ring is full when ``(CQ_HEAD + 1) mod CQ_SIZE`` equals ``CQ_TAIL``, and the unit then waits before writing the next record.
 Jobs behind the waiting record stall in turn.
 ``CQ_HEAD`` advances when both beats of the record have their write response.
+It holds its new value from the fourth cycle after the cycle of the record's last write response.
 Software reads records from ``CQ_TAIL`` up to ``CQ_HEAD`` and then advances ``CQ_TAIL``.
 
 Output ring
@@ -622,7 +627,8 @@ The unit keeps a fill pointer, the offset where the next stream starts.
 At most ``OUT_SIZE - 16`` bytes are in use, counted as ``(fill - OUT_RPTR) mod OUT_SIZE``, and stream writes wait while a burst would exceed that.
 A waiting stream holds no write channel, so records and decoded samples are still written.
 
-A stream is committed when its record is written: ``OUT_WPTR`` then moves past it, rounded up to 16 bytes.
+A stream is committed when its record is written.
+``OUT_WPTR`` then moves past it, rounded up to 16 bytes, and holds its new value from the fourth cycle after the cycle of the record's last write response, as ``CQ_HEAD`` does.
 Software reads a committed stream from the record's offset and length and then advances ``OUT_RPTR`` past it.
 A stream that fails (status 0x10 to 0x1F) is never committed, and the fill pointer returns to the end of the last stream that was kept, so the next stream reuses the space.
 A write to ``OUT_RPTR`` while a stream waits for room takes effect from the next cycle.
@@ -664,7 +670,7 @@ An encode job passes through up to four stages.
      - inverse transform and the write of the decoded samples, ending when every write response is in
 
 Each stage works on one segment at a time.
-The unit fetches one descriptor at a time and holds at most eight consumed descriptors without a record.
+The unit fetches one descriptor at a time and holds at most eight consumed descriptors whose record write has not started.
 With decode-back off an encode job ends after S2.
 Records are written strictly in descriptor order, each only after every data write of its job has its response.
 
@@ -696,8 +702,10 @@ When one job meets several faults, the record reports the first that applies in 
    * - decode
      - the decoder's errors (``READ_ERROR``, ``HEADER_ERROR``, ``STREAM_ERROR``); ``ECC_ERROR``; ``WRITE_ERROR``; ``TRUNCATED``
 
-The interrupt bits ``DONE``, ``SEG_FAIL`` and ``LOSSLESS`` and the counters ``CNT_DONE``, ``CNT_FAILED`` and ``CNT_LOSSLESS`` change when the record's write response arrives.
-The AXI error counters change for each transfer command that saw an error response.
+The interrupt bits ``DONE``, ``SEG_FAIL`` and ``LOSSLESS`` and the counters ``CNT_DONE``, ``CNT_FAILED`` and ``CNT_LOSSLESS`` change for a record one cycle after ``CQ_HEAD`` advances for it, so they hold their new values from the fifth cycle after the cycle of the record's last write response.
+
+Each read burst with a non-OKAY response on one or more of its beats adds 1 to ``CNT_RD_ERR``, and each write burst with a non-OKAY response adds 1 to ``CNT_WR_ERR``.
+``CNT_RD_ERR`` holds its new value from the XX cycle after the cycle of the burst's last read beat, and ``CNT_WR_ERR`` from the XX cycle after the cycle of the burst's write response.
 
 SECDED corrects single-bit errors and detects double-bit errors in the coefficient and reconstruction buffers.
 The encoder lanes read the coefficient buffer in S2, the decoder lanes read the reconstruction buffer in S3, and the inverse transform reads it in S4.
@@ -718,6 +726,7 @@ A double-bit error in a coefficient buffer fails the segment with ``ECC_ERROR``,
 
 Record word 7 holds the corrected errors counted for the segment in S2, S3 and S4, saturating at 0xFFFF, for encode and decode jobs alike.
 It is 0 in a record with a status from 0x10 to 0x1F, although ``CNT_ECC_CORR`` keeps the counts of that segment, and of an aborted one, made before it ended.
+A stage that an abort ends counts no SECDED error from the XX cycle after the cycle of the ``ABORT`` write's access phase, even one found by a read issued before then.
 
 In a decode job the inverse transform checks each reconstruction buffer word when it reads it, which is before any sample computed from that word reaches the write path.
 After a double-bit error the unit issues no further sample burst of that job.

@@ -688,7 +688,7 @@ A non-OKAY response on a descriptor fetch or a record write halts the queue with
 A failed descriptor fetch does not advance ``DQ_HEAD``, so the same descriptor is fetched again when the queue is enabled.
 Descriptors consumed before the failed fetch finish and get their records.
 A record whose write failed is not counted in ``CQ_HEAD``, and no later record is written.
-When the queue is enabled again the same record is written to the same slot, and an abort turns it into an ``ABORTED`` record.
+When the queue is enabled again the same record is written to the same slot.
 
 When one job meets several faults, the record reports the first that applies in this order.
 
@@ -742,19 +742,27 @@ Abort
 
 Writing 1 to ``CTRL.ABORT`` sets ``STATUS.ABORTING``.
 The unit stops fetching descriptors.
-A fetch whose beats have not all returned completes on the bus, but its descriptor is not consumed and ``DQ_HEAD`` does not advance.
+A fetch for which ``DQ_HEAD`` has not advanced when the abort is requested completes on the bus, and its descriptor is not consumed.
+This is the case when the access phase of the ``ABORT`` write is at most two cycles after the cycle of the fetch's last read beat, and from three cycles the descriptor is consumed and gets an ``ABORTED`` record.
 Bursts in flight complete and their data is dropped.
 A decode job aborted while its samples are written leaves in its destination the bursts issued before the abort took effect, and the rest of the destination unchanged.
+
 Every consumed descriptor without a record gets an ``ABORTED`` record, in descriptor order.
+Like every record, an ``ABORTED`` record is written only after every data write that its job issued has its response.
 These records wait for room in the completion ring like any other, and each sets ``INT_STATUS.DONE`` when its descriptor requests an interrupt.
-``STATUS.ABORTING`` stays set until the last record has its write response and every burst that the unit issued on either AXI port has completed.
 A record whose write has started completes as it is.
+An abort with no consumed descriptor without a record writes no record.
+An abort of a queue halted on a failed record write writes that record as ``ABORTED`` to the same slot, then the ``ABORTED`` records of the descriptors behind it.
+
+``STATUS.ABORTING`` stays set until the last record has its write response and every burst that the unit issued on either AXI port has completed.
 The fill pointer returns to ``OUT_WPTR``.
 The unit then sets ``STATUS.HALTED`` with ``HALT_CODE`` 3, clears ``STATUS.ABORTING`` and ``CTRL.ENABLE``, and sets ``INT_STATUS.HALT``.
+An abort is taken in any state of the queue, also with ``CTRL.ENABLE`` clear or with the queue halted, and a ``HALT_CODE`` of 1 or 2 becomes 3.
+A record write that fails during an abort ends it as well: once every burst has completed the unit sets ``HALTED`` with ``HALT_CODE`` 2, clears ``ABORTING`` and ``CTRL.ENABLE`` and sets ``INT_STATUS.HALT``, and when ``ENABLE`` is set again the failed record and the ``ABORTED`` records behind it are written, from the same slot, before any descriptor is fetched.
+
 Writing 1 to ``CTRL.ENABLE`` after a halt clears ``STATUS.HALTED`` and ``HALT_CODE`` and resumes fetching at ``DQ_HEAD``.
 A ``CTRL`` write with ``ABORT`` set ignores its ``ENABLE`` bit.
 When the unit clears ``ENABLE`` in the cycle of a software write to ``CTRL``, the unit's clear wins.
-An abort is taken in any state of the queue: with no consumed descriptor, with ``CTRL.ENABLE`` clear or with the queue already halted it writes no record and ends as above, and a ``HALT_CODE`` of 1 or 2 becomes 3.
 
 Reset
 ~~~~~
@@ -1285,6 +1293,8 @@ The table gives the outcome wherever two requests can meet on one register, addr
      - that record completes unchanged, and later consumed descriptors get ``ABORTED`` records
    * - abort while a descriptor fetch is outstanding
      - the fetch completes on the bus, and the descriptor is not consumed
+   * - a record write that fails during an abort
+     - the abort ends with ``HALT_CODE`` 2, and the record is written again when ``ENABLE`` is set
    * - abort while bursts are in flight
      - the bursts complete, read data is dropped and write responses are collected
    * - a stream waiting for ring room and a record or sample write

@@ -57,6 +57,16 @@
 #define ICU_HALT_RECORD_ERROR 2u
 #define ICU_HALT_ABORTED      3u
 
+/* ring registers */
+#define ICU_RING_INDEX_MASK 0x0000FFFFu
+#define ICU_RING_ADDR_MASK  0xFFFFFFF0u
+
+/* a DQ_TAIL write is ignored unless its whole word is below DQ_SIZE */
+#define ICU_DQ_TAIL_TAKEN(data, size) ((uint32_t)(data) < (uint32_t)(size))
+
+/* consumed descriptors whose record write has not started */
+#define ICU_OPEN_JOBS_MAX 8u
+
 /* INT_STATUS and INT_ENABLE */
 #define ICU_INT_DONE       (1u << 0)
 #define ICU_INT_HALT       (1u << 1)

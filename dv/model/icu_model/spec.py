@@ -103,6 +103,13 @@ REG_CNT_FAILED = 0x068
 ID_VALUE = 0x49435531
 VERSION_VALUE = 0x00010000
 
+# register bits outside the listed fields read 0
+RING_INDEX_MASK = 0xFFFF
+RING_ADDR_MASK = 0xFFFFFFF0
+
+# consumed descriptors whose record write has not started
+OPEN_JOBS_MAX = 8
+
 CTRL_ENABLE = 0
 CTRL_ABORT = 1
 STATUS_BUSY = 0
@@ -125,3 +132,8 @@ INT_ECC_CORR = 5
 def build_register(build):
     p = BUILDS[build]
     return p["LANES"] | (p["SAMPLES_PER_CLOCK"] << 4) | (p["SAMPLE_BITS"] << 8) | (p["MAX_COLUMNS"] << 16)
+
+
+def dq_tail_taken(data, size):
+    """A DQ_TAIL write is taken only when its whole 32-bit data is below DQ_SIZE."""
+    return (data & 0xFFFFFFFF) < size

@@ -82,6 +82,50 @@ def _pattern_pause(rng, probability):
         yield rng.random() < probability
 
 
+def hold_address_for_data(port, enable=True):
+    """Make the AW sink of `port` raise AWREADY only after the first beat of that burst has been offered on W.
+
+    AXI4 lets a slave wait for write data before it takes the write address (A3.3.1). Bursts offered on W and
+    addresses taken are paired in order, so switch this on while no write burst is in flight.
+    """
+    sink = port.aw_channel
+    w_bus = port.w_channel.bus
+
+    async def run():
+        clock_edge = RisingEdge(sink.clock)
+        offered = 0
+        in_burst = False
+        sink.ready.value = 0
+        while True:
+            await clock_edge
+
+            # first beat of each burst offered on W
+            wvalid = int(w_bus.wvalid.value)
+            if wvalid and not in_burst:
+                offered += 1
+                in_burst = True
+            if wvalid and int(w_bus.wready.value) and int(w_bus.wlast.value):
+                in_burst = False
+
+            # address taken against an offered burst
+            if int(sink.valid.value) and int(sink.ready.value):
+                obj = sink._transaction_obj()
+                sink.bus.sample(obj)
+                sink.queue.put_nowait(obj)
+                sink.active_event.set()
+                offered = max(offered - 1, 0)
+
+            sink.ready.value = int(offered > 0 and not sink.full() and not sink.pause)
+
+    if enable:
+        sink._run = run
+    elif "_run" in vars(sink):
+        del sink._run
+    if sink._run_cr is not None:
+        sink._run_cr.cancel()
+        sink._run_cr = cocotb.start_soon(sink._run())
+
+
 class _ReadPort(AxiSlaveRead):
     def __init__(self, memory, bus, clock, reset):
         self.memory = memory
@@ -300,6 +344,14 @@ class IcuMemory:
             else:
                 # a cleared generator leaves its channel paused when it stopped on a pause
                 channel.set_pause_generator(itertools.repeat(False))
+
+    def set_address_waits_for_data(self, enable=True):
+        """Take a write address only once the first beat of its burst has been offered on W.
+
+        Switch it on before write traffic starts (right after the memory is built) or while the write channels
+        are idle. A reset keeps the setting.
+        """
+        hold_address_for_data(self.write_port, enable)
 
     def add_read_error(self, start, end, nth=None, resp=AxiResp.SLVERR):
         rule = ErrorRule(start, end, write=False, nth=nth, resp=resp)

@@ -3,7 +3,8 @@
 AxiRam answers one burst at a time with no latency. Here its R and B channel sources sit behind
 queues that release each burst, or each response, a random number of cycles after it was
 produced, so many bursts overlap and responses of different IDs can come back out of order.
-Addresses inside an error range answer SLVERR (reads return zero, writes are dropped).
+Addresses inside an error range answer SLVERR (reads return zero, writes are dropped). With
+`address_waits_for_data` the write address is taken only once its burst's first beat has been offered on W.
 """
 
 import random
@@ -14,6 +15,7 @@ from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiReadBus, AxiWriteBus
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
 from cocotbext.axi.memory import Memory
+from icu_tb.axi import hold_address_for_data
 
 
 def pause_generator(rng, busy):
@@ -99,7 +101,7 @@ class IcuAxiMem:
     """
 
     def __init__(self, dut, size, seed, read_latency=(0, 0), write_delay=(0, 0), ready_busy=0.0,
-                 resp_busy=0.0):
+                 resp_busy=0.0, address_waits_for_data=False):
         self.rng = random.Random(seed)
         self.size = size
         self.error_ranges = []
@@ -148,6 +150,8 @@ class IcuAxiMem:
 
             write_if._write = checked_write
             self.write_if = write_if
+            if address_waits_for_data:
+                hold_address_for_data(write_if)
 
     def in_error(self, address, length):
         return any(address < end and address + length > start for start, end in self.error_ranges)

@@ -334,8 +334,8 @@ module icu_write_dma (
   assign m_axi_awvalid = aw_valid_reg;
   assign idle = (bursts_reg == {BURST_COUNT_BITS{1'b0}});
 
-  // bursts in address order for the data channel; data follows its accepted address
-  wire aw_done = m_axi_awvalid && m_axi_awready;
+  // queued at address load, because a slave may hold AWREADY until it sees data
+  wire [LEN_BITS-1:0] pick_len = req_len[pick_id*LEN_BITS+:LEN_BITS];
 
   // verilator lint_off PINCONNECTEMPTY
   icu_fifo #(
@@ -345,9 +345,9 @@ module icu_write_dma (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (aw_done),
+      .in_valid (aw_load),
       .in_ready (queue_in_ready),
-      .in_data  ({aw_id_reg, aw_len_reg}),
+      .in_data  ({pick_id, pick_len}),
       .out_valid(queue_out_valid),
       .out_ready(queue_take),
       .out_data (queue_out),

@@ -43,7 +43,7 @@ module icu_axi_chk (
   reg [7:0] lengths_reg[0:31];
   reg [4:0] head_reg;
   reg [4:0] tail_reg;
-  reg [5:0] queued_reg;
+  reg signed [6:0] queued_reg;
   reg [7:0] beat_reg;
 
   wire ar_transfer = m_axi_arvalid && m_axi_arready;
@@ -66,7 +66,7 @@ module icu_axi_chk (
       writes_reg <= 6'd0;
       head_reg   <= 5'd0;
       tail_reg   <= 5'd0;
-      queued_reg <= 6'd0;
+      queued_reg <= 7'sd0;
       beat_reg   <= 8'd0;
     end else begin
       reads_reg  <= reads_reg + ar_transfer - r_end;
@@ -76,7 +76,7 @@ module icu_axi_chk (
         tail_reg <= tail_reg + 5'd1;
       end
       if (w_end) head_reg <= head_reg + 5'd1;
-      queued_reg <= queued_reg + aw_transfer - w_end;
+      queued_reg <= queued_reg + $signed({6'd0, aw_transfer}) - $signed({6'd0, w_end});
       if (w_transfer) beat_reg <= m_axi_wlast ? 8'd0 : beat_reg + 8'd1;
     end
   end
@@ -104,12 +104,16 @@ module icu_axi_chk (
                    m_axi_awvalid |-> m_axi_awaddr[3:0] == 4'd0 && m_axi_awsize == 3'd4 && m_axi_awburst == 2'b01);
   assert property (@(posedge clk) disable iff (!rst_n) writes_reg <= 6'd16);
 
-  // write data: after its address, held while stalled, WLAST on the last beat
+  // write data: held while stalled, never ahead of its address, WLAST on the last beat
+  // A burst's data may end while its address still waits for AWREADY, so queued_reg can reach -1 and the
+  // length is then taken from the address channel.
+  wire [7:0] w_length = (queued_reg > 7'sd0) ? lengths_reg[head_reg] : m_axi_awlen;
+
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(w_payload));
-  assert property (@(posedge clk) disable iff (!rst_n) w_transfer |-> queued_reg != 6'd0);
   assert property (@(posedge clk) disable iff (!rst_n)
-                   w_transfer |-> m_axi_wlast == (beat_reg == lengths_reg[head_reg]));
+                   w_transfer |-> queued_reg > 7'sd0 || (queued_reg == 7'sd0 && m_axi_awvalid));
+  assert property (@(posedge clk) disable iff (!rst_n) w_transfer |-> m_axi_wlast == (beat_reg == w_length));
 
   // write responses only for issued bursts
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> writes_reg != 6'd0);

@@ -44,20 +44,23 @@ module icu_write_dma_chk (
     input wire         smp_flush,
     input wire         smp_stop,
 
-    input wire aw_done,
-    input wire queue_in_ready,
+    input wire       aw_load,
+    input wire [4:0] pick_len,
+    input wire       queue_in_ready,
 
     input wire idle
 );
 
-  // burst lengths in address order, to place WLAST
+  // burst lengths in load order, for the address channel and to place WLAST
   reg [7:0] lengths_reg[0:31];
   reg [4:0] head_reg;
+  reg [4:0] aw_head_reg;
   reg [4:0] tail_reg;
   reg [5:0] queued_reg;
   reg [7:0] beat_reg;
   reg [5:0] outstanding_reg;
 
+  wire aw_transfer = m_axi_awvalid && m_axi_awready;
   wire w_transfer = m_axi_wvalid && m_axi_wready;
   wire w_end = w_transfer && m_axi_wlast;
   wire b_transfer = m_axi_bvalid && m_axi_bready;
@@ -65,23 +68,25 @@ module icu_write_dma_chk (
   always @(posedge clk) begin
     if (!rst_n) begin
       head_reg        <= 5'd0;
+      aw_head_reg     <= 5'd0;
       tail_reg        <= 5'd0;
       queued_reg      <= 6'd0;
       beat_reg        <= 8'd0;
       outstanding_reg <= 6'd0;
     end else begin
-      if (aw_done) begin
-        lengths_reg[tail_reg] <= m_axi_awlen;
+      if (aw_load) begin
+        lengths_reg[tail_reg] <= {3'd0, pick_len} - 8'd1;
         tail_reg <= tail_reg + 5'd1;
       end
+      if (aw_transfer) aw_head_reg <= aw_head_reg + 5'd1;
       if (w_end) head_reg <= head_reg + 5'd1;
-      queued_reg <= queued_reg + aw_done - w_end;
+      queued_reg <= queued_reg + aw_load - w_end;
       if (w_transfer) beat_reg <= m_axi_wlast ? 8'd0 : beat_reg + 8'd1;
-      outstanding_reg <= outstanding_reg + aw_done - b_transfer;
+      outstanding_reg <= outstanding_reg + aw_transfer - b_transfer;
     end
   end
 
-  // address channel
+  // address channel, in load order
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
                    $stable(m_axi_awaddr) && $stable(m_axi_awlen) && $stable(m_axi_awid));
@@ -90,11 +95,14 @@ module icu_write_dma_chk (
                    m_axi_awvalid |-> {1'b0, m_axi_awaddr[11:0]} + {1'b0, m_axi_awlen, 4'd0} < 13'h1000);
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axi_awvalid |-> m_axi_awaddr[3:0] == 4'd0 && m_axi_awsize == 3'd4 && m_axi_awburst == 2'b01);
+  assert property (@(posedge clk) disable iff (!rst_n) aw_load |-> pick_len != 5'd0 && pick_len <= 5'd16);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   aw_transfer |-> aw_head_reg != tail_reg && m_axi_awlen == lengths_reg[aw_head_reg]);
   assert property (@(posedge clk) disable iff (!rst_n) outstanding_reg <= 6'd16);
-  assert property (@(posedge clk) disable iff (!rst_n) aw_done |-> queue_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) aw_load |-> queue_in_ready);
   assert property (@(posedge clk) disable iff (!rst_n) idle == (outstanding_reg == 6'd0 && !m_axi_awvalid));
 
-  // data channel: after its address, stable while stalled, last on the last beat
+  // data channel: loaded bursts in order, whatever AWREADY does, stable while stalled, last on the last beat
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
                    $stable(m_axi_wdata) && $stable(m_axi_wstrb) && $stable(m_axi_wlast));

@@ -529,6 +529,31 @@ async def reset_mid_traffic(dut):
     await with_timeout(body(), watchdog_cycles(20000) * PERIOD_NS, "ns")
 
 
+@cocotb.test()
+async def address_after_data(dut):
+    """A memory that takes each write address only once its burst's data is offered still sees every write."""
+    env = WriteEnv(dut, 78, write_delay=(0, 40), ready_busy=0.2, address_waits_for_data=True)
+
+    async def body():
+        await env.reset()
+        beats = env.random_beats(40)
+        stream = cocotb.start_soon(env.send_stream(beats, gap=0.1))
+        record = env.rng.getrandbits(256)
+        await env.send_record(0x25FF0, record)
+        rows = [env.rng.randbytes(200) for _ in range(3)]
+        cocotb.start_soon(env.send_rows(0x34000, 256, 200, 3, row_beats(rows, 200)))
+        offset = await stream
+        for name in ("strm", "rec", "smp"):
+            _, err = await env.wait_done(name) if not env.done_log[name] else env.done_log[name][-1]
+            assert not err, name
+        assert env.ring_bytes(offset, len(beats) * BEAT) == beats_bytes(beats)
+        assert env.mem.read(0x25FF0, 32) == record.to_bytes(32, "little")
+        for r, row in enumerate(rows):
+            assert env.mem.read(0x34000 + r * 256, 200) == row
+
+    await with_timeout(body(), watchdog_cycles(20000) * PERIOD_NS, "ns")
+
+
 def pack_rows(samples, width, bits16):
     """Row bytes of a raster, from the packing rules of the interface specification."""
     rows = []
@@ -617,7 +642,8 @@ def write_dma_sources():
 
 def test_write_dma():
     tests = ",".join(["ring_streams_wrap", "room_wait_others_proceed", "commit_and_rollback", "write_errors",
-                      "late_responses", "sample_rows", "sample_flush", "sample_stop", "reset_mid_traffic"])
+                      "late_responses", "sample_rows", "sample_flush", "sample_stop", "reset_mid_traffic",
+                      "address_after_data"])
     run("write_dma", "icu_write_dma", write_dma_sources(), "test_write_dma", Path(__file__).parent,
         testcase=tests, checkers=False)
 

@@ -14,7 +14,6 @@ icu_dec_decide.v
 icu_dec_update.v
 icu_desc_check.v
 icu_dwt_delay.v
-icu_dwt_linebuf.v
 icu_dwt_sat.v
 icu_enc_geometry.v
 icu_enc_lane.v

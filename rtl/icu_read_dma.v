@@ -91,6 +91,9 @@ module icu_read_dma #(
     output wire                                     chk_err,
     input  wire                                     chk_flush,
 
+    // read burst that ended with a non-OKAY beat
+    output wire burst_err,
+
     // no burst on the bus
     output wire idle
 );
@@ -155,6 +158,8 @@ module icu_read_dma #(
   reg [`ICU_AXI_ID_BITS-1:0] r_id_reg;
   reg [`ICU_AXI_DATA_BITS-1:0] r_data_reg;
   reg r_err_reg;
+  reg r_last_reg;
+  reg [REQUESTERS-1:0] burst_err_reg;
   reg rready_reg;
 
   // address register and burst count
@@ -373,8 +378,23 @@ module icu_read_dma #(
       r_id_reg   <= m_axi_rid;
       r_data_reg <= m_axi_rdata;
       r_err_reg  <= (m_axi_rresp != 2'b00);
+      r_last_reg <= m_axi_rlast;
     end
   end
+
+  // error beats of each id's current burst
+  wire [1:0] r_source = r_id_reg[1:0];
+  wire r_burst_err = r_err_reg || burst_err_reg[r_source];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      burst_err_reg <= {REQUESTERS{1'b0}};
+    end else if (r_valid_reg) begin
+      burst_err_reg[r_source] <= r_burst_err && !r_last_reg;
+    end
+  end
+
+  assign burst_err = r_valid_reg && r_last_reg && r_burst_err;
 
   assign m_axi_rready = rready_reg;
   assign idle = (bursts_reg == {BURST_COUNT_BITS{1'b0}});

@@ -180,6 +180,8 @@ module icu_top #(
   wire                                       sched_busy;
   wire                                       read_idle;
   wire                                       write_idle;
+  wire                                       read_burst_err;
+  wire                                       write_burst_err;
 
   // s1
   wire                                       src_cmd_valid;
@@ -391,8 +393,8 @@ module icu_top #(
   assign int_set[`ICU_INT_ECC_CORR] = queue_int_set[`ICU_INT_ECC_CORR] || (event_ecc_corr != 4'd0);
   assign int_set[`ICU_INT_ECC_UNCORR] = queue_int_set[`ICU_INT_ECC_UNCORR] || (event_ecc_uncorr != 4'd0);
   assign int_set[`ICU_INT_LOSSLESS:0] = queue_int_set[`ICU_INT_LOSSLESS:0];
-  assign event_read_error = {2'd0, desc_err} + {2'd0, src_err} + {2'd0, strm_rd_err} + {2'd0, chk_err};
-  assign event_write_error = {2'd0, rec_done && rec_err} + {2'd0, strm_done && strm_err} + {2'd0, smp_done && smp_err};
+  assign event_read_error = {2'd0, read_burst_err};
+  assign event_write_error = {2'd0, write_burst_err};
 
   // registers
   icu_regs #(
@@ -782,6 +784,7 @@ module icu_top #(
       .chk_smp_last(chk_smp_last),
       .chk_err(chk_err),
       .chk_flush(chk_flush),
+      .burst_err(read_burst_err),
       .idle(read_idle)
   );
 
@@ -844,6 +847,7 @@ module icu_top #(
       .smp_err(smp_err),
       .smp_flush(s4_flush),
       .smp_stop(smp_stop),
+      .burst_err(write_burst_err),
       .idle(write_idle)
   );
 

@@ -73,6 +73,9 @@ module icu_write_dma (
     input  wire                          smp_flush,
     input  wire                          smp_stop,
 
+    // write burst answered with a non-OKAY response
+    output wire burst_err,
+
     // no burst on the bus
     output wire idle
 );
@@ -128,6 +131,7 @@ module icu_write_dma (
   end
 
   assign m_axi_bready = bready_reg;
+  assign burst_err = b_valid_reg && b_err_reg;
 
   // no requester port takes a transfer in reset
   assign strm_ready = bready_reg && strm_ready_ring;

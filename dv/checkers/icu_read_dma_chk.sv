@@ -14,6 +14,8 @@ module icu_read_dma_chk #(
     input wire [ 1:0] m_axi_arburst,
     input wire        m_axi_arvalid,
     input wire        m_axi_arready,
+    input wire [ 3:0] m_axi_rid,
+    input wire [ 1:0] m_axi_rresp,
     input wire        m_axi_rlast,
     input wire        m_axi_rvalid,
     input wire        m_axi_rready,
@@ -74,18 +76,27 @@ module icu_read_dma_chk #(
     input wire                                     chk_err,
     input wire                                     chk_flush,
 
+    input wire burst_err,
     input wire idle
 );
 
 
-  // outstanding bursts seen at the port
+  // outstanding bursts and error beats of each id's current burst, seen at the port
   reg [5:0] outstanding_reg;
+  reg [3:0] error_seen_reg;
   wire ar_transfer = m_axi_arvalid && m_axi_arready;
-  wire r_done = m_axi_rvalid && m_axi_rready && m_axi_rlast;
+  wire r_transfer = m_axi_rvalid && m_axi_rready;
+  wire r_done = r_transfer && m_axi_rlast;
+  wire r_error = m_axi_rresp != 2'b00 || error_seen_reg[m_axi_rid[1:0]];
 
   always @(posedge clk) begin
-    if (!rst_n) outstanding_reg <= 6'd0;
-    else outstanding_reg <= outstanding_reg + ar_transfer - r_done;
+    if (!rst_n) begin
+      outstanding_reg <= 6'd0;
+      error_seen_reg  <= 4'd0;
+    end else begin
+      outstanding_reg <= outstanding_reg + ar_transfer - r_done;
+      if (r_transfer) error_seen_reg[m_axi_rid[1:0]] <= r_error && !m_axi_rlast;
+    end
   end
 
   // address channel
@@ -103,6 +114,11 @@ module icu_read_dma_chk #(
   // read data: never stalled while a burst is outstanding
   assert property (@(posedge clk) disable iff (!rst_n) outstanding_reg != 6'd0 |-> m_axi_rready);
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> outstanding_reg != 6'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_axi_rid[3:2] == 2'd0);
+
+  // one error event per burst with a non-OKAY beat, in the clock after its last beat
+  assert property (@(posedge clk) disable iff (!rst_n) r_done && r_error |=> burst_err);
+  assert property (@(posedge clk) disable iff (!rst_n) burst_err |-> $past(r_done && r_error));
   assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !m_axi_arvalid && !m_axi_rready);
   assert property (@(posedge clk) !rst_n && $past(!rst_n) |->
                    !desc_cmd_ready && !src_cmd_ready && !strm_cmd_ready && !chk_cmd_ready &&

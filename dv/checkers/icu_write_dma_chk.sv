@@ -14,6 +14,7 @@ module icu_write_dma_chk (
     input wire         m_axi_wlast,
     input wire         m_axi_wvalid,
     input wire         m_axi_wready,
+    input wire [  1:0] m_axi_bresp,
     input wire         m_axi_bvalid,
     input wire         m_axi_bready,
 
@@ -48,6 +49,7 @@ module icu_write_dma_chk (
     input wire [4:0] pick_len,
     input wire       queue_in_ready,
 
+    input wire burst_err,
     input wire idle
 );
 
@@ -113,6 +115,8 @@ module icu_write_dma_chk (
   // responses
   assert property (@(posedge clk) disable iff (!rst_n) outstanding_reg != 6'd0 |-> m_axi_bready);
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> outstanding_reg != 6'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) b_transfer && m_axi_bresp != 2'b00 |=> burst_err);
+  assert property (@(posedge clk) disable iff (!rst_n) burst_err |-> $past(b_transfer && m_axi_bresp != 2'b00));
   assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
 
   // requester handshakes, none taken in reset

@@ -60,6 +60,9 @@ class Env:
         self.max_outstanding = 0
         self.ar_log = []
         self.err_pulses = {name: [] for name in ("desc", "src", "strm", "chk")}
+        self.burst_ends = []
+        self.burst_err_pulses = []
+        self._burst_error = {}
         cocotb.start_soon(Clock(dut.clk, PERIOD_NS, "ns").start())
         cocotb.start_soon(self._monitor())
         for name in ("desc", "src", "strm", "chk"):
@@ -90,8 +93,16 @@ class Env:
                 self.outstanding += 1
                 self.ar_log.append((int(dut.m_axi_arid.value), int(dut.m_axi_araddr.value),
                                     int(dut.m_axi_arlen.value) + 1))
-            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) and int(dut.m_axi_rlast.value):
-                self.outstanding -= 1
+            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
+                rid = int(dut.m_axi_rid.value)
+                error = self._burst_error.get(rid, False) or int(dut.m_axi_rresp.value) != 0
+                self._burst_error[rid] = error
+                if int(dut.m_axi_rlast.value):
+                    self.outstanding -= 1
+                    self.burst_ends.append((self.cycle, rid, error))
+                    self._burst_error[rid] = False
+            if int(dut.burst_err.value):
+                self.burst_err_pulses.append(self.cycle)
             self.max_outstanding = max(self.max_outstanding, self.outstanding)
             for name, pulses in self.err_pulses.items():
                 if int(getattr(dut, f"{name}_err").value):
@@ -333,6 +344,43 @@ async def read_errors(dut):
         assert len(env.err_pulses["src"]) == 1
 
     await with_timeout(body(), watchdog_cycles(100000) * PERIOD_NS, "ns")
+
+
+@cocotb.test()
+async def burst_errors(dut):
+    """Each read burst with a non-OKAY beat gives one error event, in the clock after its last beat."""
+    env = Env(dut, 313, read_latency=(0, 40), ready_busy=0.2, resp_busy=0.2)
+
+    async def body():
+        await env.reset()
+        width = 256
+        nbytes = row_bytes(width, MODE_12)
+        stride = 0x400
+        src = 0x60000
+        # two error beats in one burst, one mid-burst beat, one last beat, and a descriptor and stream read
+        errors = [(src + 3 * BEAT, src + 4 * BEAT), (src + 9 * BEAT, src + 10 * BEAT),
+                  (src + stride + 17 * BEAT, src + stride + 18 * BEAT),
+                  (src + 2 * stride + 23 * BEAT, src + 2 * stride + 24 * BEAT),
+                  (0x70010, 0x70020), (0x71000, 0x71010)]
+        env.mem.error_ranges.extend(errors)
+        tasks = [cocotb.start_soon(env.command("src", src, 4, stride, nbytes, MODE_12, width)),
+                 cocotb.start_soon(env.command("desc", 0x70000, 1, 32, 32)),
+                 cocotb.start_soon(env.command("strm", 0x71000, 2, 0x100, 0x100))]
+        results = [cocotb.start_soon(env.collect("src", 4 * width // env.spc)),
+                   cocotb.start_soon(env.collect("desc", 2)), cocotb.start_soon(env.collect("strm", 32))]
+        for task in tasks + results:
+            await task
+        await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+
+        failing = [(arid, addr) for arid, addr, beats in env.ar_log
+                   if any(addr < end and addr + beats * BEAT > start for start, end in errors)]
+        assert len(failing) == 5, failing
+        assert env.burst_err_pulses == [cycle + 1 for cycle, _, error in env.burst_ends if error], \
+            (env.burst_err_pulses, env.burst_ends)
+        assert len(env.burst_err_pulses) == len(failing)
+
+    await with_timeout(body(), watchdog_cycles(50000) * PERIOD_NS, "ns")
 
 
 @cocotb.test()

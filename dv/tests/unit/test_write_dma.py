@@ -48,6 +48,7 @@ class WriteEnv:
         self.b_log = []
         self.aw_log = []
         self.done_log = {"strm": [], "rec": [], "smp": []}
+        self.burst_err_pulses = []
         cocotb.start_soon(Clock(dut.clk, PERIOD_NS, "ns").start())
         cocotb.start_soon(self._monitor())
         dut.out_base.value = ring_base
@@ -77,6 +78,8 @@ class WriteEnv:
                                     int(dut.m_axi_awlen.value) + 1))
             if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
                 self.b_log.append((self.cycle, int(dut.m_axi_bid.value), int(dut.m_axi_bresp.value)))
+            if int(dut.burst_err.value):
+                self.burst_err_pulses.append(self.cycle)
             for name in self.done_log:
                 if int(getattr(dut, f"{name}_done").value):
                     self.done_log[name].append((self.cycle, int(getattr(dut, f"{name}_err").value)))
@@ -346,6 +349,38 @@ async def write_errors(dut):
         offset = await env.send_stream(env.random_beats(3))
         assert offset == 0
         assert (await env.wait_done("strm"))[1] == 0
+
+    await with_timeout(body(), watchdog_cycles(30000) * PERIOD_NS, "ns")
+
+
+@cocotb.test()
+async def burst_errors(dut):
+    """Each write burst answered with a non-OKAY response gives one error event, in the clock after it."""
+    env = WriteEnv(dut, 45, write_delay=(0, 50), ready_busy=0.2, resp_busy=0.2)
+
+    async def body():
+        await env.reset()
+        base = env.ring_base
+        # two failing bursts of one stream, both bursts of a split record, and one of three sample rows
+        errors = [(base + 0x20, base + 0x30), (base + 0x230, base + 0x240), (0x26FF0, 0x27010),
+                  (0x35100, 0x35110)]
+        env.mem.error_ranges.extend(errors)
+        stream = cocotb.start_soon(env.send_stream(env.random_beats(40)))
+        await env.send_record(0x26FF0, env.rng.getrandbits(256))
+        rows = [env.rng.randbytes(100) for _ in range(3)]
+        cocotb.start_soon(env.send_rows(0x35000, 0x100, 100, 3, row_beats(rows, 100)))
+        await stream
+        for name in ("strm", "rec", "smp"):
+            _, err = await env.wait_done(name) if not env.done_log[name] else env.done_log[name][-1]
+            assert err, name
+        await env.cycles(2)
+
+        failing = [(awid, addr) for awid, addr, beats in env.aw_log
+                   if any(addr < end and addr + beats * BEAT > start for start, end in errors)]
+        assert len(failing) == 5, failing
+        assert env.burst_err_pulses == [cycle + 1 for cycle, _, resp in env.b_log if resp], \
+            (env.burst_err_pulses, env.b_log)
+        assert len(env.burst_err_pulses) == len(failing)
 
     await with_timeout(body(), watchdog_cycles(30000) * PERIOD_NS, "ns")
 
@@ -643,7 +678,7 @@ def write_dma_sources():
 def test_write_dma():
     tests = ",".join(["ring_streams_wrap", "room_wait_others_proceed", "commit_and_rollback", "write_errors",
                       "late_responses", "sample_rows", "sample_flush", "sample_stop", "reset_mid_traffic",
-                      "address_after_data"])
+                      "address_after_data", "burst_errors"])
     run("write_dma", "icu_write_dma", write_dma_sources(), "test_write_dma", Path(__file__).parent,
         testcase=tests, checkers=False)
 

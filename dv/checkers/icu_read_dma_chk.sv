@@ -155,8 +155,9 @@ module icu_read_dma_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    src_cmd_valid |-> src_cmd_width[3:0] == 4'd0 && src_cmd_width != 12'd0);
   assert property (@(posedge clk) disable iff (!rst_n)
-                   src_cmd_valid || chk_cmd_valid |->
-                   SAMPLE_BITS == 16 || (src_cmd_mode != `ICU_RD_MODE_16 && chk_cmd_mode != `ICU_RD_MODE_16));
+                   src_cmd_valid |-> SAMPLE_BITS == 16 || src_cmd_mode != `ICU_RD_MODE_16);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chk_cmd_valid |-> SAMPLE_BITS == 16 || chk_cmd_mode != `ICU_RD_MODE_16);
   assert property (@(posedge clk) disable iff (!rst_n)
                    chk_cmd_valid |-> chk_cmd_width[3:0] == 4'd0 && chk_cmd_width != 12'd0);
 

@@ -384,6 +384,24 @@ async def burst_errors(dut):
 
 
 @cocotb.test()
+async def idle_command_mode(dut):
+    """The mode of a requester with no valid command is free, whatever the build's sample size."""
+    env = Env(dut, 323, read_latency=(0, 20))
+
+    async def body():
+        await env.reset()
+        width = 64
+        nbytes = row_bytes(width, MODE_12)
+        for busy, idle in (("src", "chk"), ("chk", "src")):
+            getattr(dut, f"{idle}_cmd_mode").value = MODE_16
+            getattr(dut, f"{idle}_cmd_width").value = 0
+            await run_samples(env, busy, 0x30000, 2, 0x100, nbytes, MODE_12, width)
+            getattr(dut, f"{idle}_cmd_mode").value = 0
+
+    await with_timeout(body(), watchdog_cycles(20000) * PERIOD_NS, "ns")
+
+
+@cocotb.test()
 async def flush_mid_command(dut):
     """Flush drops queued and in-flight data; the next command returns only its own data."""
     env = Env(dut, 404, read_latency=(40, 100))

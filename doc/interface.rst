@@ -704,8 +704,8 @@ When one job meets several faults, the record reports the first that applies in 
 
 The interrupt bits ``DONE``, ``SEG_FAIL`` and ``LOSSLESS`` and the counters ``CNT_DONE``, ``CNT_FAILED`` and ``CNT_LOSSLESS`` change for a record one cycle after ``CQ_HEAD`` advances for it, so they hold their new values from the fifth cycle after the cycle of the record's last write response.
 
-Each read burst with a non-OKAY response on one or more of its beats adds 1 to ``CNT_RD_ERR``, and each write burst with a non-OKAY response adds 1 to ``CNT_WR_ERR``.
-``CNT_RD_ERR`` holds its new value from the XX cycle after the cycle of the burst's last read beat, and ``CNT_WR_ERR`` from the XX cycle after the cycle of the burst's write response.
+Each read burst with a non-OKAY response on one or more of its beats adds 1 to ``CNT_RD_ERR``, and each write burst with a non-OKAY response adds 1 to ``CNT_WR_ERR``, whatever its requester (descriptor fetches and record writes included) and whether or not an abort drops its data.
+``CNT_RD_ERR`` holds its new value from the second cycle after the cycle of the burst's last read beat, and ``CNT_WR_ERR`` from the second cycle after the cycle of the burst's write response.
 
 SECDED corrects single-bit errors and detects double-bit errors in the coefficient and reconstruction buffers.
 The encoder lanes read the coefficient buffer in S2, the decoder lanes read the reconstruction buffer in S3, and the inverse transform reads it in S4.

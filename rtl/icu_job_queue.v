@@ -137,6 +137,8 @@ module icu_job_queue #(
   reg [2:0] record_state_reg;
   reg [1:0] abort_state_reg;
   reg abort_closing_reg;
+  reg abort_failed_reg;
+  reg aborted_backlog_reg;
   reg fetch_halt_reg;
   reg [15:0] dq_head_reg;
   reg [15:0] cq_head_reg;
@@ -148,6 +150,7 @@ module icu_job_queue #(
 
   wire abort_start = abort_request && (abort_state_reg == ABORT_NONE);
   wire abort_active = (abort_state_reg != ABORT_NONE) || abort_request;
+  wire backlog_open;
 
   // fifo wires
   wire order_in_valid;
@@ -174,7 +177,7 @@ module icu_job_queue #(
   wire fetch_room = (order_count < ORDER_DEPTH[ORDER_COUNT_BITS-1:0]) &&
       (job_count < JOB_DEPTH[JOB_COUNT_BITS-1:0]);
   wire fetch_start = (fetch_state_reg == FETCH_IDLE) && ctrl_enable && !enable_clear && !fetch_halt_reg && !abort_active &&
-      (dq_head_reg != dq_tail) && (dq_tail < dq_size) && fetch_room;
+      !backlog_open && (dq_head_reg != dq_tail) && (dq_tail < dq_size) && fetch_room;
   wire beat_accept = desc_data_valid && desc_data_ready;
   wire fetch_end = beat_accept && desc_data_last;
   wire fetch_failed = fetch_error_reg || desc_err;
@@ -361,17 +364,23 @@ module icu_job_queue #(
   reg [31:0] commit_ptr_reg;
 
   wire record_idle = (record_state_reg == REC_IDLE);
+  wire record_held = (record_state_reg == REC_HOLD);
   wire drain_mode = (abort_state_reg == ABORT_DRAIN);
+  wire aborted_mode = drain_mode || aborted_backlog_reg;
+  assign backlog_open = aborted_backlog_reg && (order_out_valid || !record_idle);
   wire record_ready_to_start = record_idle && order_out_valid && !cq_full && (abort_state_reg != ABORT_FLUSH);
-  wire take_aborted = record_ready_to_start && drain_mode;
-  wire take_bad = record_ready_to_start && !drain_mode && order_bad;
-  wire take_result = record_ready_to_start && !drain_mode && !order_bad && ret_valid;
+
+  // an ABORTED record waits until no burst of a flushed job is left on either port
+  wire take_aborted = record_ready_to_start && aborted_mode && dma_idle;
+  wire take_bad = record_ready_to_start && !aborted_mode && order_bad;
+  wire take_result = record_ready_to_start && !aborted_mode && !order_bad && ret_valid;
   wire result_failed = (ret_status[7:4] == 4'h1);
   wire record_start = take_aborted || take_bad || take_result;
   wire record_ok = (record_state_reg == REC_WAIT) && rec_done && !rec_err;
   wire record_fail = (record_state_reg == REC_WAIT) && rec_done && rec_err;
   wire drain_start = (abort_state_reg == ABORT_FLUSH) && (fetch_state_reg == FETCH_IDLE) &&
-      (record_idle || (record_state_reg == REC_HOLD));
+      (record_idle || record_held) && dma_idle && !abort_failed_reg;
+  wire fail_end = abort_failed_reg && (fetch_state_reg == FETCH_IDLE) && dma_idle;
   wire [7:0] record_status = record_reg[`ICU_REC_STATUS];
 
   assign ret_ready = take_result;
@@ -422,7 +431,7 @@ module icu_job_queue #(
         end
         default: begin
           // a held record is retried on re-enable, or replaced when the abort drain starts
-          if (enable_rise || drain_start) begin
+          if ((enable_rise && !abort_active) || drain_start) begin
             record_state_reg <= REC_PREP;
             prep_count_reg   <= 2'd0;
           end
@@ -473,7 +482,7 @@ module icu_job_queue #(
       };
       record_irq_reg <= order_irq;
       record_commit_reg <= !order_decode;
-    end else if ((record_state_reg == REC_HOLD) && drain_start) begin
+    end else if (record_held && (drain_start || fail_end)) begin
       record_reg <= short_record(
           record_reg[`ICU_REC_TAG], `ICU_ST_ABORTED, record_reg[`ICU_REC_DECODE_JOB]
       );
@@ -500,22 +509,39 @@ module icu_job_queue #(
 
   // abort, which also waits for the bursts of flushed stages still on the bus
   wire drain_end = drain_mode && record_idle && !order_out_valid && dma_idle;
+  wire abort_end = drain_end || fail_end;
 
   always @(posedge clk) begin
     if (!rst_n) abort_state_reg <= ABORT_NONE;
     else if (abort_start) abort_state_reg <= ABORT_FLUSH;
     else if (drain_start) abort_state_reg <= ABORT_DRAIN;
-    else if (drain_end) abort_state_reg <= ABORT_NONE;
+    else if (abort_end) abort_state_reg <= ABORT_NONE;
+  end
+
+  // A record write that fails during an abort ends it with HALT_CODE 2 once the bus is idle. The held
+  // record and the ABORTED records behind it are written after the next enable, before any fetch.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      abort_failed_reg <= 1'b0;
+      aborted_backlog_reg <= 1'b0;
+    end else begin
+      if (fail_end) abort_failed_reg <= 1'b0;
+      else if (record_fail && (abort_state_reg != ABORT_NONE)) abort_failed_reg <= 1'b1;
+
+      if (fail_end) aborted_backlog_reg <= 1'b1;
+      else if (!backlog_open) aborted_backlog_reg <= 1'b0;
+    end
   end
 
   // ABORTING is held one more cycle so that it clears together with the rise of HALTED
   always @(posedge clk) begin
     if (!rst_n) abort_closing_reg <= 1'b0;
-    else abort_closing_reg <= drain_end;
+    else abort_closing_reg <= abort_end;
   end
 
   // every halt also clears CTRL.ENABLE, so software restarts with a 0 to 1 write
-  wire halt_event = drain_end || record_fail || (fetch_end && fetch_failed && !abort_active);
+  wire halt_event = abort_end || (record_fail && (abort_state_reg == ABORT_NONE)) ||
+      (fetch_end && fetch_failed && !abort_active);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -531,11 +557,11 @@ module icu_job_queue #(
       out_commit <= 1'b0;
     end else begin
       sched_flush <= abort_start;
-      abort_rollback <= drain_end;
+      abort_rollback <= abort_end;
       enable_clear <= halt_event;
       halt_set <= halt_event;
       if (drain_end) halt_code <= `ICU_HALT_ABORTED;
-      else if (record_fail) halt_code <= `ICU_HALT_RECORD_ERROR;
+      else if (record_fail || fail_end) halt_code <= `ICU_HALT_RECORD_ERROR;
       else halt_code <= `ICU_HALT_FETCH_ERROR;
 
       int_set <= {`ICU_INT_BITS{1'b0}};

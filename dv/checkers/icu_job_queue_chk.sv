@@ -38,7 +38,8 @@ module icu_job_queue_chk #(
     input logic         aborting,
     input logic         fetch_start,
     input logic         dma_idle,
-    input logic         halt_set
+    input logic         halt_set,
+    input logic         take_aborted
 );
 
   // requester handshakes
@@ -106,6 +107,10 @@ module icu_job_queue_chk #(
       record_start |-> order_tag == shadow_tag[shadow_read % SHADOW]);
   consumed_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) shadow_write - shadow_read <= ORDER_DEPTH + 1);
+
+  // an ABORTED record starts with every burst of the flushed jobs complete
+  aborted_record_after_bursts :
+  assert property (@(posedge clk) disable iff (!rst_n) take_aborted |-> dma_idle);
 
   // STATUS.BUSY: up from a fetch's start, while a consumed descriptor has no written record and while
   // aborting, and it falls only with a record, a halt or the end of an abort

@@ -60,7 +60,8 @@ module icu_regs_chk (
   endproperty
   assume property (apb_stable_in_access);
 
-  // STATUS: a read returns BUSY of its setup phase, and ABORTING clears as HALTED is set with code 3
+  // STATUS: a read returns BUSY of its setup phase, and ABORTING clears as HALTED is set with code 3, or
+  // code 2 when a record write failed during the abort
   property status_read_returns_busy;
     @(posedge clk) disable iff (!rst_n)
         setup_phase && !s_apb_pwrite && word_addr == `ICU_REG_STATUS |=> prdata_reg[0] == $past(busy);
@@ -68,7 +69,9 @@ module icu_regs_chk (
   assert property (status_read_returns_busy);
 
   property aborting_clears_with_halt;
-    @(posedge clk) disable iff (!rst_n) $fell(aborting) |-> halted_reg && halt_code_reg == `ICU_HALT_ABORTED;
+    @(posedge clk) disable iff (!rst_n)
+        $fell(aborting) |-> halted_reg &&
+        (halt_code_reg == `ICU_HALT_ABORTED || halt_code_reg == `ICU_HALT_RECORD_ERROR);
   endproperty
   assert property (aborting_clears_with_halt);
 

@@ -1,6 +1,7 @@
 `include "icu_defs.vh"
 
-// registers, job queue and both dma engines on an axi memory, with the scheduler left at the ports
+// registers, job queue and both dma engines on an axi memory, with the scheduler and the sample source left at
+// the ports
 module icu_ctrl_axi_tb #(
     parameter LANES = 4,
     parameter SAMPLES_PER_CLOCK = 2,
@@ -62,6 +63,19 @@ module icu_ctrl_axi_tb #(
     output wire [31:0] out_commit_ptr,
     output wire [31:0] ring_wptr,
 
+    input  wire         smp_cmd_valid,
+    output wire         smp_cmd_ready,
+    input  wire [ 31:0] smp_cmd_addr,
+    input  wire [ 31:0] smp_cmd_stride,
+    input  wire [ 15:0] smp_cmd_bytes,
+    input  wire [  5:0] smp_cmd_rows,
+    input  wire         smp_valid,
+    output wire         smp_ready,
+    input  wire [127:0] smp_data,
+    input  wire [ 15:0] smp_strb,
+    output wire         smp_done,
+    output wire         smp_err,
+
     output wire        job_valid,
     input  wire        job_ready,
     output wire        job_decode,
@@ -115,7 +129,7 @@ module icu_ctrl_axi_tb #(
   wire [              3:0] event_ecc_corr = 4'd0;
   wire [              3:0] event_ecc_uncorr = 4'd0;
   wire [              2:0] event_read_error = {2'd0, desc_err};
-  wire [              2:0] event_write_error = {2'd0, rec_done && rec_err};
+  wire [              2:0] event_write_error;
 
   wire                     ctrl_enable;
   wire                     enable_rise;
@@ -198,6 +212,8 @@ module icu_ctrl_axi_tb #(
       .event_failed(event_failed),
       .irq(irq)
   );
+
+  assign event_write_error = {2'd0, rec_done && rec_err} + {2'd0, smp_done && smp_err};
 
   wire [31:0] unused_job_fields;
 
@@ -422,19 +438,20 @@ module icu_ctrl_axi_tb #(
       .rec_data(rec_data),
       .rec_done(rec_done),
       .rec_err(rec_err),
-      .smp_cmd_valid(1'b0),
-      .smp_cmd_ready(),
-      .smp_cmd_addr(32'd0),
-      .smp_cmd_stride(32'd0),
-      .smp_cmd_bytes(16'd0),
-      .smp_cmd_rows(6'd0),
-      .smp_valid(1'b0),
-      .smp_ready(),
-      .smp_data(128'd0),
-      .smp_strb(16'd0),
-      .smp_done(),
-      .smp_err(),
-      .smp_flush(1'b0),
+      .smp_cmd_valid(smp_cmd_valid),
+      .smp_cmd_ready(smp_cmd_ready),
+      .smp_cmd_addr(smp_cmd_addr),
+      .smp_cmd_stride(smp_cmd_stride),
+      .smp_cmd_bytes(smp_cmd_bytes),
+      .smp_cmd_rows(smp_cmd_rows),
+      .smp_valid(smp_valid),
+      .smp_ready(smp_ready),
+      .smp_data(smp_data),
+      .smp_strb(smp_strb),
+      .smp_done(smp_done),
+      .smp_err(smp_err),
+      .smp_flush(sched_flush),
+      .smp_stop(1'b0),
       .idle(write_idle)
   );
 

@@ -138,6 +138,7 @@ class Bench:
         self.jobs_seen = []
         self.results = {}
         self.records_written = []
+        self.log = []
         self.commits = []
         self.flushes = 0
         self.cycle = 0
@@ -206,6 +207,16 @@ class Bench:
         while (await self.read(addr)) & mask != expected:
             await self.wait_cycles(8)
 
+    async def poll_within(self, addr, expected, cycles, mask=0xFFFFFFFF):
+        """Poll until the masked value matches, failing after `cycles` cycles."""
+        end = self.cycle + cycles
+        while True:
+            value = await self.read(addr)
+            if value & mask == expected:
+                return value
+            assert self.cycle < end, f"{addr:#05x} reads {value:#x} after {cycles} cycles, expected {expected:#x}"
+            await self.wait_cycles(8)
+
     # read dma descriptor requester: one command is two beats
     async def fetch_model(self):
         dut = self.dut
@@ -243,6 +254,7 @@ class Bench:
                 addr = int(dut.desc_cmd_addr.value)
                 assert int(dut.desc_cmd_rows.value) == 1 and int(dut.desc_cmd_bytes.value) == 32
                 self.fetches.append(addr)
+                self.log.append(("fetch", self.cycle, addr))
                 wait = max(wait, self.rng.randint(*self.fetch_latency))
                 pending.append(addr)
             if dut.desc_data_valid.value and dut.desc_data_ready.value:
@@ -260,6 +272,7 @@ class Bench:
             if inflight and inflight[0][0] <= self.cycle:
                 _, addr, data = inflight.popleft()
                 error = len(self.records_written) in self.record_errors
+                self.log.append(("record", self.cycle, addr, error))
                 if error:
                     self.record_errors.discard(len(self.records_written))
                 else:
@@ -271,6 +284,7 @@ class Bench:
             if not self.out_of_reset:
                 continue
             if dut.rec_valid.value and dut.rec_ready.value:
+                self.log.append(("issue", self.cycle, int(dut.rec_addr.value)))
                 due = self.cycle + self.rng.randint(*self.record_latency)
                 inflight.append((due, int(dut.rec_addr.value), int(dut.rec_data.value)))
             if dut.out_commit.value:
@@ -310,6 +324,8 @@ class Bench:
             dq_head, cq_head = int(dut.dq_head.value), int(dut.cq_head.value)
             halted, aborting = int(dut.halted.value), int(dut.aborting.value)
             halt_code = int(dut.u_regs.halt_code_reg.value)
+            if state is not None and halted != state["halted"]:
+                self.log.append(("halted", self.cycle, halted))
             if state is None:
                 state = {"open": False, "failed": False, "consumed": 0, "dq": dq_head, "cq": cq_head,
                          "halted": halted, "aborting": aborting, "code": halt_code}
@@ -356,7 +372,10 @@ class Bench:
             await FallingEdge(dut.clk)
             if self.bus_drain:
                 self.bus_drain -= 1
-            dut.dma_idle.value = int(self.bus_drain == 0 and not self.bus_held)
+            idle = int(self.bus_drain == 0 and not self.bus_held)
+            if idle != int(dut.dma_idle.value):
+                self.log.append(("idle", self.cycle, idle))
+            dut.dma_idle.value = idle
 
     def set_ret(self, result):
         dut = self.dut
@@ -1038,7 +1057,7 @@ async def busy_from_fetch_to_record(dut):
 
 @cocotb.test()
 async def abort_waits_for_bus(dut):
-    """ABORTING holds until the bursts of flushed stages have left the bus, and BUSY with it."""
+    """ABORTING holds, and no ABORTED record starts, until the bursts of flushed stages have left the bus."""
     bench = await start_bench(dut, 13)
     bench.job_latency = (400, 800)
     descriptors = [encode_descriptor(900 + i) for i in range(3)]
@@ -1046,13 +1065,120 @@ async def abort_waits_for_bus(dut):
     await bench.poll(DQ_HEAD, 3)
     bench.bus_held = True
     await bench.write(CTRL, 2)
-    await bench.poll(CQ_HEAD, 3)
-    await bench.wait_cycles(200)
+    await bench.wait_cycles(300)
     assert (await bench.read(STATUS)) & 0xF07 == 0x005, "the abort ended with bursts on the bus"
+    assert not [entry for entry in bench.log if entry[0] == "issue"], "an ABORTED record went out before the bursts"
+    assert await bench.read(CQ_HEAD) == 0
     bench.bus_held = False
     await bench.poll(STATUS, 0x302, mask=0xF07)
+    assert await bench.read(CQ_HEAD) == 3
     for index, words in enumerate(descriptors):
         assert bench.record(index) == aborted_record(words), f"record {index}"
+    idle = max(cycle for kind, cycle, *rest in bench.log if kind == "idle" and rest[0] == 1)
+    issue = min(cycle for kind, cycle, *_ in bench.log if kind == "issue")
+    dut._log.info("bus idle at cycle %d, first ABORTED record issued at cycle %d", idle, issue)
+    assert issue > idle
+
+
+def record_slots(bench, kind):
+    """Completion-ring slots of the logged record events of one kind, in order."""
+    return [(entry[2] - CQ_ADDR) // 32 for entry in bench.log if entry[0] == kind]
+
+
+async def failed_abort_then_enable(bench, descriptors, consumed, records):
+    """After an abort ended by a failed record write: nothing more is written until ENABLE, then the failed
+    record and the ABORTED records behind it go to their slots before the next descriptor is fetched."""
+    assert await bench.read(CTRL) == 0, "the halt clears ENABLE"
+    assert (await bench.read(INT_STATUS)) & INT_HALT
+    assert await bench.read(CQ_HEAD) == records
+    fetches = len(bench.fetches)
+    written = len(bench.records_written)
+    await bench.wait_cycles(400)
+    assert (await bench.read(STATUS)) & 0xF07 == 0x203
+    assert len(bench.records_written) == written and len(bench.fetches) == fetches
+
+    # two more descriptors queued while halted
+    await bench.write(DQ_TAIL, len(descriptors))
+    bench.job_latency = (5, 20)
+    bench.record_latency = (2, 20)
+    await bench.wait_cycles(100)
+    assert len(bench.fetches) == fetches, "a halted queue fetched"
+    enabled = bench.cycle
+    await bench.write(CTRL, 1)
+    assert (await bench.read(STATUS)) & 0xF06 == 0, "ENABLE clears HALTED and HALT_CODE"
+    await bench.poll_within(CQ_HEAD, len(descriptors), 20000)
+    await bench.poll_within(STATUS, 0, 2000, mask=0xF07)
+
+    for index, words in enumerate(descriptors):
+        if index < consumed:
+            expected = aborted_record(words) if index >= records else None
+        else:
+            expected = expected_record(words, bench.results[words[0] >> 16])
+        if expected is not None:
+            assert bench.record(index) == expected, f"record {index}"
+    assert [addr for addr, _ in bench.records_written] == [CQ_ADDR + 32 * i for i in range(len(descriptors))]
+    last_aborted = max(cycle for kind, cycle, *rest in bench.log if kind == "record" and not rest[1]
+                       and (rest[0] - CQ_ADDR) // 32 == consumed - 1)
+    first_fetch = min(cycle for kind, cycle, *_ in bench.log if kind == "fetch" and cycle >= enabled)
+    assert first_fetch > last_aborted, "a descriptor was fetched before the ABORTED records were written"
+
+
+@cocotb.test()
+async def abort_record_error_ends_abort(dut):
+    """A failed ABORTED record write ends the abort: HALT_CODE 2 once the bus is idle, ABORTING and ENABLE clear."""
+    bench = await start_bench(dut, 14)
+    bench.job_latency = (3000, 3000)
+    descriptors = [encode_descriptor(1000 + i) for i in range(5)]
+    await bench.setup_rings(dq_size=32, cq_size=32)
+    for index, words in enumerate(descriptors):
+        bench.place(index, words)
+    await bench.write(CTRL, 1)
+    await bench.write(DQ_TAIL, 3)
+    await bench.poll(DQ_HEAD, 3)
+    bench.record_errors.add(0)
+    bench.bus_held = True
+    await bench.write(CTRL, 2)
+    await bench.wait_cycles(50)
+    bench.bus_held = False
+    await bench.poll_within(STATUS, 0x203, 2000, mask=0xF07)
+    failed = [cycle for kind, cycle, *rest in bench.log if kind == "record" and rest[1]]
+    assert len(failed) == 1 and record_slots(bench, "issue") == [0]
+    halted = [cycle for kind, cycle, *rest in bench.log if kind == "halted" and rest[0]]
+    dut._log.info("failed record response at cycle %d, HALTED from cycle %s", failed[0], halted)
+    await failed_abort_then_enable(bench, descriptors, consumed=3, records=0)
+
+
+@cocotb.test()
+async def abort_meets_failing_record(dut):
+    """A record whose write started before the abort and fails also ends it with HALT_CODE 2; it is written
+    again as ABORTED, because the abort drops its stream."""
+    bench = await start_bench(dut, 15)
+    bench.job_latency = (5, 10)
+    bench.record_latency = (300, 300)
+    descriptors = [encode_descriptor(1100 + i) for i in range(4)]
+    await bench.setup_rings(dq_size=32, cq_size=32)
+    for index, words in enumerate(descriptors):
+        bench.place(index, words)
+    await bench.write(CTRL, 1)
+    await bench.write(DQ_TAIL, 1)
+    while not record_slots(bench, "issue"):
+        await bench.wait_cycles(1)
+    bench.job_latency = (3000, 3000)
+    await bench.write(DQ_TAIL, 2)
+    await bench.poll(DQ_HEAD, 2)
+    bench.record_errors.add(0)
+    assert not record_slots(bench, "record"), "record 0 answered before the abort"
+    bench.bus_held = True
+    await bench.write(CTRL, 2)
+    while not record_slots(bench, "record"):
+        await bench.wait_cycles(1)
+    await bench.wait_cycles(100)
+    assert (await bench.read(STATUS)) & 0xF07 == 0x005, "the abort ended with bursts on the bus"
+    bench.bus_held = False
+    await bench.poll_within(STATUS, 0x203, 2000, mask=0xF07)
+    assert record_slots(bench, "issue") == [0]
+    await failed_abort_then_enable(bench, descriptors, consumed=2, records=0)
+    assert bench.record(0) == aborted_record(descriptors[0])
 
 
 @pytest.mark.parametrize("build", ["large", "small"])

@@ -73,13 +73,13 @@ killed, survived, equivalent and not decided. Equivalent rows are reported from 
 | 14 | icu_assembler.v:532 | control | invert_condition | `` if (count_reg < 9'd128) state_reg <= ST_CRC_BYTES; `` | `` if (!(count_reg < 9'd128)) state_reg <= ST_CRC_BYTES; `` | dv/tests/unit/test_assembler.py::test_assembler[small] |
 | 15 | icu_enc_control.v:203 | control | swap_constant | `` plane_reg <= plane_reg - 1'b1; `` | `` plane_reg <= plane_reg - 1'b0; `` | dv/tests/unit/test_enc_lane.py::test_enc_lane[small0] |
 | 17 | icu_assembler.v:270 | data | off_by_one | `` 3'd0, `` | `` 3'd1, `` | dv/tests/unit/test_assembler.py::test_assembler[small] |
-| 18 | icu_job_queue.v:462 | data | off_by_one | `` 3'd0, `` | `` 3'd1, `` | dv/tests/unit/test_regs.py::test_regs[small] |
+| 18 | icu_job_queue.v:471 | data | off_by_one | `` 3'd0, `` | `` 3'd1, `` | dv/tests/unit/test_regs.py::test_regs[small] |
 | 20 | icu_regs.v:270 | data | drop_term | `` assign enable_rise = enable_set && !enable_clear && !halt_set; `` | `` assign enable_rise = enable_set && !enable_clear; `` | dv/tests/unit/test_regs.py::test_regs[small] |
 | 21 | icu_maxplane.v:63 | data | swap_constant | `` bit_length = {PLANE_BITS{1'b0}}; `` | `` bit_length = {PLANE_BITS{1'b1}}; `` | dv/tests/unit/test_tree_writer.py::test_tree_writer[small] |
 | 23 | icu_read_port.v:121 | data | swap_constant | `` {BEAT_BYTES_LOG2{1'b0}}}; `` | `` {BEAT_BYTES_LOG2{1'b1}}}; `` | dv/tests/unit/test_read_dma.py::test_read_dma[small] |
 | 24 | icu_write_dma.v:367 | data | and_to_or | `` assign queue_take = !w_active_reg && queue_out_valid; `` | `` assign queue_take = !w_active_reg \|\| queue_out_valid; `` | dv/tests/unit/test_write_dma.py::test_write_dma |
 | 25 | icu_read_unpack.v:157 | data | and_to_or | `` assign err = smp_valid && smp_ready && smp_last && out_entry[OUT_BITS-2]; `` | `` assign err = smp_valid \|\| smp_ready && smp_last && out_entry[OUT_BITS-2]; `` | dv/tests/unit/test_read_dma.py::test_read_dma[small] |
-| 30 | icu_job_queue.v:530 | data | swap_constant | `` event_lossless <= 1'b0; `` | `` event_lossless <= 1'b1; `` | dv/tests/unit/test_regs.py::test_regs[small] |
+| 30 | icu_job_queue.v:556 | data | swap_constant | `` event_lossless <= 1'b0; `` | `` event_lossless <= 1'b1; `` | dv/tests/unit/test_regs.py::test_regs[small] |
 | 31 | icu_regs.v:188 | control | swap_constant | `` int_enable_reg <= {`ICU_INT_BITS{1'b0}}; `` | `` int_enable_reg <= {`ICU_INT_BITS{1'b1}}; `` | dv/tests/unit/test_regs.py::test_regs[small] |
 | 32 | icu_scheduler.v:574 | control | invert_condition | `` if (s2_finish) begin `` | `` if (!(s2_finish)) begin `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
 | 33 | icu_inv_dwt.v:624 | control | swap_constant | `` if (start) ecc_error_reg <= 1'b0; `` | `` if (start) ecc_error_reg <= 1'b1; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |

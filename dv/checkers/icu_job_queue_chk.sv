@@ -113,7 +113,8 @@ module icu_job_queue_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) take_aborted |-> dma_idle);
 
   // STATUS.BUSY: up from a fetch's start, while a consumed descriptor has no written record and while
-  // aborting, and it falls only with a record, a halt or the end of an abort
+  // aborting, and it falls only with a record, a halt or the end of an abort. A fall across a reset is
+  // not one of these, because rst_n can be low for a single edge.
   int unsigned unrecorded;
 
   always_ff @(posedge clk) begin
@@ -132,10 +133,11 @@ module icu_job_queue_chk #(
   busy_while_aborting :
   assert property (@(posedge clk) disable iff (!rst_n) aborting |-> busy);
   abort_ends_with_bus_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(aborting) |-> $past(dma_idle, 2));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(aborting) && $past(rst_n) |-> $past(dma_idle, 2));
   busy_falls_with_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $fell(busy) |-> $past(record_ok) || $past(halt_set) || $fell(aborting));
+      $fell(busy) && $past(rst_n) |-> $past(record_ok) || $past(halt_set) || $fell(aborting));
 
   // ring wraps
   covergroup ring_cg @(posedge clk);

@@ -70,7 +70,7 @@ module icu_regs_chk (
 
   property aborting_clears_with_halt;
     @(posedge clk) disable iff (!rst_n)
-        $fell(aborting) |-> halted_reg &&
+        $fell(aborting) && $past(rst_n) |-> halted_reg &&
         (halt_code_reg == `ICU_HALT_ABORTED || halt_code_reg == `ICU_HALT_RECORD_ERROR);
   endproperty
   assert property (aborting_clears_with_halt);

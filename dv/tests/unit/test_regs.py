@@ -1181,6 +1181,23 @@ async def abort_meets_failing_record(dut):
     assert bench.record(0) == aborted_record(descriptors[0])
 
 
+@cocotb.test()
+async def reset_of_one_edge_while_busy(dut):
+    """rst_n low for a single clock edge while BUSY is 1 returns every register to its reset value."""
+    bench = await start_bench(dut, 16)
+    bench.job_latency = (3000, 3000)
+    await run_ring(bench, [encode_descriptor(1200)])
+    await bench.poll(DQ_HEAD, 1)
+    assert (await bench.read(STATUS)) & 1 == 1
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await bench.wait_cycles(20)
+    for offset in [CTRL, STATUS, INT_STATUS, DQ_SIZE, DQ_HEAD, DQ_TAIL, CQ_SIZE, CQ_HEAD, OUT_WPTR]:
+        assert await bench.read(offset) == 0, f"{offset:#05x} after a reset of one edge"
+
+
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_regs(build):
     sources = [RTL / name for name in ("icu_fifo.v", "icu_regs.v", "icu_desc_check.v", "icu_job_queue.v")]

@@ -17,7 +17,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from icu_sim import BUILD_PARAMS, RTL, run  # noqa: E402
 from test_regs import (  # noqa: E402
-    CNT_DONE, CNT_FAILED, CNT_WR_ERR, CQ_ADDR, CQ_HEAD, CQ_SIZE, CTRL, DQ_ADDR, DQ_HEAD, DQ_TAIL, INT_DONE, INT_HALT,
+    CNT_DONE, CNT_FAILED, CNT_WR_ERR, CQ_ADDR, CQ_HEAD, CTRL, DQ_ADDR, DQ_HEAD, DQ_TAIL, INT_DONE, INT_HALT,
     INT_SEG_FAIL, INT_STATUS, MEM_BYTES, OUT_WPTR, STATUS, Bench, aborted_record, build_of_env, decode_descriptor,
     descriptor_ok, encode_descriptor, expected_record, mixed_descriptors, run_ring,
 )
@@ -190,7 +190,7 @@ async def write_samples(bench, addr, stride, row_bytes, rows):
         await FallingEdge(dut.clk)
     await FallingEdge(dut.clk)
     dut.smp_cmd_valid.value = 0
-    for beat in range(beats * rows):
+    for _ in range(beats * rows):
         dut.smp_valid.value = 1
         dut.smp_data.value = bench.rng.getrandbits(128)
         dut.smp_strb.value = 0xFFFF

@@ -1085,12 +1085,12 @@ def record_slots(bench, kind):
     return [(entry[2] - CQ_ADDR) // 32 for entry in bench.log if entry[0] == kind]
 
 
-async def failed_abort_then_enable(bench, descriptors, consumed, records):
-    """After an abort ended by a failed record write: nothing more is written until ENABLE, then the failed
-    record and the ABORTED records behind it go to their slots before the next descriptor is fetched."""
+async def failed_abort_then_enable(bench, descriptors, consumed):
+    """After an abort ended by a failed write of record 0: nothing more is written until ENABLE, then the
+    ABORTED records of the first `consumed` descriptors are written from slot 0 before the next fetch."""
     assert await bench.read(CTRL) == 0, "the halt clears ENABLE"
     assert (await bench.read(INT_STATUS)) & INT_HALT
-    assert await bench.read(CQ_HEAD) == records
+    assert await bench.read(CQ_HEAD) == 0
     fetches = len(bench.fetches)
     written = len(bench.records_written)
     await bench.wait_cycles(400)
@@ -1111,11 +1111,10 @@ async def failed_abort_then_enable(bench, descriptors, consumed, records):
 
     for index, words in enumerate(descriptors):
         if index < consumed:
-            expected = aborted_record(words) if index >= records else None
+            expected = aborted_record(words)
         else:
             expected = expected_record(words, bench.results[words[0] >> 16])
-        if expected is not None:
-            assert bench.record(index) == expected, f"record {index}"
+        assert bench.record(index) == expected, f"record {index}"
     assert [addr for addr, _ in bench.records_written] == [CQ_ADDR + 32 * i for i in range(len(descriptors))]
     last_aborted = max(cycle for kind, cycle, *rest in bench.log if kind == "record" and not rest[1]
                        and (rest[0] - CQ_ADDR) // 32 == consumed - 1)
@@ -1145,7 +1144,7 @@ async def abort_record_error_ends_abort(dut):
     assert len(failed) == 1 and record_slots(bench, "issue") == [0]
     halted = [cycle for kind, cycle, *rest in bench.log if kind == "halted" and rest[0]]
     dut._log.info("failed record response at cycle %d, HALTED from cycle %s", failed[0], halted)
-    await failed_abort_then_enable(bench, descriptors, consumed=3, records=0)
+    await failed_abort_then_enable(bench, descriptors, consumed=3)
 
 
 @cocotb.test()
@@ -1177,8 +1176,7 @@ async def abort_meets_failing_record(dut):
     bench.bus_held = False
     await bench.poll_within(STATUS, 0x203, 2000, mask=0xF07)
     assert record_slots(bench, "issue") == [0]
-    await failed_abort_then_enable(bench, descriptors, consumed=2, records=0)
-    assert bench.record(0) == aborted_record(descriptors[0])
+    await failed_abort_then_enable(bench, descriptors, consumed=2)
 
 
 @cocotb.test()

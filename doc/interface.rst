@@ -750,7 +750,7 @@ A decode job aborted while its samples are written leaves in its destination the
 Every consumed descriptor without a record gets an ``ABORTED`` record, in descriptor order.
 Like every record, an ``ABORTED`` record is written only after every data write that its job issued has its response.
 These records wait for room in the completion ring like any other, and each sets ``INT_STATUS.DONE`` when its descriptor requests an interrupt.
-A record whose write has started completes as it is.
+A record whose write has started completes as it is, and when that write fails the record is written again as ``ABORTED``.
 An abort with no consumed descriptor without a record writes no record.
 An abort of a queue halted on a failed record write writes that record as ``ABORTED`` to the same slot, then the ``ABORTED`` records of the descriptors behind it.
 

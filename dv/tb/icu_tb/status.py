@@ -1,4 +1,5 @@
-"""Checks STATUS.BUSY and CQ_HEAD in every APB read against the model, fed cycle by cycle from the AXI ports."""
+"""Checks STATUS.BUSY and CQ_HEAD in every APB read against the model, fed cycle by cycle from the register
+writes and the AXI ports."""
 
 from collections import deque
 from types import SimpleNamespace
@@ -63,37 +64,49 @@ class StatusMonitor:
             await FallingEdge(clock)
             if self.in_reset:
                 continue
-            abort = self._apb(dut)
+            write = self._apb(dut)
+            abort = write is not None and write[0] == spec.CTRL and bool(write[1] & spec.CTRL_ABORT)
+            # the start rule sees the registers of this cycle, so it runs before this cycle's writes
+            self.model.tick(abort)
+            if write is not None and not abort:
+                self._register_write(*write)
             self._read_channel(dut, abort)
             if abort:
                 self.model.abort()
             self._write_channel(dut)
 
     def _apb(self, dut):
-        """Checks a STATUS or CQ_HEAD read in its access phase and returns whether this cycle writes CTRL.ABORT."""
+        """Checks a STATUS or CQ_HEAD read in its access phase and returns the offset and data of a write in its
+        access phase, or None."""
         if not high(dut.s_apb_psel):
             self.setup = None
-            return False
+            return None
         offset = int(dut.s_apb_paddr.value) & ~3
         if not high(dut.s_apb_penable):
             self.setup = (self.env.cycle, self.model.snapshot())
-            return False
+            return None
         if not high(dut.s_apb_pready):
-            return False
+            return None
         if high(dut.s_apb_pwrite):
-            value = int(dut.s_apb_pwdata.value)
-            if offset == spec.CTRL:
-                if value & spec.CTRL_ABORT:
-                    return True
-                if value & spec.CTRL_ENABLE:
-                    self.model.enabled()
-            elif offset == spec.CQ_BASE:
-                self.model.cq_base = value & ~0xF
-            elif offset == spec.CQ_SIZE:
-                self.model.ring_size(value & 0xFFFF)
-            return False
+            return offset, int(dut.s_apb_pwdata.value)
+        self._read(dut, offset)
+        return None
+
+    def _register_write(self, offset, value):
+        if offset == spec.CTRL:
+            self.model.control(value & spec.CTRL_ENABLE)
+        elif offset == spec.DQ_SIZE:
+            self.model.descriptor_ring_size(value & 0xFFFF)
+        elif offset == spec.DQ_TAIL:
+            self.model.descriptor_tail(value)
+        elif offset == spec.CQ_BASE:
+            self.model.cq_base = value & ~0xF
+        elif offset == spec.CQ_SIZE:
+            self.model.ring_size(value & 0xFFFF)
+
+    def _read(self, dut, offset):
         if self.setup is None:
-            return False
+            return
         data = dut.s_apb_prdata.value
         cycle, snapshot = self.setup
         if not data.is_resolvable:
@@ -104,7 +117,6 @@ class StatusMonitor:
         elif offset == spec.CQ_HEAD and not self.model.seen_head(snapshot, int(data)):
             self.env.error(f"CQ_HEAD {int(data)} with setup phase in cycle {cycle}, where {snapshot.counted} to "
                            f"{snapshot.answered} records can be counted")
-        return False
 
     def _check(self, value, cycle, snapshot):
         self.reads += 1
@@ -117,22 +129,26 @@ class StatusMonitor:
         if seen not in allowed:
             fetching = snapshot.fetching if halted else snapshot.fetching_until_halted
             self.env.error(f"STATUS 0x{value:03x} with setup phase in cycle {cycle}: BUSY {int(seen)}, model "
-                           f"{int(not seen)} (fetch outstanding {int(fetching)}, {snapshot.consumed} descriptors "
-                           f"consumed, {snapshot.answered} records answered, {snapshot.counted} known counted in "
-                           f"CQ_HEAD)")
+                           f"{int(not seen)} (fetch outstanding {int(fetching)}, fetch start {snapshot.start}, "
+                           f"{snapshot.consumed} descriptors consumed, {snapshot.answered} records answered, "
+                           f"{snapshot.counted} known counted in CQ_HEAD)")
         if not seen:
             self.model.seen_idle(snapshot)
-        if halted:
-            self.model.halted()
         if self.model.aborting and not aborting:
-            self.model.abort_ended()
+            code = self.model.abort_ended()
+            if not halted or value >> 8 & 0xF != code:
+                self.env.error(f"STATUS 0x{value:03x} with setup phase in cycle {cycle}: ABORTING cleared without "
+                               f"HALTED and HALT_CODE {code}")
+        if halted:
+            self.model.seen_halted()
 
     def _read_channel(self, dut, abort):
         presented = self.ar_presented
         self.ar_presented = False
         if high(dut.m_axi_arvalid) and int(dut.m_axi_arid.value) == FETCH_ID:
-            if not presented and self.model.aborting:
-                self.env.error(f"descriptor fetch presented on AR in cycle {self.env.cycle}, while ABORTING is set")
+            if not presented and not self.model.may_present_fetch():
+                self.env.error(f"descriptor fetch presented on AR in cycle {self.env.cycle}, while ABORTING is set "
+                               f"and no fetch had started before the abort")
             if high(dut.m_axi_arready):
                 self.model.fetch_address(int(dut.m_axi_arlen.value) + 1)
             else:

@@ -238,3 +238,94 @@ def test_idle_read_takes_the_unit_view():
     busy.seen_idle(busy.snapshot())
     assert busy.consumed == 1 and busy.allowed() == {False}
     counted(busy)
+
+
+def queued(busy, tail=1, size=8):
+    busy.descriptor_ring_size(size)
+    busy.control(True)
+    busy.descriptor_tail(tail)
+
+
+def test_start_rule_before_address():
+    busy = fresh()
+    queued(busy)
+    assert busy.allowed() == {False}
+    busy.tick(False)
+    assert busy.allowed() == {True}
+    busy.fetch_address(2)
+    busy.fetch_data(True)
+    busy.fetch_data(True)
+    busy.tick(False)
+    assert busy.start is None and busy.allowed() == {True}
+    record(busy, 0)
+    counted(busy)
+    busy.tick(False)
+    assert busy.allowed() == {False}
+
+
+def test_no_start_with_abort_or_terms_false():
+    busy = fresh()
+    queued(busy)
+    busy.tick(True)
+    assert busy.allowed() == {False}
+    busy.control(False)
+    busy.tick(False)
+    assert busy.allowed() == {False}
+    busy.control(True)
+    busy.descriptor_tail(8)
+    busy.tick(False)
+    assert busy.allowed() == {True}
+
+
+def test_start_while_record_uncounted():
+    busy = fresh()
+    queued(busy, tail=2)
+    busy.tick(False)
+    fetch(busy)
+    record(busy, 0)
+    busy.tick(False)
+    assert busy.start == "maybe started" and busy.allowed() == EITHER
+    snapshot = busy.snapshot()
+    busy.seen_idle(snapshot)
+    assert busy.allowed() == {True}
+
+
+def test_uncounted_start_decided_by_head():
+    busy = fresh()
+    queued(busy, tail=2)
+    busy.tick(False)
+    fetch(busy)
+    record(busy, 0)
+    busy.tick(False)
+    counted(busy)
+    assert busy.allowed() == EITHER
+    busy.tick(False)
+    assert busy.allowed() == {True}
+
+
+def test_start_before_abort_may_reach_the_bus():
+    busy = fresh()
+    queued(busy)
+    busy.tick(False)
+    busy.abort()
+    assert busy.may_present_fetch()
+    fetch(busy)
+    assert not busy.may_present_fetch() and busy.unrecorded() == 0
+    assert busy.abort_ended() == 3
+
+
+def test_record_failure_ends_abort_with_record_halt():
+    busy = fresh()
+    queued(busy, tail=2)
+    fetch(busy)
+    fetch(busy)
+    busy.abort()
+    record(busy, 0, okay=False)
+    assert busy.abort_ended() == 2
+    assert busy.allowed(halted=True) == {True}
+    busy.enabled()
+    record(busy, 0)
+    record(busy, 1)
+    counted(busy)
+    busy.tick(False)
+    assert busy.allowed() == {False}

@@ -13,9 +13,6 @@ from icu_tb.samples import CASE_NAMES
 
 HERE = Path(__file__).resolve().parent
 
-BUSY_EARLY = ("STATUS.BUSY reads 1 in a read whose setup phase is in the cycle of the descriptor fetch's AR "
-              "handshake, where the status monitor, which starts the fetch at that handshake, expects 0")
-
 CASES = {
     "top_registers": Case(builds=("small", "large")),
     "top_interrupts": Case(),
@@ -26,7 +23,7 @@ CASES = {
     "top_ring_fit_geometries": Case(builds=("small", "large")),
     "top_record_order": Case(builds=("small", "large")),
     "top_completion_ring_full": Case(),
-    "top_record_write_error": Case(builds=("small", "large"), known=BUSY_EARLY),
+    "top_record_write_error": Case(builds=("small", "large")),
     "top_s1_buffers": Case(),
     "top_codec_1024": Case(slow=True, watchdog=60_000_000),
 }

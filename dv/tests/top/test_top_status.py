@@ -11,15 +11,13 @@ from icu_tb.params import Case, params
 HERE = Path(__file__).resolve().parent
 BOTH = ("small", "large")
 
-BUSY_EARLY = ("STATUS.BUSY reads 1 in a read whose setup phase is in the cycle of the descriptor fetch's AR "
-              "handshake, where the status monitor, which starts the fetch at that handshake, expects 0")
 ABORT_FETCH = ("a descriptor fetch is presented on AR after ABORTING is set, and a descriptor whose last fetch beat "
                "returned two cycles before the ABORT write is neither consumed nor given a record")
 
 CASES = {
-    "top_status_busy_jobs": Case(builds=BOTH, known=BUSY_EARLY),
-    "top_status_busy_halts": Case(builds=BOTH, known=BUSY_EARLY),
-    "top_status_busy_disable_abort": Case(builds=BOTH, known=BUSY_EARLY),
+    "top_status_busy_jobs": Case(builds=BOTH),
+    "top_status_busy_halts": Case(builds=BOTH),
+    "top_status_busy_disable_abort": Case(builds=BOTH),
     "top_status_abort_after_tail": Case(builds=BOTH, known=ABORT_FETCH),
 }
 

@@ -60,6 +60,7 @@ class Busy:
         self.unsure = 0
         self.aborting = False
         self.abort_record_failed = False
+        self.records_first = False
         self.slots = {}
         self.enable = False
         self.dq_size = 0
@@ -165,8 +166,13 @@ class Busy:
 
     # descriptor fetch
     def may_present_fetch(self):
-        """Whether a descriptor fetch may appear on AR now: any time but during an abort, where only a fetch
-        started before the abort request, or the rest of one already on the bus, may."""
+        """Whether a descriptor fetch may appear on AR now. During an abort only a fetch started before the abort
+        request, or the rest of one already on the bus, may. After an abort that a failed record write ended, no
+        fetch comes before every consumed descriptor has its record."""
+        if self.records_first:
+            if self.answered < self.consumed:
+                return False
+            self.records_first = False
         if not self.aborting or self.start_dropped:
             return True
         return bool(self.fetches) and self.fetches[-1].requested < DESCRIPTOR_BEATS
@@ -222,6 +228,7 @@ class Busy:
         self.aborting = False
         self.start_dropped = False
         self.enable = False
+        self.records_first = self.abort_record_failed
         return HALT_RECORD_ERROR if self.abort_record_failed else HALT_ABORTED
 
     # halt and enable

@@ -259,6 +259,18 @@ class Driver:
         self.pending.append(job)
         await self.apb.write(spec.DQ_TAIL, self.dq_tail)
 
+    async def submit_together(self, jobs):
+        """Place every descriptor of `jobs` and advance DQ_TAIL past them in one write."""
+        for job in jobs:
+            if job.expected is None:
+                self.expect(job)
+            job.reads_before = len(self.mem.read_log)
+            job.writes_before = len(self.mem.write_log)
+            self.mem.write(DQ_BASE + self.dq_tail * spec.DESC_BYTES, job.descriptor())
+            self.dq_tail = (self.dq_tail + 1) % self.dq_size
+            self.pending.append(job)
+        await self.apb.write(spec.DQ_TAIL, self.dq_tail)
+
     async def submit_many(self, jobs):
         for job in jobs:
             await self.submit(job)

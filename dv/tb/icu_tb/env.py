@@ -110,6 +110,15 @@ class Env:
         if release:
             self.dut.rst_n.value = 1
 
+    async def pulse_reset(self, edges=1):
+        """Drive rst_n low for exactly `edges` rising clock edges, with no APB access in progress."""
+        await RisingEdge(self.dut.clk)
+        self.dut.rst_n.value = 0
+        self.apb.restart()
+        for _ in range(edges):
+            await RisingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+
     async def release_with_access(self, offset, write=False, value=0):
         """Release rst_n and run an APB access whose setup phase is the first cycle out of reset."""
         self.dut.rst_n.value = 1

@@ -147,8 +147,9 @@ class StatusMonitor:
         self.ar_presented = False
         if high(dut.m_axi_arvalid) and int(dut.m_axi_arid.value) == FETCH_ID:
             if not presented and not self.model.may_present_fetch():
-                self.env.error(f"descriptor fetch presented on AR in cycle {self.env.cycle}, while ABORTING is set "
-                               f"and no fetch had started before the abort")
+                reason = ("while ABORTING is set and no fetch had started before the abort" if self.model.aborting
+                          else "before the records of an abort that a failed record write ended")
+                self.env.error(f"descriptor fetch presented on AR in cycle {self.env.cycle}, {reason}")
             if high(dut.m_axi_arready):
                 self.model.fetch_address(int(dut.m_axi_arlen.value) + 1)
             else:

@@ -325,7 +325,9 @@ def test_record_failure_ends_abort_with_record_halt():
     assert busy.allowed(halted=True) == {True}
     busy.enabled()
     record(busy, 0)
+    assert not busy.may_present_fetch()
     record(busy, 1)
+    assert busy.may_present_fetch()
     counted(busy)
     busy.tick(False)
     assert busy.allowed() == {False}

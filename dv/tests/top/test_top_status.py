@@ -11,8 +11,8 @@ from icu_tb.params import Case, params
 HERE = Path(__file__).resolve().parent
 BOTH = ("small", "large")
 
-ABORT_FETCH = ("a descriptor fetch is presented on AR after ABORTING is set, and a descriptor whose last fetch beat "
-               "returned two cycles before the ABORT write is neither consumed nor given a record")
+ABORT_FETCH = ("a descriptor whose last fetch beat returned two cycles before the ABORT write is neither consumed nor "
+               "given a record, and STATUS.BUSY reads 0 after the abort where the status monitor counts it consumed")
 
 CASES = {
     "top_status_busy_jobs": Case(builds=BOTH),

@@ -109,7 +109,7 @@ async def top_queue_abort_record_error(dut):
     enable_cycle = env.cycle
     await resume(env)
     await driver.wait_all(200_000)
-    records = [b for b in bus.writes_to(CQ_BASE, CQ_BASE + driver.cq_size * spec.REC_BYTES, since=enable_cycle)]
+    records = bus.writes_to(CQ_BASE, CQ_BASE + driver.cq_size * spec.REC_BYTES, since=enable_cycle)
     addresses = [b.addr for b in records]
     expected = [record_slot(driver, first_slot + k) for k in range(4)]
     env.check(addresses == expected, f"record writes after ENABLE at {[hex(a) for a in addresses]}, expected "

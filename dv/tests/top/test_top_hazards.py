@@ -15,15 +15,15 @@ HERE = Path(__file__).resolve().parent
 BOTH = ("small", "large")
 
 CASES = {
-    "top_texture_l2_round_trip": Case(builds=BOTH, watchdog=1_500_000),
+    "top_decode_l2_round_trip": Case(builds=BOTH, watchdog=1_500_000),
     "top_write_data_before_address": Case(builds=BOTH, watchdog=400_000),
     "top_abort_s4_no_ecc_events": Case(builds=BOTH, watchdog=3_000_000),
     "top_read_back_error_precedence": Case(builds=BOTH, watchdog=1_500_000),
 }
 
-# 32 by W texture segments (width, generator seed) whose decode at L = 2 splits an entry in the clock in which
-# the decoder lane's search waits at that entry's table word, on the small build or in one lane of the large one
-SPLIT_SEGMENTS = ((16, 0), (16, 1), (32, 0), (32, 1))
+# segments of the case generators (name, width, seed) whose decode at L = 2 has a decoder lane queue one table
+# word twice, ahead of texture segments at the widths in question
+SPLIT_SEGMENTS = (("gradient", 32, 5), ("gradient", 32, 6), ("texture", 16, 0), ("texture", 32, 1))
 
 # memory option that holds AWREADY low until the burst's first data beat has been taken or is on W
 WAIT_FOR_DATA = "aw_waits_for_data"
@@ -48,13 +48,13 @@ async def ecc_quiet(env, what):
     await expect_int_status(env, spec.INT_ECC_CORR | spec.INT_ECC_UNCORR, 0, what)
 
 
-# decode of lossless and 9/7 texture at L = 2
+# decode of lossless and 9/7 segments at L = 2
 @cocotb.test()
-async def top_texture_l2_round_trip(dut):
+async def top_decode_l2_round_trip(dut):
     env, driver = await bring_up(dut, dq_size=32, cq_size=32)
     encodes = []
-    for width, seed in SPLIT_SEGMENTS:
-        samples = segment(env, "texture", width, bits=12, seed=seed)
+    for name, width, seed in SPLIT_SEGMENTS:
+        samples = segment(env, name, width, bits=12, seed=seed)
         for filt in ("53", "97"):
             encodes.append(driver.expect(driver.encode_job(samples, bits=12, filt=filt, levels=2)))
     for job in encodes:
@@ -66,7 +66,7 @@ async def top_texture_l2_round_trip(dut):
     decodes = [driver.expect(driver.decode_job(job.expected.stream, complete=True)) for job in encodes]
     await finish_jobs(env, driver, decodes, 1_000_000)
     env.check(all(job.record and job.record.status == spec.ST_OK for job in encodes + decodes),
-              "a texture segment at L = 2 did not round-trip with OK")
+              "a segment at L = 2 did not round-trip with OK")
     env.finish()
 
 
@@ -169,8 +169,12 @@ async def top_abort_s4_no_ecc_events(dut):
         for job in jobs[:consumed]:
             if job.kind == "decode" and job.record and job.record.status == spec.ST_ABORTED:
                 destination.check_partial(env, driver, job, what)
+        done = sum(value < 0x10 for value in statuses)
+        env.check(await checks.counter(env, spec.CNT_DONE) == done, f"{what}: CNT_DONE")
+        env.check(await checks.counter(env, spec.CNT_FAILED) == consumed - done, f"{what}: CNT_FAILED")
         await ecc_quiet(env, what)
-        await expect_int_status(env, spec.INT_HALT, spec.INT_HALT, what)
+        raised = spec.INT_HALT | spec.INT_DONE | spec.INT_SEG_FAIL
+        await expect_int_status(env, raised, raised, what)
         await env.apb.write(spec.INT_STATUS, spec.INT_ALL)
 
         # the rings set up again, which drops the descriptors the abort left unconsumed

@@ -1,6 +1,3 @@
-"""Top-level tests: splits met by a waiting decoder search, write data ahead of its address, abort in S4 and
-read errors met with a corrupt stream."""
-
 from pathlib import Path
 
 import cocotb
@@ -21,8 +18,8 @@ CASES = {
     "top_read_back_error_precedence": Case(builds=BOTH, watchdog=1_500_000),
 }
 
-# segments of the case generators (name, width, seed) whose decode at L = 2 has a decoder lane queue one table
-# word twice, ahead of texture segments at the widths in question
+# segments of the case generators (name, width, seed), each coded at L = 2 with both filters. In the gradients'
+# 9/7 decode on either build, a split activates the table word at which a decoder lane's search waits.
 SPLIT_SEGMENTS = (("gradient", 32, 5), ("gradient", 32, 6), ("texture", 16, 0), ("texture", 32, 1))
 
 # memory option that holds AWREADY low until the burst's first data beat has been taken or is on W

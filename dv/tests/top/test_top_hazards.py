@@ -22,9 +22,6 @@ CASES = {
 # 9/7 decode on either build, a split activates the table word at which a decoder lane's search waits.
 SPLIT_SEGMENTS = (("gradient", 32, 5), ("gradient", 32, 6), ("texture", 16, 0), ("texture", 32, 1))
 
-# memory option that holds AWREADY low until the burst's first data beat has been taken or is on W
-WAIT_FOR_DATA = "aw_waits_for_data"
-
 # per round: the job the abort meets, the sample bursts of a decode job it waits for, and the cycles from the
 # start of that job's second source read, or from that sample burst, to the ABORT write
 ABORT_POINTS = ((0, 0, 3), (1, 0, 3), (1, 1, 2), (0, 2, 5), (3, 0, 8), (4, 0, 6), (4, 3, 1), (1, 0, 20))
@@ -71,9 +68,7 @@ async def top_decode_l2_round_trip(dut):
 @cocotb.test()
 async def top_write_data_before_address(dut):
     env, driver = await bring_up(dut)
-    if not hasattr(env.mem, WAIT_FOR_DATA):
-        raise AssertionError(f"the testbench memory has no option {WAIT_FOR_DATA}")
-    setattr(env.mem, WAIT_FOR_DATA, True)
+    env.mem.set_address_waits_for_data(True)
     encode = driver.expect(driver.encode_job(segment(env, "texture", 32, bits=12), bits=12, filt="53", levels=1))
     await finish_jobs(env, driver, [encode], 60_000)
     env.check(encode.record is not None and encode.record.status == spec.ST_OK and encode.record.lossless == 1,

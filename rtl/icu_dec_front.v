@@ -605,9 +605,11 @@ module icu_dec_front #(
         FR_DONE: state_reg <= FR_IDLE;
         default: state_reg <= FR_IDLE;
       endcase
-      if (read_error_reg && (state_reg != FR_IDLE) && (state_reg != FR_FINISH) && (state_reg != FR_DONE)) begin
+      // A read error replaces the status in FR_FINISH as well, because a header or stream error can be
+      // found before the error arrives with the last beat of its command.
+      if (read_error_reg && (state_reg != FR_IDLE) && (state_reg != FR_DONE)) begin
         status_reg <= `ICU_ST_READ_ERROR;
-        state_reg  <= FR_FINISH;
+        if (state_reg != FR_FINISH) state_reg <= FR_FINISH;
       end
     end
   end

@@ -24,7 +24,8 @@ module icu_dec_front_chk (
     input wire [ 4:0] code_reg,
     input wire [ 4:0] geo_field_bits,
     input wire        crc_word_en,
-    input wire        crc_byte_en
+    input wire        crc_byte_en,
+    input wire        read_error_reg
 );
 
   localparam [4:0] FR_FIELD = 5'd4;
@@ -55,6 +56,9 @@ module icu_dec_front_chk (
   assert property (@(posedge clk) disable iff (!rst_n) start |-> state_reg == 5'd0);
   assert property (@(posedge clk) disable iff (!rst_n)
                    done |-> status == 8'h00 || status == 8'h01 || status == 8'h11 || status == 8'h13 || status == 8'h14);
+
+  // an error response on the stream read outranks every other outcome
+  assert property (@(posedge clk) disable iff (!rst_n) done && read_error_reg |-> status == 8'h11);
 
 endmodule
 

@@ -366,6 +366,67 @@ async def ring_wrap_and_read_error(dut):
     assert result["status"] == ST_READ_ERROR
 
 
+def flipped(stream, reason, start, stop):
+    """The stream with the first bit flip in bytes start to stop that the model rejects for the reason given."""
+    from icu_dec_env import build_name
+    from icu_model.spec import ST_OK
+    from icu_model.stream import parse_stream
+    for offset in range(start, stop):
+        for bit in range(8):
+            bad = bytearray(stream)
+            bad[offset] ^= 1 << bit
+            status, _, _, info = parse_stream(bytes(bad), len(bad), True, build_name())
+            if status != ST_OK and info.reason.startswith(reason):
+                return bytes(bad)
+    raise AssertionError(f"no flip in bytes {start} to {stop} gives '{reason}'")
+
+
+@cocotb.test()
+async def read_error_with_bad_stream(dut):
+    """A read error on the stream read outranks header and stream errors found before or after it arrives. The
+    error response is on the first beat, which the read DMA reports with the last beat of the command."""
+    from icu_dec_env import DecEnv, build_name, make_segment
+    from icu_model.spec import ST_HEADER_ERROR, ST_READ_ERROR, ST_STREAM_ERROR
+    from icu_model.stream import build_stream, parse_stream
+    env = DecEnv(dut, 14)
+    await env.reset()
+    _, hdr, passes = make_segment("all_zero_samples", 16, 12, "97", 1, 0)
+    stream, _ = build_stream(hdr, passes, 0)
+    middle = len(stream) // 2
+    ring = (0x20000, 0x10000)
+    bad_sync = bytes([stream[0] ^ 0x01]) + stream[1:]
+    bad_crc = flipped(stream, "crc mismatch", middle, len(stream) - 4)
+    cases = [
+        # found before the error arrives
+        ("a bad sync word", bad_sync, None),
+        ("a width code above the bound", flipped(stream, "width code", 16, middle), None),
+        ("a body that does not end at the crc", flipped(stream, "body does not end", 16, middle), None),
+        # found with the last beat, which carries the error
+        ("a crc mismatch", bad_crc, None),
+        # the error arrives first, with the two beats before the ring end
+        ("a crc mismatch after the ring end", bad_crc, ring),
+    ]
+    wrong = []
+    for what, bad, wrap in cases:
+        status, _, _, _ = parse_stream(bad, len(bad), True, build_name())
+        assert status in (ST_HEADER_ERROR, ST_STREAM_ERROR), f"{what}: model status {status:#x}"
+        if wrap is None:
+            addr = STREAM_ADDR
+            env.mem[addr:addr + len(bad)] = bad
+        else:
+            addr = wrap[0] + wrap[1] - 32
+            env.mem[addr:addr + 32] = bad[:32]
+            env.mem[wrap[0]:wrap[0] + len(bad) - 32] = bad[32:]
+        env.requester.commands.clear()
+        env.requester.err_command = 0
+        result = await env.decode(addr, len(bad), True, wrap)
+        dut._log.info("read error with %s: status %#x, %d cycles", what, result["status"], result["cycles"])
+        if result["status"] != ST_READ_ERROR:
+            wrong.append((what, hex(result["status"])))
+    env.requester.err_command = None
+    assert not wrong, f"status other than READ_ERROR: {wrong}"
+
+
 @cocotb.test()
 async def full_width(dut):
     """The widest segment of the build at one and four levels, budgeted to one bit per sample."""
@@ -554,8 +615,8 @@ def tb_parameters(build):
 
 
 TESTS = ["lossless_round_trip", "budget_ladder", "final_planes", "prefixes", "corrupted_headers", "stream_errors",
-         "part_bounds", "part_bounds_deep", "budget_passes", "ring_wrap_and_read_error", "full_width", "buffer_reuse",
-         "lane_feed_port", "lane_feed_wide"]
+         "part_bounds", "part_bounds_deep", "budget_passes", "ring_wrap_and_read_error", "read_error_with_bad_stream",
+         "full_width", "buffer_reuse", "lane_feed_port", "lane_feed_wide"]
 
 
 SLOW_CASES = {("budget_ladder", "large"), ("full_width", "large"), ("lane_feed_port", "large"),

@@ -520,15 +520,17 @@ module icu_dec_visit #(
   // bypasses the stage waits while it is occupied so that words stay in order
   wire needs_pick = step_reg && (phase_reg == PHASE_LEVEL1);
   wire order_free = !pick_valid_reg || needs_pick;
-  assign issue = searching && credit && order_free && found && (!held || below_limit || next_has_work);
+  // A split that activates the word the search waits at queues that word itself (skip), so the search
+  // takes nothing in that clock, not even the same word made visible by a split one clock earlier.
+  assign issue = searching && credit && order_free && found && !skip &&
+      (!held || below_limit || next_has_work);
   wire advance = searching && !held && ((chunk_empty && !next_chunk_valid) || (issue && !more));
   wire move = searching && !issue && chunk_empty && next_chunk_valid &&
       (!held || !next_in_range || !next_facts[FACT_BEFORE_NEXT]);
   wire move_early = issue && !more_in_chunk && next_chunk_valid && !held;
 
   // The word the search waits at is registered, so that a split activating it in the next clock can
-  // queue it at once with every entry TYPE_A instead of a table read. The limit of that clock was
-  // computed before the split, so it cannot have passed the word, and the search takes nothing then.
+  // queue it at once with every entry TYPE_A instead of a table read.
   wire waiting = searching && held && !issue && !below_limit && !next_has_work && next_in_range && next_known &&
       !move;
   assign wait_written = state_written_reg[wait_addr_reg];

@@ -41,6 +41,7 @@ module icu_dec_visit_chk #(
     input wire [WORD_BITS:0]    next_pos,
     input wire [CHUNK_BITS-1:0] chunk_reg,
     input wire                  wait_valid_reg,
+    input wire [WORD_BITS-1:0]  wait_addr_reg,
     input wire                  pick_valid_reg,
     input wire                  issue_valid_reg,
     input wire [2:0]            next_phase,
@@ -91,6 +92,16 @@ module icu_dec_visit_chk #(
                    issue |=> (($past(step_reg) && ($past(phase_reg) == 3'd2)) ? pick_valid_reg : issue_valid_reg));
   assert property (@(posedge clk) disable iff (!rst_n) issue && pick_valid_reg |-> step_reg && phase_reg == 3'd2);
   assert property (@(posedge clk) disable iff (!rst_n) skip |-> wait_valid_reg && !issue && !advance);
+
+  // a word queued by a split is not taken by the search later in the same phase
+  logic skipped_valid_reg;
+  logic [WORD_BITS-1:0] skipped_addr_reg;
+  always @(posedge clk) begin
+    if (!rst_n || abort || start || advance) skipped_valid_reg <= 1'b0;
+    else if (skip) skipped_valid_reg <= 1'b1;
+    if (skip) skipped_addr_reg <= wait_addr_reg;
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) issue && skipped_valid_reg |-> found_addr > skipped_addr_reg);
 
   // the search waits at a word only while nothing before it can be issued in the next clock
   function automatic logic same_chunk(input logic [WORD_BITS:0] word);

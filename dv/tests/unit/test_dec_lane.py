@@ -475,6 +475,38 @@ async def refinement_heavy(dut):
         await check_decode(env, hdr, passes, log=dut._log)
 
 
+def random_passes(seed):
+    """A stream of random decisions: parts of random bits and lengths at L = 2 or 3, 16 or 32 columns."""
+    from types import SimpleNamespace
+    from icu_model import tree
+    rng = np.random.default_rng(seed)
+    levels = int(rng.choice((2, 3)))
+    width = int(rng.choice((16, 32)))
+    geo = tree.geometry(width, levels)
+    hdr = SimpleNamespace(width=width, levels=levels, n_top=int(rng.integers(5, 12)))
+    ones = rng.uniform(0.15, 0.6)
+    passes = []
+    for _ in range(int(rng.integers(2, hdr.n_top + 1))):
+        parts = []
+        for v in range(4):
+            length = int(rng.integers(0, min(geo.part_max(v), 400) + 1)) if geo.counts[v] else 0
+            parts.append([int(bit) for bit in rng.random(length) < ones])
+        passes.append(parts)
+    return hdr, passes
+
+
+@cocotb.test()
+async def random_decisions(dut):
+    """Streams of random decisions. In seed 9 (32 columns, L = 2) a group word's first band split activates the
+    word where the search has just moved its wait, and the next band split comes one clock later, when the search
+    sees that word's work."""
+    env = LaneEnv(dut, 40)
+    await env.reset()
+    for seed in range(12):
+        hdr, passes = random_passes(seed)
+        await check_decode(env, hdr, passes, log=dut._log)
+
+
 async def rate_case(env, dut, name, width, levels, filt, bpp):
     from icu_model.stream import build_stream
     bits = env.p["SAMPLE_BITS"]
@@ -630,7 +662,7 @@ async def ecc_errors(dut):
 
 
 TESTS = ["levels_and_widths", "cut_passes", "directed_sets", "tables_across_chunks", "refinement_heavy",
-         "abort_and_reset", "empty_parts", "ecc_errors"]
+         "random_decisions", "abort_and_reset", "empty_parts", "ecc_errors"]
 
 
 def sources():

@@ -475,6 +475,18 @@ async def refinement_heavy(dut):
         await check_decode(env, hdr, passes, log=dut._log)
 
 
+@cocotb.test()
+async def group_splits_at_wait(dut):
+    """Gradient segments of 32 columns, 12-bit, 9/7, L = 2, no budget, final plane 0. In each a group word's
+    first band split activates the member word where the search has just moved its wait, and the next band
+    split comes one clock later, when the search sees that word's work."""
+    env = LaneEnv(dut, 41)
+    await env.reset()
+    for seed in (5, 6, 26):
+        hdr, passes = segment("gradient", 32, 12, "97", 2, seed)
+        await check_decode(env, hdr, passes, log=dut._log)
+
+
 def random_passes(seed):
     """A stream of random decisions: parts of random bits and lengths at L = 2 or 3, 16 or 32 columns."""
     from types import SimpleNamespace
@@ -662,7 +674,7 @@ async def ecc_errors(dut):
 
 
 TESTS = ["levels_and_widths", "cut_passes", "directed_sets", "tables_across_chunks", "refinement_heavy",
-         "random_decisions", "abort_and_reset", "empty_parts", "ecc_errors"]
+         "group_splits_at_wait", "random_decisions", "abort_and_reset", "empty_parts", "ecc_errors"]
 
 
 def sources():

@@ -469,7 +469,23 @@ module icu_inv_dwt #(
       .out_quad  (addr_quad)
   );
 
-  assign yr_en = addr_valid;
+  // The address stages have no flush, and the scheduler moves the buffer select at a flush, so the
+  // reads still in those stages would land in the other buffer. A flushed copy of their valid bits
+  // issues the reads instead.
+  reg addr_live_1_reg;
+  reg addr_live_2_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      addr_live_1_reg <= 1'b0;
+      addr_live_2_reg <= 1'b0;
+    end else begin
+      addr_live_1_reg <= grant_valid_reg;
+      addr_live_2_reg <= addr_live_1_reg;
+    end
+  end
+
+  assign yr_en = addr_live_2_reg;
 
   // requesting level rides along with the read
   reg [LEVELS-1:0] tag_reg[0:RETURN_LATENCY-1];
@@ -629,7 +645,7 @@ module icu_inv_dwt #(
   assign done = done_reg;
   assign ecc_error = ecc_error_reg;
 
-  wire unused = &{1'b0, addr_v, addr_block, addr_local, addr_quad, engine_last, shared_last,
+  wire unused = &{1'b0, addr_valid, addr_v, addr_block, addr_local, addr_quad, engine_last, shared_last,
       unused_engine_context, unused_engine_rows, unused_engine_room, unused_engine_start,
       unused_engine_pair_context, unused_engine_emits, unused_shared_emit, pairs_ready, unused_pairs_count,
       samples_ready, region_ready, region_valid[SHARED-1], shared_low_take[SHARED-1]};

@@ -60,6 +60,7 @@ module icu_recon_store #(
 
   // stage 1 selects of the inverse transform read
   reg yr_valid_1_reg;
+  reg yr_buf_1_reg;
   reg [BANK_SELECT_BITS-1:0] yr_bank_1_reg;
   reg yr_valid_2_reg;
   reg [BANK_SELECT_BITS-1:0] yr_bank_2_reg;
@@ -392,12 +393,17 @@ module icu_recon_store #(
     end
   end
 
+  // A read ends in the buffer it was issued to, because an abort moves yr_buf while reads are in
+  // flight.
   always @(posedge clk) begin
-    if (yr_en) yr_bank_1_reg <= yr_bank_index;
+    if (yr_en) begin
+      yr_buf_1_reg  <= yr_buf;
+      yr_bank_1_reg <= yr_bank_index;
+    end
     if (yr_valid_1_reg) begin
       yr_bank_2_reg <= yr_bank_1_reg;
-      yr_word_2_reg <= yr_buf ? bank_rdata_buf1 : bank_rdata_buf0;
-      yr_buf_2_reg  <= yr_buf;
+      yr_word_2_reg <= yr_buf_1_reg ? bank_rdata_buf1 : bank_rdata_buf0;
+      yr_buf_2_reg  <= yr_buf_1_reg;
     end
   end
 

@@ -289,16 +289,24 @@ module icu_scheduler #(
   // is taken only inside the stage and not in its first cycle.
   wire y_decode_fault = y_decode_uncorr && s3_busy_reg && !s3_start;
 
+  // Buffer reads in flight at a flush still end and report, so a stage takes error flags only while
+  // it runs. An aborted stage counts nothing after its flush clock.
+  wire [LANES-1:0] x_corr_live = s2_busy_reg ? x_corr : {LANES{1'b0}};
+  wire [LANES-1:0] x_uncorr_live = s2_busy_reg ? x_uncorr : {LANES{1'b0}};
+  wire [LANES-1:0] y_decode_corr_live = s3_busy_reg ? y_decode_corr : {LANES{1'b0}};
+  wire y_read_corr_live = y_read_corr && s4_busy_reg;
+  wire y_read_uncorr_live = y_read_uncorr && s4_busy_reg;
+
   // A stage counts its first uncorrectable error and nothing from that cycle on. The decoder lanes
   // delay their corrections by a cycle to line up with their held flags.
-  wire x_stopped = x_error_reg || (x_uncorr != {LANES{1'b0}});
+  wire x_stopped = x_error_reg || (x_uncorr_live != {LANES{1'b0}});
   wire y_decode_stopped = y_decode_error_reg || y_decode_fault;
-  wire [3:0] x_corr_count = x_stopped ? 4'd0 : ones(x_corr);
-  wire [3:0] y_decode_corr_count = y_decode_stopped ? 4'd0 : ones(y_decode_corr);
-  wire y_read_corr_count = y_read_corr && !y_read_error_reg;
-  wire x_uncorr_first = (x_uncorr != {LANES{1'b0}}) && !x_error_reg;
+  wire [3:0] x_corr_count = x_stopped ? 4'd0 : ones(x_corr_live);
+  wire [3:0] y_decode_corr_count = y_decode_stopped ? 4'd0 : ones(y_decode_corr_live);
+  wire y_read_corr_count = y_read_corr_live && !y_read_error_reg;
+  wire x_uncorr_first = (x_uncorr_live != {LANES{1'b0}}) && !x_error_reg;
   wire y_decode_uncorr_first = y_decode_fault && !y_decode_error_reg;
-  wire y_read_uncorr_first = y_read_uncorr && !y_read_error_reg;
+  wire y_read_uncorr_first = y_read_uncorr_live && !y_read_error_reg;
 
   function automatic [15:0] add_saturate;
     input [15:0] count;
@@ -669,7 +677,7 @@ module icu_scheduler #(
         if (asm_done) asm_seen_reg <= 1'b1;
         if (strm_done) strm_seen_reg <= 1'b1;
         if (strm_done && strm_err) strm_error_reg <= 1'b1;
-        if (|x_uncorr) x_error_reg <= 1'b1;
+        if (|x_uncorr_live) x_error_reg <= 1'b1;
         s2_corr_reg <= add_saturate(s2_corr_reg, {12'd0, x_corr_count});
       end
     end
@@ -737,7 +745,7 @@ module icu_scheduler #(
         if (smp_done && smp_err) smp_error_reg <= 1'b1;
         // the inverse transform holds its error flag until its next start, so the flag is taken
         // only with its done and cannot leak into the following segment
-        if (y_read_uncorr || (inv_done && inv_ecc_error)) y_read_error_reg <= 1'b1;
+        if (y_read_uncorr_live || (inv_done && inv_ecc_error)) y_read_error_reg <= 1'b1;
         s4_corr_reg <= add_saturate(s4_corr_reg, {15'd0, y_read_corr_count});
       end
     end

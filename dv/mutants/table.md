@@ -64,11 +64,11 @@ killed, survived, equivalent and not decided. Equivalent rows are reported from 
 |---|---|---|---|---|---|---|
 | 3 | icu_read_port.v:122 | control | swap_constant | `` beats_left_reg <= beats_left_reg - {{(ROW_BEAT_BITS - LEN_BITS) {1'b0}}, next_len}; `` | `` beats_left_reg <= beats_left_reg - {{(ROW_BEAT_BITS - LEN_BITS) {1'b1}}, next_len}; `` | dv/tests/unit/test_read_dma.py::test_read_dma[small] |
 | 4 | icu_tree_writer.v:87 | control | invert_condition | `` if (!rst_n \|\| flush) begin `` | `` if (!(!rst_n \|\| flush)) begin `` | dv/tests/unit/test_tree_writer.py::test_tree_writer[small] |
-| 5 | icu_scheduler.v:645 | control | off_by_one | `` s2_corr_reg <= 16'd0; `` | `` s2_corr_reg <= 16'd1; `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
+| 5 | icu_scheduler.v:653 | control | off_by_one | `` s2_corr_reg <= 16'd0; `` | `` s2_corr_reg <= 16'd1; `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
 | 6 | icu_fifo.v:44 | control | swap_constant | `` wr_ptr_reg <= {PTR_BITS{1'b0}}; `` | `` wr_ptr_reg <= {PTR_BITS{1'b1}}; `` | dv/tests/unit/test_read_dma.py::test_read_dma[small] |
 | 8 | icu_inv_fetch.v:167 | control | or_to_and | `` if (!rst_n \|\| flush \|\| start) begin `` | `` if (!rst_n && flush \|\| start) begin `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
-| 9 | icu_scheduler.v:696 | control | off_by_one | `` s3_corr_reg <= 16'd0; `` | `` s3_corr_reg <= 16'd1; `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
-| 10 | icu_scheduler.v:654 | control | and_to_or | `` if (s2_finish && (s2_status != `ICU_ST_OK)) begin `` | `` if (s2_finish \|\| (s2_status != `ICU_ST_OK)) begin `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
+| 9 | icu_scheduler.v:704 | control | off_by_one | `` s3_corr_reg <= 16'd0; `` | `` s3_corr_reg <= 16'd1; `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
+| 10 | icu_scheduler.v:662 | control | and_to_or | `` if (s2_finish && (s2_status != `ICU_ST_OK)) begin `` | `` if (s2_finish \|\| (s2_status != `ICU_ST_OK)) begin `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
 | 11 | icu_regs.v:166 | control | swap_constant | `` enable_reg <= 1'b0; `` | `` enable_reg <= 1'b1; `` | dv/tests/unit/test_regs.py::test_regs[small] |
 | 14 | icu_assembler.v:532 | control | invert_condition | `` if (count_reg < 9'd128) state_reg <= ST_CRC_BYTES; `` | `` if (!(count_reg < 9'd128)) state_reg <= ST_CRC_BYTES; `` | dv/tests/unit/test_assembler.py::test_assembler[small] |
 | 15 | icu_enc_control.v:203 | control | swap_constant | `` plane_reg <= plane_reg - 1'b1; `` | `` plane_reg <= plane_reg - 1'b0; `` | dv/tests/unit/test_enc_lane.py::test_enc_lane[small0] |
@@ -81,15 +81,15 @@ killed, survived, equivalent and not decided. Equivalent rows are reported from 
 | 25 | icu_read_unpack.v:157 | data | and_to_or | `` assign err = smp_valid && smp_ready && smp_last && out_entry[OUT_BITS-2]; `` | `` assign err = smp_valid \|\| smp_ready && smp_last && out_entry[OUT_BITS-2]; `` | dv/tests/unit/test_read_dma.py::test_read_dma[small] |
 | 30 | icu_job_queue.v:530 | data | swap_constant | `` event_lossless <= 1'b0; `` | `` event_lossless <= 1'b1; `` | dv/tests/unit/test_regs.py::test_regs[small] |
 | 31 | icu_regs.v:188 | control | swap_constant | `` int_enable_reg <= {`ICU_INT_BITS{1'b0}}; `` | `` int_enable_reg <= {`ICU_INT_BITS{1'b1}}; `` | dv/tests/unit/test_regs.py::test_regs[small] |
-| 32 | icu_scheduler.v:574 | control | invert_condition | `` if (s2_finish) begin `` | `` if (!(s2_finish)) begin `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
-| 33 | icu_inv_dwt.v:624 | control | swap_constant | `` if (start) ecc_error_reg <= 1'b0; `` | `` if (start) ecc_error_reg <= 1'b1; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
-| 34 | icu_scheduler.v:520 | control | plus_to_minus | `` s4_ptr_reg  <= s4_ptr_reg + 1'b1; `` | `` s4_ptr_reg  <= s4_ptr_reg - 1'b1; `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
+| 32 | icu_scheduler.v:582 | control | invert_condition | `` if (s2_finish) begin `` | `` if (!(s2_finish)) begin `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
+| 33 | icu_inv_dwt.v:640 | control | swap_constant | `` if (start) ecc_error_reg <= 1'b0; `` | `` if (start) ecc_error_reg <= 1'b1; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
+| 34 | icu_scheduler.v:528 | control | plus_to_minus | `` s4_ptr_reg  <= s4_ptr_reg + 1'b1; `` | `` s4_ptr_reg  <= s4_ptr_reg - 1'b1; `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
 | 35 | icu_dec_update.v:45 | control | plus_to_minus | `` valid_reg <= {(READ_DELAY + 1) {1'b0}}; `` | `` valid_reg <= {(READ_DELAY - 1) {1'b0}}; `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[small] |
 | 37 | icu_dec_front.v:238 | data | plus_to_minus | `` for (b = 0; b < 16; b = b + 1) swap_bytes[(15-b)*8+:8] = word[b*8+:8]; `` | `` for (b = 0; b < 16; b = b - 1) swap_bytes[(15-b)*8+:8] = word[b*8+:8]; `` | dv/tests/unit/test_dec_front.py::test_dec_front[lossless_round_trip-small] |
 | 38 | icu_part_bound.vh:13 | data | off_by_one | `` 3'd1: high = n << 3; `` | `` 3'd2: high = n << 3; `` | dv/tests/unit/test_dec_front.py::test_dec_front[part_bounds-small] |
 | 39 | icu_read_port.v:77 | data | swap_constant | `` assign row_len = (beats_left_reg < {{(ROW_BEAT_BITS - LEN_BITS) {1'b0}}, MAX_LEN}) ? `` | `` assign row_len = (beats_left_reg < {{(ROW_BEAT_BITS - LEN_BITS) {1'b1}}, MAX_LEN}) ? `` | dv/tests/unit/test_read_dma.py::test_read_dma[small] |
 | 40 | icu_dec_decide.v:212 | data | ne_to_eq | `` (split_set && (sig != 4'b1111)); `` | `` (split_set && (sig == 4'b1111)); `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[small] |
-| 41 | icu_scheduler.v:491 | data | swap_constant | `` x_busy_reg[xbuf_reg[s2_slot_reg]] <= 1'b0; `` | `` x_busy_reg[xbuf_reg[s2_slot_reg]] <= 1'b1; `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
+| 41 | icu_scheduler.v:499 | data | swap_constant | `` x_busy_reg[xbuf_reg[s2_slot_reg]] <= 1'b0; `` | `` x_busy_reg[xbuf_reg[s2_slot_reg]] <= 1'b1; `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
 | 42 | icu_inv_engine.v:193 | data | drop_term | `` assign kind[KIND_EMIT_ODD] = pass_odd && pass_late; `` | `` assign kind[KIND_EMIT_ODD] = pass_odd; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
 | 43 | icu_quality.v:163 | control | or_to_and | `` if (!rst_n \|\| start) begin `` | `` if (!rst_n && start) begin `` | dv/tests/unit/test_quality.py::test_quality[small] |
 | 44 | icu_inv_step.v:171 | control | off_by_one | `` odd_reg   <= (AHEAD != 0) ? updated : odd_3; `` | `` odd_reg   <= (AHEAD != 1) ? updated : odd_3; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |

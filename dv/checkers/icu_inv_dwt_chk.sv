@@ -60,6 +60,14 @@ module icu_inv_dwt_chk #(
   no_start_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !start);
 
+  // no buffer read after a flush until the next start, because the scheduler moves the buffer select at the flush
+  logic flushed;
+
+  always_ff @(posedge clk) flushed <= !rst_n || flush || (flushed && !start);
+
+  no_read_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) flushed |-> !yr_en);
+
   // every reconstruction word of the segment is read exactly once
   logic [(4<<COEF_ADDR_BITS)-1:0] word_read;
   int unsigned words_read;

@@ -19,6 +19,8 @@ module icu_scheduler_chk #(
     input logic               y_decode_uncorr,
     input logic               y_read_corr,
     input logic               y_read_uncorr,
+    input logic [        3:0] event_ecc_corr,
+    input logic [        3:0] event_ecc_uncorr,
     input logic               ret_valid,
     input logic               ret_ready,
     input logic [       15:0] ret_tag,
@@ -139,6 +141,13 @@ module icu_scheduler_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || flush) dec_done |-> s3_busy_reg);
   inv_done_in_s4 :
   assert property (@(posedge clk) disable iff (!rst_n || flush) inv_done |-> s4_busy_reg);
+
+  // SECDED counts come only from a running stage, so reads that end after a flush count nothing
+  ecc_counts_in_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      event_ecc_corr != 4'd0 || event_ecc_uncorr != 4'd0 |-> $past(
+      s2_busy_reg || s3_busy_reg || s4_busy_reg
+  ));
 
   // a stopped sample path takes no more samples and stays stopped to the end of its stage
   smp_stop_in_s4 :

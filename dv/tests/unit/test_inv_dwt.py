@@ -20,6 +20,11 @@ SOURCES = ["icu_inv_dwt.v", "icu_inv_fetch.v", "icu_inv_engine.v", "icu_inv_col.
            "icu_tree_addr.v", "icu_fifo.v", "icu_fifo_ram.v", "icu_ram_1r1w.v"]
 CHECKER_FILES = ("icu_inv_dwt_chk.sv", "icu_inv_engine_chk.sv", "icu_inv_fetch_chk.sv", "icu_tree_addr_chk.sv",
                  "icu_fifo_chk.sv", "icu_fifo_ram_chk.sv")
+INV_TESTS = ("inv_flush_words_in_flight,inv_matches_model,inv97_matches_model,inv_ecc_and_flush,"
+             "inv_word_to_sample_clocks,inv_reset_mid_segment,inv_rates")
+# the inverse transform over the reconstruction store
+STORE_SOURCES = ["icu_recon_store.v", "icu_secded_enc.v", "icu_secded_dec.v"]
+STORE_CHECKER_FILES = ("icu_recon_store_chk.sv",)
 GENERATORS = ("all_zero_coefficients", "all_zero_samples", "checkerboard", "gradient", "edges", "texture",
               "periodic64", "noise")
 READ_LATENCY = 3
@@ -377,6 +382,204 @@ async def inv_rates(dut):
                 assert busy >= 0.99, f"{filt} W={width} L={levels}: level-1 engine busy only {busy:.3f}"
 
 
+class StoreBench:
+    """Lane ports of the reconstruction store, driven at falling edges like the decoder lanes drive them."""
+
+    def __init__(self, dut, params, seed):
+        self.dut = dut
+        self.lanes = params["LANES"]
+        self.coef_bits = params["SAMPLE_BITS"] + 6
+        self.quad_bits = 4 * self.coef_bits
+        self.word_bits = self.quad_bits + 8
+        self.addr_bits = (8 * params["MAX_COLUMNS"] // self.lanes - 1).bit_length()
+        self.rng = random.Random(seed)
+        self.flags = 0
+
+    def idle(self):
+        dut = self.dut
+        for name in ("start", "flush", "clear", "ln_rd_en", "ln_wr_en", "ln_rd_addr", "ln_wr_addr", "ln_wr_quad"):
+            getattr(dut, name).value = 0
+
+    def sign_magnitude(self, quad):
+        word = 0
+        for j, value in enumerate(quad):
+            word |= ((1 << (self.coef_bits - 1) if value < 0 else 0) | abs(int(value))) << (j * self.coef_bits)
+        return word
+
+    async def fill(self, buffer, image):
+        """Clear `buffer` and write the quads of `image` into it through the lane write ports."""
+        dut = self.dut
+        dut.wr_buf.value = buffer
+        dut.clear.value = 1
+        await FallingEdge(dut.clk)
+        dut.clear.value = 0
+        columns = [[(addr, quad) for addr, quad in enumerate(image[bank]) if quad is not None]
+                   for bank in range(self.lanes)]
+        for step in range(max(len(column) for column in columns)):
+            enable = addresses = quads = 0
+            for bank, column in enumerate(columns):
+                if step < len(column):
+                    addr, quad = column[step]
+                    enable |= 1 << bank
+                    addresses |= addr << (bank * self.addr_bits)
+                    quads |= self.sign_magnitude(quad) << (bank * self.quad_bits)
+            dut.ln_wr_en.value = enable
+            dut.ln_wr_addr.value = addresses
+            dut.ln_wr_quad.value = quads
+            await FallingEdge(dut.clk)
+        dut.ln_wr_en.value = 0
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+
+    def scramble(self, buffer, image):
+        """Random words, nearly all failing their check, in place of the quads of `image` in `buffer`."""
+        for bank in range(self.lanes):
+            ram = self.dut.u_store.g_bank[bank].g_buf[buffer].u_ram.mem_reg
+            for addr, quad in enumerate(image[bank]):
+                if quad is not None:
+                    ram[addr].value = self.rng.getrandbits(self.word_bits)
+
+    def lane_reads(self, image):
+        """Random lane reads of quads of `image`, as the decoder lanes make while the inverse transform runs."""
+        enable = addresses = 0
+        for bank in range(self.lanes):
+            held = [addr for addr, quad in enumerate(image[bank]) if quad is not None]
+            if held and self.rng.random() < 0.7:
+                enable |= 1 << bank
+                addresses |= self.rng.choice(held) << (bank * self.addr_bits)
+        self.dut.ln_rd_en.value = enable
+        self.dut.ln_rd_addr.value = addresses
+
+
+async def store_segment(dut, params, bench, case, filt):
+    """One segment from the buffer that yr_buf selects, every sample against the model and no SECDED flag."""
+    from icu_model.dwt import inverse
+
+    width, levels, bits, _, _, _, ready_prob = case
+    lanes = params["SAMPLES_PER_CLOCK"]
+    sample_bits = params["SAMPLE_BITS"]
+    expected = inverse(coefficients(case, filt), bits, filt, levels).reshape(-1)
+    beats = expected.size // lanes
+    dut.cfg_width.value = width
+    dut.cfg_levels.value = levels
+    dut.cfg_filter.value = int(filt == "97")
+    dut.cfg_bits16.value = int(bits == 16)
+    dut.start.value = 1
+    await FallingEdge(dut.clk)
+    dut.start.value = 0
+    received = 0
+    for _ in range(16 * beats + 4000):
+        dut.out_ready.value = int(bench.rng.random() < ready_prob)
+        await ReadOnly()
+        assert not int(dut.yr_corr.value) and not int(dut.yr_uncorr.value), f"{case}: SECDED flag on a clean buffer"
+        if int(dut.out_valid.value) and int(dut.out_ready.value):
+            data = int(dut.out_data.value)
+            for k in range(lanes):
+                index = received * lanes + k
+                got = (data >> (k * sample_bits)) & ((1 << sample_bits) - 1)
+                assert got == expected[index], f"{case}: sample {index} got {got} expected {expected[index]}"
+            received += 1
+        if int(dut.done.value):
+            break
+        await FallingEdge(dut.clk)
+    assert received == beats and not int(dut.ecc_error.value), f"{case}: done after {received} of {beats} beats"
+    await FallingEdge(dut.clk)
+
+
+@cocotb.test()
+async def inv_store_flush_in_flight(dut):
+    """A flush while buffer reads are in flight and requests are in the address stages, the scheduler's selects
+    moving to the other buffer in the next clock, where random words lie under set written flags and the decoder
+    lanes read until the flush: no read of the flushed segment goes to the other buffer and no SECDED flag
+    follows the flush (the store checker runs). The next segment, from the other buffer refilled, is exact."""
+    from icu_model.tree import ram_image, to_tree
+
+    build = os.environ["ICU_BUILD"]
+    params = BUILD_PARAMS[build]
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    bits = params["SAMPLE_BITS"]
+    cases = [(64, 2, bits, "texture", 21, 0, 0.8), (128, 4, 12, "noise", 22, 0, 1.0), (48, 1, bits, "edges", 23, 0, 0.6)]
+    for number, case in enumerate(cases):
+        bench = StoreBench(dut, params, 100 + number)
+        dut.rst_n.value = 0
+        bench.idle()
+        dut.out_ready.value = 0
+        dut.wr_buf.value = 0
+        dut.yr_buf.value = 0
+        for _ in range(5):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await FallingEdge(dut.clk)
+
+        width, levels = case[0], case[1]
+        image = ram_image(to_tree(coefficients(case), levels), levels, params["LANES"], width)
+        await bench.fill(1, image)
+        await bench.fill(0, image)
+        bench.scramble(0, image)
+
+        # S4 reads buffer 1 while the aborted decode reads buffer 0
+        dut.wr_buf.value = 0
+        dut.yr_buf.value = 1
+        dut.cfg_width.value = width
+        dut.cfg_levels.value = levels
+        dut.cfg_filter.value = 0
+        dut.cfg_bits16.value = int(case[2] == 16)
+        dut.start.value = 1
+        await FallingEdge(dut.clk)
+        dut.start.value = 0
+        reads = 0
+        target = 20 + 15 * number
+        for cycle in range(20000):
+            dut.out_ready.value = int(bench.rng.random() < 0.8)
+            bench.lane_reads(image)
+            await ReadOnly()
+            assert not int(dut.yr_corr.value) and not int(dut.yr_uncorr.value), "SECDED flag before the flush"
+            reads += int(dut.yr_en.value)
+            in_flight = int(dut.yr_en.value) and int(dut.u_inv_dwt.grant_valid_reg.value)
+            await FallingEdge(dut.clk)
+            if reads >= target and in_flight:
+                break
+        assert not int(dut.done.value), "the segment ended before the flush"
+
+        # flush clock: the decoder lanes present nothing, then both selects move as the scheduler moves them
+        dut.ln_rd_en.value = 0
+        dut.flush.value = 1
+        await FallingEdge(dut.clk)
+        dut.flush.value = 0
+        dut.wr_buf.value = 1
+        dut.yr_buf.value = 0
+        late_reads = []
+        flags = []
+        for after in range(1, 12):
+            await ReadOnly()
+            if int(dut.yr_en.value):
+                late_reads.append(after)
+            if int(dut.yr_corr.value) or int(dut.yr_uncorr.value):
+                flags.append(after)
+            await FallingEdge(dut.clk)
+        assert not late_reads and not flags, (f"{case}: buffer reads {late_reads} and SECDED flags {flags} clocks "
+                                              f"after the flush")
+        dut._log.info("flush after %d reads of %s: no read and no SECDED flag after it", reads, case)
+
+        # the next segment from buffer 0, refilled
+        await bench.fill(0, image)
+        dut.wr_buf.value = 1
+        dut.yr_buf.value = 0
+        await store_segment(dut, params, bench, case, "53")
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_inv_store(build):
+    params = BUILD_PARAMS[build]
+    run(name=f"inv_store_{build}", toplevel="icu_inv_store_tb",
+        sources=[RTL / name for name in SOURCES + STORE_SOURCES] + [Path(__file__).parent / "icu_inv_store_tb.v"] +
+        [CHECKERS / name for name in CHECKER_FILES + STORE_CHECKER_FILES],
+        test_module="test_inv_dwt", module_dir=Path(__file__).parent,
+        parameters={"LANES": params["LANES"], "SAMPLES_PER_CLOCK": params["SAMPLES_PER_CLOCK"],
+                    "MAX_COLUMNS": params["MAX_COLUMNS"], "SAMPLE_BITS": params["SAMPLE_BITS"]},
+        checkers=False, extra_env={"ICU_BUILD": build}, testcase="inv_store_flush_in_flight")
+
+
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_inv_dwt(build):
     params = BUILD_PARAMS[build]
@@ -385,4 +588,4 @@ def test_inv_dwt(build):
         test_module="test_inv_dwt", module_dir=Path(__file__).parent,
         parameters={"LANES": params["LANES"], "SAMPLES_PER_CLOCK": params["SAMPLES_PER_CLOCK"],
                     "MAX_COLUMNS": params["MAX_COLUMNS"], "SAMPLE_BITS": params["SAMPLE_BITS"]},
-        checkers=False, extra_env={"ICU_BUILD": build}, testcase=os.environ.get("ICU_INV_TESTCASE"))
+        checkers=False, extra_env={"ICU_BUILD": build}, testcase=os.environ.get("ICU_INV_TESTCASE", INV_TESTS))

@@ -609,6 +609,46 @@ async def flush_mid_run(dut):
         assert fields["status"] == bench.by_tag[tag].expected()
 
 
+@cocotb.test()
+async def flush_drops_late_ecc(dut):
+    """Buffer reads in flight at a flush end after it: a correction reported in the flush clock by each running
+    stage is counted, and nothing that the lanes or the inverse transform report in the clocks after it is."""
+    bench = SchedulerBench(dut, 46)
+    bench.start()
+    await bench.reset()
+    bench.jobs = make_jobs(bench.rng, 12, 0.0)
+    bench.by_tag = {j.tag: j for j in bench.jobs}
+    bench.queue = list(bench.jobs)
+    for _ in range(20000):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if all(int(getattr(dut, f"s{stage}_busy_reg").value) for stage in (2, 3, 4)):
+            break
+    assert all(int(getattr(dut, f"s{stage}_busy_reg").value) for stage in (2, 3, 4)), "stages 2 to 4 never ran at once"
+    await RisingEdge(dut.clk)
+    bench.pulses.clear()
+    bench.queue.clear()
+    bench.pending.clear()
+    every_lane = (1 << lanes()) - 1
+    bench.pulse(1, {"flush": 1, "x_corr": 1, "y_decode_corr": 1, "y_read_corr": 1})
+    for delay in range(2, 8):
+        bench.pulse(delay, {"x_corr": every_lane, "x_uncorr": 1 << (delay % lanes()), "y_decode_corr": every_lane,
+                            "y_decode_uncorr": 1, "y_read_corr": 1, "y_read_uncorr": 1})
+    # inputs are driven at the falling edge, so the edge that takes the flush already shows its clock's counts
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if dut.flush.value:
+            break
+    counts = [(int(dut.event_ecc_corr.value), int(dut.event_ecc_uncorr.value))]
+    for _ in range(10):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        counts.append((int(dut.event_ecc_corr.value), int(dut.event_ecc_uncorr.value)))
+    assert counts[0] == (3, 0), f"flush clock: counted {counts[0]}, expected one correction from each stage"
+    assert all(count == (0, 0) for count in counts[1:]), f"counts after the flush clock: {counts[1:]}"
+
+
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_scheduler(build):
     params = BUILD_PARAMS[build]

@@ -43,7 +43,9 @@ module icu_assembler_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || flush)
                    strm_valid && !strm_ready |=> strm_valid && strm_data == $past(strm_data) &&
                    strm_last == $past(strm_last));
-  assert property (@(posedge clk) disable iff (!rst_n) start && !busy |=> strm_begin);
+  // a flush in the start clock drops the stream before it begins
+  assert property (@(posedge clk) disable iff (!rst_n) start && !busy && !flush |=> strm_begin);
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> !strm_begin);
   assert property (@(posedge clk) disable iff (!rst_n) strm_begin |-> !strm_valid);
   assert property (@(posedge clk) disable iff (!rst_n) strm_last |-> strm_valid);
 

@@ -10,9 +10,9 @@ The top-level environment (``dv/tb/icu_tb``) drives the APB4 registers with coco
 cocotbext-axi memories with programmable read latency, write-response delay and back-pressure, and compares every
 completion record, stream and decoded segment with the model. A status monitor follows the descriptor fetches, the
 record write responses and the APB accesses at the ports and checks ``STATUS.BUSY`` and ``CQ_HEAD`` in every read of
-every top-level test. The specification does not give the number of cycles from a record's last write response to
-``CQ_HEAD``, so in that interval the monitor accepts either value of ``BUSY`` and holds it to the ``CQ_HEAD`` reads
-instead. Bound SystemVerilog checkers (``dv/checkers``) state
+every top-level test. Between a record's last write response and the advance of ``CQ_HEAD`` the monitor accepts either
+value of ``BUSY`` and holds it to the ``CQ_HEAD`` reads instead, so it does not check the cycle of that advance. Bound
+SystemVerilog checkers (``dv/checkers``) state
 the handshake, buffer and table rules of each unit, and every simulation runs with them.
 
 Test sets
@@ -76,6 +76,10 @@ Every case below runs on both builds in ``make test`` unless the row says otherw
      - ``top_ecc_coefficient_single``, ``_double``, ``_banks``, ``top_ecc_reconstruction_single``, ``_double``, ``top_ecc_decode_destination``, ``top_check_ecc_data_bits``
    * - ``STATUS.BUSY`` read back to back through jobs, fetch and record write errors, a software disable, and aborts during and around a descriptor fetch
      - ``top_status_busy_jobs``, ``top_status_busy_halts``, ``top_status_busy_disable_abort``, ``top_status_abort_after_tail``
+   * - Abort ended by a failed record write, ``ABORTED`` records after every sample write's response, AXI error counts per burst, a reset of one clock edge, a reserved descriptor bit of a decode job (small), an abort while records wait for room (large)
+     - ``top_queue_abort_record_error``, ``top_queue_abort_sample_responses``, ``top_queue_read_error_count``, ``top_queue_write_error_count``, ``top_queue_reset_one_clock``, ``top_queue_reserved_decode_bit``, ``top_queue_abort_full_ring``
+   * - Decoder searches that meet a split of the word they wait at, write data offered before its address is taken, aborts in S4 with no SECDED event, a read-back read error with a corrupt stream
+     - ``top_decode_l2_round_trip``, ``top_write_data_before_address``, ``top_abort_s4_no_ecc_events``, ``top_read_back_error_precedence``
    * - Corner segments: all zero, full-scale checkerboard, budgets inside the header and first pass
      - ``top_corner_all_zero``, ``top_corner_checkerboard``, ``top_corner_tiny_budget``
    * - Decode-only jobs: prefixes, corrupt headers, budget ladder, short complete streams

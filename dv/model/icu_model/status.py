@@ -6,6 +6,9 @@ BEAT_BYTES = 16
 DESCRIPTOR_BEATS = DESC_BYTES // BEAT_BYTES
 RECORD_BEATS = REC_BYTES // BEAT_BYTES
 
+# an abort whose access phase is this many cycles or fewer after a fetch's last beat leaves it unconsumed
+ABORT_UNCONSUMED_CYCLES = 2
+
 # a fetch that the start rule has begun and AR has not yet shown
 STARTED = "started"
 MAYBE_STARTED = "maybe started"
@@ -57,7 +60,8 @@ class Busy:
         self.counted = 0
         self.head_origin = 0
         self.cq_size = 0
-        self.unsure = 0
+        self.cycle = 0
+        self.landing = []
         self.aborting = False
         self.abort_record_failed = False
         self.records_first = False
@@ -102,6 +106,8 @@ class Busy:
 
     def tick(self, abort_requested):
         """The start rule in one cycle, before that cycle's events."""
+        self.cycle += 1
+        self.landing = [cycle for cycle in self.landing if self.cycle - cycle <= ABORT_UNCONSUMED_CYCLES]
         if self.start == STARTED or self.aborting or abort_requested or not self.ready():
             return
         start = self.start
@@ -202,11 +208,9 @@ class Busy:
             # the halt that follows clears ENABLE
             self.halt_pending = True
             self.enable = False
-        elif with_abort:
-            # the last beat and the abort take effect at one edge, so the end of the abort decides
-            self.unsure += 1
-        else:
+        elif not with_abort:
             self.consumed += 1
+            self.landing.append(self.cycle)
 
     # abort
     def abort(self):
@@ -218,13 +222,13 @@ class Busy:
         self.start = None
         for fetch in self.fetches:
             fetch.dropped = True
+        # a descriptor whose last beat came up to two cycles before the abort is not consumed
+        self.consumed -= len(self.landing)
+        self.landing = []
 
     def abort_ended(self):
         """Every consumed descriptor has its record by the end of an abort, unless a record write failed during
         it. Returns the HALT_CODE that the end of the abort sets."""
-        if self.consumed <= self.answered <= self.consumed + self.unsure:
-            self.consumed = self.answered
-        self.unsure = 0
         self.aborting = False
         self.start_dropped = False
         self.enable = False

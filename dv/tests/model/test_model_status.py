@@ -4,7 +4,7 @@ from pathlib import Path
 DV = Path(__file__).resolve().parents[2]
 sys.path[:0] = [str(DV / "model")]
 
-from icu_model.status import Busy  # noqa: E402
+from icu_model.status import ABORT_UNCONSUMED_CYCLES, Busy  # noqa: E402
 
 CQ_BASE = 0x8000
 EITHER = {False, True}
@@ -24,6 +24,11 @@ def fetch(busy, okay=(True, True), beats=(2,), with_abort=False):
         busy.fetch_address(count)
     for index, flag in enumerate(okay):
         busy.fetch_data(flag, with_abort=with_abort and index == len(okay) - 1)
+
+
+def later(busy, cycles):
+    for _ in range(cycles):
+        busy.tick(False)
 
 
 def counted(busy, head=None):
@@ -171,6 +176,7 @@ def test_enable_write_keeps_consumed():
 def test_abort_drops_outstanding_fetch():
     busy = fresh()
     fetch(busy)
+    later(busy, ABORT_UNCONSUMED_CYCLES + 1)
     busy.fetch_address(2)
     busy.abort()
     assert busy.allowed(aborting=True) == {True}
@@ -194,11 +200,14 @@ def test_abort_ends_before_dropped_fetch_returns():
     assert busy.allowed(halted=True) == {False}
 
 
-def test_last_beat_with_abort_write():
-    for consumed in (True, False):
+def test_abort_after_last_beat():
+    for gap in range(6):
         busy = fresh()
-        fetch(busy, with_abort=True)
+        fetch(busy, with_abort=gap == 0)
+        later(busy, gap)
         busy.abort()
+        consumed = gap > ABORT_UNCONSUMED_CYCLES
+        assert busy.unrecorded() == int(consumed), f"abort {gap} cycles after the last beat"
         if consumed:
             record(busy, 0)
         busy.abort_ended()
@@ -319,6 +328,7 @@ def test_record_failure_ends_abort_with_record_halt():
     queued(busy, tail=2)
     fetch(busy)
     fetch(busy)
+    later(busy, ABORT_UNCONSUMED_CYCLES + 1)
     busy.abort()
     record(busy, 0, okay=False)
     assert busy.abort_ended() == 2

@@ -11,14 +11,11 @@ from icu_tb.params import Case, params
 HERE = Path(__file__).resolve().parent
 BOTH = ("small", "large")
 
-ABORT_FETCH = ("a descriptor whose last fetch beat returned two cycles before the ABORT write is neither consumed nor "
-               "given a record, and STATUS.BUSY reads 0 after the abort where the status monitor counts it consumed")
-
 CASES = {
     "top_status_busy_jobs": Case(builds=BOTH),
     "top_status_busy_halts": Case(builds=BOTH),
     "top_status_busy_disable_abort": Case(builds=BOTH),
-    "top_status_abort_after_tail": Case(builds=BOTH, known=ABORT_FETCH),
+    "top_status_abort_after_tail": Case(builds=BOTH),
 }
 
 # cycles from the DQ_TAIL write to the ABORT write, around the start of the descriptor fetch

@@ -726,7 +726,8 @@ A double-bit error in a coefficient buffer fails the segment with ``ECC_ERROR``,
 
 Record word 7 holds the corrected errors counted for the segment in S2, S3 and S4, saturating at 0xFFFF, for encode and decode jobs alike.
 It is 0 in a record with a status from 0x10 to 0x1F, although ``CNT_ECC_CORR`` keeps the counts of that segment, and of an aborted one, made before it ended.
-A stage that an abort ends counts no SECDED error from the XX cycle after the cycle of the ``ABORT`` write's access phase, even one found by a read issued before then.
+A stage that an abort ends counts no SECDED error from the second cycle after the cycle of the ``ABORT`` write's access phase, even one found by a read issued before then, so ``CNT_ECC_CORR``, ``CNT_ECC_UNCORR`` and ``INT_STATUS.ECC_CORR`` and ``ECC_UNCORR`` hold their final values for that stage from the third cycle.
+A stage that finishes counts the errors found up to its last cycle, and the counters show them from the second cycle after it.
 
 In a decode job the inverse transform checks each reconstruction buffer word when it reads it, which is before any sample computed from that word reaches the write path.
 After a double-bit error the unit issues no further sample burst of that job.

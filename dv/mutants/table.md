@@ -122,7 +122,7 @@ as live and run.py does not run them. No row is waived.
 
 | row | reason |
 |---|---|
-| 5 | equivalent, proved by eqy on both builds (`dv/mutants/equiv/row05_scheduler_corrected_count_large.eqy` and `_small.eqy`, `icu_scheduler` from reset, every partition proved by induction or abc pdr without a bound): `s2_corr_reg` is read only at `s2_finish`, which needs `s2_busy_reg`, and the `s2_go` that sets `s2_busy_reg` also clears the count. Both builds were proved again on the present scheduler, with the per-stage SECDED counts, the large in 126 s and the small in 140 s with two jobs |
+| 5 | equivalent, proved by eqy on both builds (`dv/mutants/equiv/row05_scheduler_corrected_count_large.eqy` and `_small.eqy`, `icu_scheduler` from reset, every partition proved by induction or abc pdr without a bound): `s2_corr_reg` is read only at `s2_finish`, which needs `s2_busy_reg`, and the `s2_go` that sets `s2_busy_reg` also clears the count. Both builds were proved again on the present scheduler, which takes SECDED flags only while their stage runs, the large in 158 s and the small in 151 s |
 | 20 | equivalent, proved by eqy on both builds (`dv/mutants/equiv/row20_regs_enable_rise_large.eqy` and `_small.eqy`, `icu_top` from reset with `icu_regs` and `icu_job_queue` only, every other unit removed and its outputs free, all 3,535 partitions proved by induction): `icu_job_queue` loads `halt_set` and `enable_clear` from the same registered halt event, so `!enable_clear` implies `!halt_set`. The mutant is not equivalent in `icu_regs` alone, where the two are independent inputs |
 | 35 | equivalent, proved by eqy on both builds (`dv/mutants/equiv/row35_dec_update_valid_reset_large.eqy` and `_small.eqy`, `icu_dec_update` from reset, induction or abc pdr without a bound): the narrower zero constant is zero-extended to the register's width, so the reset value is unchanged |
 | 37 | equivalent, proved by sby (`dv/mutants/equiv/row37_swap_loop.sby`, no build parameter enters the function). The task `loop` runs the mutated loop one pass a clock on a free word held for the run (`row37_loop_model.v`): the 32-bit signed index starts at 0 and steps down while it is below 16, and a pass writes its byte only when the write base lies inside the 128-bit result. k-induction proves that the index stays at or below 0 until it wraps to 2^31 - 1, that the bytes written so far follow from the index alone, that every written byte holds the mirrored byte of the word, and that every byte is written when the loop leaves, so the result is the byte swap of the unchanged line. The tasks `prove` and `cover` show the step that the model rests on for every index value and reach a write of every byte. The model is a copy of the loop, in which a write outside the result is left out, as the language rule for an out-of-range part select gives. eqy cannot elaborate a loop of 2^31 + 1 passes. The mutant costs simulation time only (its first clock edge in `icu_dec_tb` came after 326 s) |

@@ -251,6 +251,7 @@ module icu_dec_front #(
   wire [POS_BITS-1:0] geo_room;
   wire [POS_BITS-1:0] geo_limit;
   wire geo_limit_is_budget;
+  wire geo_budget_cut;
 
   icu_hdr_check #(
       .SAMPLE_BITS(SAMPLE_BITS),
@@ -286,7 +287,8 @@ module icu_dec_front #(
       .code_bits       (geo_code_bits),
       .room_bits       (geo_room),
       .limit_bits      (geo_limit),
-      .limit_is_budget (geo_limit_is_budget)
+      .limit_is_budget (geo_limit_is_budget),
+      .budget_cut      (geo_budget_cut)
   );
 
   // pass bookkeeping
@@ -709,7 +711,7 @@ module icu_dec_front #(
   assign done = (state_reg == FR_DONE);
   assign status = status_reg;
   assign last_plane = last_plane_reg;
-  assign cut = !final_end_reg && geo_limit_is_budget && (status_reg < `ICU_ST_DESC_ERROR);
+  assign cut = !final_end_reg && geo_budget_cut && (status_reg < `ICU_ST_DESC_ERROR);
   assign cut_sub = cut ? cut_sub_reg : `ICU_CUT_NONE;
   assign crc = crc_value;
   assign bytes_consumed = (status_reg == `ICU_ST_OK) ? {9'd0, crc_end} + 32'd4 :

@@ -36,7 +36,8 @@ module icu_hdr_check #(
     output wire [              2:0] code_bits,
     output wire [     POS_BITS-1:0] room_bits,
     output wire [     POS_BITS-1:0] limit_bits,
-    output wire                     limit_is_budget
+    output wire                     limit_is_budget,
+    output wire                     budget_cut
 );
 
   localparam WIDE_BITS = `ICU_PART_BITS;
@@ -117,6 +118,9 @@ module icu_hdr_check #(
   wire [33:0] budget_bytes = {2'd0, budget_reg} - 34'd20;
   wire budget_first = (budget_reg != 32'd0) && (budget_bytes <= avail_bytes);
 
+  // with the flag clear, a body that ends at the available length as well is not cut
+  wire budget_only = budget_first && (cfg_complete || (budget_bytes != avail_bytes));
+
   // the last partial group gives its blocks to sub-streams digit_sum onwards
   wire [1:0] distance[0:3];
   wire [3:0] extra_block;
@@ -144,6 +148,7 @@ module icu_hdr_check #(
   reg [POS_BITS-1:0] limit_bits_reg;
   reg [POS_BITS-1:0] room_bits_reg;
   reg limit_is_budget_reg;
+  reg budget_cut_reg;
   integer block_sub;
 
   always @(posedge clk) begin
@@ -155,6 +160,7 @@ module icu_hdr_check #(
       end
       limit_error_reg <= avail_bytes[33];
       limit_is_budget_reg <= budget_first;
+      budget_cut_reg <= budget_only;
       limit_bits_reg <= {limit_clamped[POS_BITS-4:0], 3'd0};
       room_bits_reg <= {room_clamped[POS_BITS-4:0], 3'd0};
     end
@@ -256,5 +262,6 @@ module icu_hdr_check #(
   assign room_bits = room_bits_reg;
   assign limit_bits = limit_bits_reg;
   assign limit_is_budget = limit_is_budget_reg;
+  assign budget_cut = budget_cut_reg;
 
 endmodule

@@ -6,8 +6,7 @@ if {[info exists ::env(ICU_HOLD_BUFFER_PERCENT)]} {
 # Refer every port delay to the clock at the register or macro pin nearest this unit's mean insertion delay.
 # OpenSTA gives the delays back only through write_sdc, so they are read from there.
 proc refer_port_delays {} {
-  # Skew between the clock trees of two units. The neighbour's clock is taken this much earlier than the
-  # reference pin's, at every corner and for minimum and maximum delays alike.
+  # skew between the clock trees of two units, taken once on every path between them
   set skew_allowance 50
 
   set corners $::env(CORNERS)
@@ -36,21 +35,33 @@ proc refer_port_delays {} {
       error "port delays already referred to a pin: $line"
     }
 
-    # inputs launch and outputs are captured on the early neighbour clock
-    if {$side eq "input"} {
-      set delay [expr {$delay - $skew_allowance}]
-    } else {
-      set delay [expr {$delay + $skew_allowance}]
-    }
-    # without -add_delay, which would keep the larger maximum and the smaller minimum of old and new
+    # Write_sdc gives one line for a port whose minimum and maximum are equal, so each is set alone.
     regsub { -add_delay} $rest {} rest
-    eval [list set_${side}_delay $delay -reference_pin $reference_pins] $rest
+    if {[regexp {(^| )-(min|max)( |$)} $rest -> - kind]} {
+      regsub " -$kind" $rest {} rest
+      set kinds [list $kind]
+    } else {
+      set kinds {min max}
+    }
+
+    # The early neighbour clock moves an input's minimum earlier and an output's maximum later. An input's
+    # maximum and an output's minimum stay, so that neither setup at an input nor hold at an output is credited.
+    foreach kind $kinds {
+      set referred $delay
+      if {$side eq "input" && $kind eq "min"} {
+        set referred [expr {$delay - $skew_allowance}]
+      } elseif {$side eq "output" && $kind eq "max"} {
+        set referred [expr {$delay + $skew_allowance}]
+      }
+      # without -add_delay, which would keep the larger maximum and the smaller minimum of old and new
+      eval [list set_${side}_delay $referred -$kind -reference_pin $reference_pins] $rest
+    }
     incr count
   }
   if {$count == 0} {
     error "no port delay to refer to the clock tree"
   }
-  puts "port clock: $count port delays referred to $reference, less $skew_allowance ps"
+  puts "port clock: $count port delays referred to $reference, input minimum $skew_allowance ps earlier and output maximum $skew_allowance ps later"
 }
 
 # before the hold repair that follows clock tree synthesis

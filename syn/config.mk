@@ -31,6 +31,8 @@ else
 endif
 export VERILOG_INCLUDE_DIRS = $(ICU_RTL_DIR)
 export SDC_FILE = $(ICU_SYN_DIR)/constraint.sdc
+# the flow reads a copy of the SDC, which finds the budgets through this
+export ICU_PORT_BUDGETS = $(ICU_SYN_DIR)/port_budgets.tcl
 export SYNTH_BLACKBOXES = $(ICU_BLACKBOXES)
 export SYNTH_NETLIST_FILES = $(ICU_NETLISTS)
 

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # usage: syn/run.sh synth|pnr|timing|report <unit|top> <small|large> [NAME=VALUE...]
 #        syn/run.sh breakdown <unit> <small|large>
-#        syn/run.sh design|arrival <small|large>
+#        syn/run.sh design|arrival|budgets <small|large>
 # timing repeats the post-synthesis timing report on the last synthesis result, and report the post-route
 # figures of the last layout; design synthesizes every unit of the top alone and times the unit netlists
 # linked under the top; breakdown counts a unit's cells per submodule with the parameters of its first
@@ -13,7 +13,7 @@ set -euo pipefail
 usage() {
   echo "usage: $0 synth|pnr|timing|report <unit|top> <small|large> [NAME=VALUE...]" >&2
   echo "       $0 breakdown <unit> <small|large>" >&2
-  echo "       $0 design|arrival <small|large>" >&2
+  echo "       $0 design|arrival|budgets <small|large>" >&2
   exit 2
 }
 
@@ -29,11 +29,11 @@ mode=${1:-}
 case $mode in
   synth | pnr | timing | report) [ $# -ge 3 ] || usage ;;
   breakdown) [ $# -eq 3 ] || usage ;;
-  design | arrival) [ $# -eq 2 ] || usage ;;
+  design | arrival | budgets) [ $# -eq 2 ] || usage ;;
   *) usage ;;
 esac
 case $mode in
-  design | arrival) build=$2 ;;
+  design | arrival | budgets) build=$2 ;;
   *) build=$3 ;;
 esac
 [ -f "$repo/rtl/icu_$build.f" ] || { echo "no file list rtl/icu_$build.f" >&2; exit 2; }
@@ -244,6 +244,38 @@ if [ "$mode" = arrival ]; then
           corner, kind, low, n }' "$reports/arrival.rpt" || { echo "no $corner path from another unit" >&2; exit 1; }
     done
   done
+  exit
+fi
+
+if [ "$mode" = budgets ]; then
+  boxed=$work/results/asap7/icu_top/${build}_boxed/1_2_yosys.v
+  [ -f "$boxed" ] || { echo "no $boxed, run syn/run.sh design $build first" >&2; exit 1; }
+  export ICU_TOP_PARAMS=$build_params
+  delays=$work/port_delays/$build
+  rm -rf "$delays"
+  mkdir -p "$delays"
+  lib_script=$delays/libs.tcl
+  {
+    echo "define_corners WC BC"
+    for corner in WC BC; do
+      lib_files=$(flow icu_top "$build" -s --no-print-directory "print-${corner}_LIB_FILES" | sed -E "s/^[A-Z_]+: //")
+      echo "foreach lib {$lib_files} { read_liberty -corner $corner \$lib }"
+    done
+  } >"$lib_script"
+
+  # ICU_SYN_JOBS units at a time; the decoder front end takes about 2 GB
+  python3 "$repo/syn/units.py" list --top "$boxed" --units "${units[*]}" | while read -r name module _; do
+    database=$work/results/asap7/$module/${build}_$name/1_synth.odb
+    [ -f "$database" ] || { echo "no $database, run syn/run.sh design $build first" >&2; exit 1; }
+    echo "$name $database"
+  done | ICU_PORT_LIBS=$lib_script ICU_PORT_SDC=$repo/syn/constraint.sdc ICU_PORT_SCRIPT=$repo/syn/port_delays.tcl \
+    ICU_PORT_OUT=$delays xargs -P "${ICU_SYN_JOBS:-2}" -L 1 sh -c 'ICU_PORT_DB=$2 \
+      openroad -no_init -no_splash -exit "$ICU_PORT_SCRIPT" >"$ICU_PORT_OUT/$1.log" 2>&1 &&
+      grep -E "^(input|output|through) " "$ICU_PORT_OUT/$1.log" >"$ICU_PORT_OUT/$1.txt" ||
+      { tail -5 "$ICU_PORT_OUT/$1.log" >&2; exit 255; }' sh \
+    || { echo "port delays stopped early" >&2; exit 1; }
+  python3 "$repo/syn/units.py" budgets --top "$boxed" --units "${units[*]}" --netlists "$work/netlists/$build" \
+    --delays "$delays" --build "$build" --out "$repo/syn/port_budgets.tcl"
   exit
 fi
 

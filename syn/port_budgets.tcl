@@ -5,12 +5,15 @@ set port_arrivals {
     lane_part_bits 0.331
     lane_part_ready 0.731
     lane_part_valid 0.346
+    rst_n 0.277
   }
   icu_coef_store {
+    rst_n 0.277
     wr_buf 0.657
   }
   icu_dec_front {
     flush 0.289
+    rst_n 0.277
     start 0.309
     strm_cmd_ready 0.654
     strm_data_ready 0.316
@@ -25,16 +28,19 @@ set port_arrivals {
     part_bits 0.331
     part_ready 0.731
     part_valid 0.346
+    rst_n 0.277
   }
   icu_fwd_dwt {
     flush 0.585
     in_ready 0.511
+    rst_n 0.277
   }
   icu_inv_dwt {
     flush 0.389
     out_data 0.317
     out_ready 0.642
     out_valid 0.219
+    rst_n 0.277
   }
   icu_job_queue {
     abort_request 0.602
@@ -56,6 +62,7 @@ set port_arrivals {
     rec_addr 0.736
     ret_ready 0.731
     ret_valid 0.389
+    rst_n 0.277
     sched_flush 0.163
   }
   icu_quality {
@@ -65,6 +72,7 @@ set port_arrivals {
     dec_ready 0.515
     dec_valid 0.467
     flush 0.389
+    rst_n 0.277
   }
   icu_read_dma {
     chk_cmd_ready 0.777
@@ -76,6 +84,7 @@ set port_arrivals {
     desc_data_ready 0.304
     desc_err 0.648
     desc_flush 0.218
+    rst_n 0.277
     src_cmd_ready 0.781
     src_err 0.773
     src_flush 0.374
@@ -89,6 +98,7 @@ set port_arrivals {
     clear 0.634
     ln_rd_en 0.663
     ln_wr_en 0.727
+    rst_n 0.277
   }
   icu_regs {
     abort_request 0.602
@@ -101,8 +111,10 @@ set port_arrivals {
     enable_rise 0.658
     halt_set 0.338
     out_size_write 0.519
+    rst_n 0.277
     s_apb_paddr 0.192
     s_apb_penable 0.192
+    s_apb_pready 0.686
     s_apb_psel 0.192
     s_apb_pslverr 0.696
     s_apb_pwdata 0.269
@@ -112,6 +124,7 @@ set port_arrivals {
     in_data 0.597
     in_ready 0.377
     in_valid 0.654
+    rst_n 0.277
   }
   icu_scheduler {
     abort_rollback 0.251
@@ -131,6 +144,7 @@ set port_arrivals {
     quality_in_valid 0.467
     ret_ready 0.731
     ret_valid 0.389
+    rst_n 0.277
     s1_buf 0.472
     s1_flush 0.585
     s2_flush 0.582
@@ -144,8 +158,10 @@ set port_arrivals {
     strm_rollback 0.472
   }
   icu_top {
+    rst_n 0.277
     s_apb_paddr 0.192
     s_apb_penable 0.192
+    s_apb_pready 0.686
     s_apb_psel 0.192
     s_apb_pslverr 0.696
     s_apb_pwdata 0.269
@@ -154,11 +170,13 @@ set port_arrivals {
   icu_tree_writer {
     cfg_buf 0.472
     flush 0.585
+    rst_n 0.277
     wr_buf 0.657
   }
   icu_write_dma {
     out_clear 0.519
     rec_addr 0.736
+    rst_n 0.277
     smp_cmd_ready 0.762
     smp_flush 0.389
     strm_rollback 0.472

@@ -5,7 +5,6 @@
 source $::env(ICU_PORT_LIBS)
 read_db $::env(ICU_PORT_DB)
 read_sdc $::env(ICU_PORT_SDC)
-set_false_path -from [get_ports rst_n]
 source $::env(FLOW_HOME)/platforms/asap7/setRC.tcl
 repair_design -pre_placement
 

@@ -23,12 +23,24 @@ set port_arrivals {
     yl_rd_en 0.663
     yl_wr_en 0.727
   }
+  icu_dec_summary_kind {
+    fresh 0.743
+    load_chunk 0.169
+  }
   icu_enc_lane {
     flush 0.582
     part_bits 0.331
     part_ready 0.731
     part_valid 0.346
     rst_n 0.277
+  }
+  icu_fwd_col {
+    hold 0.278
+    in_take 0.728
+    in_valid 0.281
+    out_valid 0.731
+    tail_done 0.732
+    tail_go 0.275
   }
   icu_fwd_dwt {
     flush 0.585

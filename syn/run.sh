@@ -6,8 +6,11 @@
 # figures of the last layout; design synthesizes every unit of the top alone and times the unit netlists
 # linked under the top; breakdown counts a unit's cells per submodule with the parameters of its first
 # instance in the top; arrival prints the earliest arrival from another unit at the RAM macro input pins and
-# at the register data pins of the last linked top, which sets the SDC's minimum input delay; parameters
-# after the build replace the build's own for a reduced run, whose results go to the variant <build>_reduced
+# at the register data pins of the last linked top, which sets the SDC's minimum input delay; budgets writes
+# syn/port_budgets.tcl from the unit netlists of the last design run and the blocks of reduced runs
+# synthesized in the same folder, with the arrival at every port on a combinational path through one;
+# parameters after the build replace the build's own for a reduced run, whose results go to the variant
+# <build>_reduced
 set -euo pipefail
 
 usage() {
@@ -274,8 +277,20 @@ if [ "$mode" = budgets ]; then
       grep -E "^(input|output|through) " "$ICU_PORT_OUT/$1.log" >"$ICU_PORT_OUT/$1.txt" ||
       { tail -5 "$ICU_PORT_OUT/$1.log" >&2; exit 255; }' sh \
     || { echo "port delays stopped early" >&2; exit 1; }
+  # blocks of the reduced layouts that are not units of the top, as last synthesized in this build folder
+  blocks=()
+  for database in "$work"/results/asap7/*/"${build}_reduced/1_synth.odb"; do
+    [ -f "$database" ] || continue
+    module=$(basename "$(dirname "$(dirname "$database")")")
+    [[ " ${units[*]} " == *" $module "* ]] && continue
+    ICU_PORT_LIBS=$lib_script ICU_PORT_DB=$database ICU_PORT_SDC=$repo/syn/constraint.sdc \
+      openroad -no_init -no_splash -exit "$repo/syn/port_delays.tcl" >"$delays/$module.log" 2>&1 \
+      || { tail -5 "$delays/$module.log" >&2; echo "port delays of $module stopped early" >&2; exit 1; }
+    grep -E "^(input|output|through) " "$delays/$module.log" >"$delays/$module.txt" || true
+    blocks+=(--block "$module=$delays/$module.txt")
+  done
   python3 "$repo/syn/units.py" budgets --top "$boxed" --units "${units[*]}" --netlists "$work/netlists/$build" \
-    --delays "$delays" --build "$build" --out "$repo/syn/port_budgets.tcl"
+    --delays "$delays" --build "$build" --out "$repo/syn/port_budgets.tcl" "${blocks[@]}"
   exit
 fi
 

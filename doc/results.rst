@@ -785,20 +785,22 @@ spent waiting for another detailed route.
      - Run time
      - Result
    * - ``icu_regs``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run with the new port delays, because the layout runs ended before it was reached.
+     - e4771db
+     - c15d3e4
+     - 512.0
+     - 43%
+     - 185.7
+     - 11.8
+     - 396.7
+     - 1.3
+     - 0
+     - 0
+     - 156.0 / 78.2
+     - 2.6 GB
+     - 7 min 56 s
+     - pass. The first attempt, on 037599b, missed setup by 92.0 ps at WC and 69.9 ps at BC from ``rst_n`` to
+       ``s_apb_pready``, a path through the unit that the port budgets of that set-up did not cover (WC hold +15.2 ps,
+       BC hold +2.7 ps, no DRC violation, 9 min 03 s, 2.6 GB).
    * - ``icu_quality``
      - a7ad0d9
      - 1cdeb35
@@ -815,20 +817,20 @@ spent waiting for another detailed route.
      - 2 min 59 s
      - pass
    * - ``icu_sample_pack``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run with the new port delays, because the layout runs ended before it was reached.
+     - e4771db
+     - 037599b
+     - 495.0
+     - 42%
+     - 186.4
+     - 36.6
+     - 499.4
+     - 14.7
+     - 0
+     - 0
+     - 138.2 / 70.2
+     - 2.5 GB
+     - 5 min 32 s
+     - pass. The later set-up lowers only the maximum delay of ``rst_n``.
    * - ``icu_job_queue``
      -
      -
@@ -845,20 +847,21 @@ spent waiting for another detailed route.
      -
      - not run with the new port delays, because the layout runs ended before it was reached.
    * - ``icu_assembler``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run with the new port delays, because the layout runs ended before it was reached.
+     - e4771db
+     - 037599b
+     - 1,492.0
+     - 41%
+     - 68.2
+     - 18.9
+     - 458.2
+     - 4.4
+     - 0
+     - 0
+     - 164.0 / 94.1
+     - 4.5 GB
+     - 21 min 17 s
+     - pass. The worst path is the one through the unit, ``lane_part_bits[1]`` to ``lane_part_ready``. The later set-up
+       lowers only the maximum delay of ``rst_n``.
    * - ``icu_read_dma``
      - a98dba2
      - c21bc68

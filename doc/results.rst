@@ -802,20 +802,20 @@ spent waiting for another detailed route.
        ``s_apb_pready``, a path through the unit that the port budgets of that set-up did not cover (WC hold +15.2 ps,
        BC hold +2.7 ps, no DRC violation, 9 min 03 s, 2.6 GB).
    * - ``icu_quality``
-     - a7ad0d9
-     - 1cdeb35
-     - 276.0
-     - 44%
-     - 714.8
-     - 24.2
-     - 779.8
-     - 10.4
+     - e4771db
+     - d291e94
+     - 275.0
+     - 43%
+     - 252.3
+     - 6.4
+     - 315.6
+     - 15.8
      - 0
      - 0
-     - 121.0 / 54.5
-     - 2.7 GB
-     - 2 min 59 s
-     - pass
+     - 126.1 / 54.7
+     - 1.9 GB
+     - 3 min 03 s
+     - pass. An attempt on 037599b also passed (WC setup +251.3 ps, BC hold +0.8 ps).
    * - ``icu_sample_pack``
      - e4771db
      - 037599b

@@ -927,21 +927,23 @@ spent waiting for another detailed route.
      -
      - not run with the new port delays, because the layout runs ended before it was reached.
    * - ``icu_coef_store``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run with the new port delays, because a change of its sources was still pending when the layout runs
-       ended.
+     - e4771db
+     - d291e94
+     - 94,235.0
+     - 71%
+     - 16.7
+     - 16.9
+     - 313.4
+     - -8.8
+     - 0
+     - 0
+     - 276.6 / 176.8
+     - 9.4 GB
+     - 45 min 57 s
+     - fail after one attempt. BC hold misses by 8.8 ps (total -21.2 ps) from ``wr_maxplane[6]`` into the write data of
+       a maximum-plane RAM (``fakeram_512x8``). The flow stopped in its final report on PSM-0069, because 35 edge-row
+       cells at x = 31.968 µm have no VDD connection, so the figures were read by ``syn/run.sh report`` with the SDC of
+       the fill stage.
    * - ``icu_recon_store``
      - a7ad0d9
      - 1cdeb35

@@ -785,50 +785,52 @@ spent waiting for another detailed route.
      - Run time
      - Result
    * - ``icu_regs``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run with the new port delays, because the layout runs ended before it was reached.
+     - e4771db
+     - c15d3e4
+     - 512.0
+     - 43%
+     - 185.7
+     - 11.8
+     - 396.7
+     - 1.3
+     - 0
+     - 0
+     - 156.0 / 78.2
+     - 2.6 GB
+     - 7 min 56 s
+     - pass. The first attempt, on 037599b, missed setup by 92.0 ps at WC and 69.9 ps at BC from ``rst_n`` to
+       ``s_apb_pready``, a path through the unit that the port budgets of that set-up did not cover (WC hold +15.2 ps,
+       BC hold +2.7 ps, no DRC violation, 9 min 03 s, 2.6 GB).
    * - ``icu_quality``
-     - a7ad0d9
-     - 1cdeb35
-     - 276.0
-     - 44%
-     - 714.8
-     - 24.2
-     - 779.8
-     - 10.4
+     - e4771db
+     - d291e94
+     - 275.0
+     - 43%
+     - 252.3
+     - 6.4
+     - 315.6
+     - 15.8
      - 0
      - 0
-     - 121.0 / 54.5
-     - 2.7 GB
-     - 2 min 59 s
-     - pass
+     - 126.1 / 54.7
+     - 1.9 GB
+     - 3 min 03 s
+     - pass. An attempt on 037599b also passed (WC setup +251.3 ps, BC hold +0.8 ps).
    * - ``icu_sample_pack``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run with the new port delays, because the layout runs ended before it was reached.
+     - e4771db
+     - 037599b
+     - 495.0
+     - 42%
+     - 186.4
+     - 36.6
+     - 499.4
+     - 14.7
+     - 0
+     - 0
+     - 138.2 / 70.2
+     - 2.5 GB
+     - 5 min 32 s
+     - pass. The later set-up lowers only the maximum delay of ``rst_n``.
    * - ``icu_job_queue``
      -
      -
@@ -845,20 +847,21 @@ spent waiting for another detailed route.
      -
      - not run with the new port delays, because the layout runs ended before it was reached.
    * - ``icu_assembler``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run with the new port delays, because the layout runs ended before it was reached.
+     - e4771db
+     - 037599b
+     - 1,492.0
+     - 41%
+     - 68.2
+     - 18.9
+     - 458.2
+     - 4.4
+     - 0
+     - 0
+     - 164.0 / 94.1
+     - 4.5 GB
+     - 21 min 17 s
+     - pass. The worst path is the one through the unit, ``lane_part_bits[1]`` to ``lane_part_ready``. The later set-up
+       lowers only the maximum delay of ``rst_n``.
    * - ``icu_read_dma``
      - a98dba2
      - c21bc68
@@ -924,21 +927,23 @@ spent waiting for another detailed route.
      -
      - not run with the new port delays, because the layout runs ended before it was reached.
    * - ``icu_coef_store``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run with the new port delays, because a change of its sources was still pending when the layout runs
-       ended.
+     - e4771db
+     - d291e94
+     - 94,235.0
+     - 71%
+     - 16.7
+     - 16.9
+     - 313.4
+     - -8.8
+     - 0
+     - 0
+     - 276.6 / 176.8
+     - 9.4 GB
+     - 45 min 57 s
+     - fail after one attempt. BC hold misses by 8.8 ps (total -21.2 ps) from ``wr_maxplane[6]`` into the write data of
+       a maximum-plane RAM (``fakeram_512x8``). The flow stopped in its final report on PSM-0069, because 35 edge-row
+       cells at x = 31.968 µm have no VDD connection, so the figures were read by ``syn/run.sh report`` with the SDC of
+       the fill stage.
    * - ``icu_recon_store``
      - a7ad0d9
      - 1cdeb35

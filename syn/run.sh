@@ -1,19 +1,22 @@
 #!/usr/bin/env bash
 # usage: syn/run.sh synth|pnr|timing|report <unit|top> <small|large> [NAME=VALUE...]
 #        syn/run.sh breakdown <unit> <small|large>
-#        syn/run.sh design|arrival <small|large>
+#        syn/run.sh design|arrival|budgets <small|large>
 # timing repeats the post-synthesis timing report on the last synthesis result, and report the post-route
 # figures of the last layout; design synthesizes every unit of the top alone and times the unit netlists
 # linked under the top; breakdown counts a unit's cells per submodule with the parameters of its first
 # instance in the top; arrival prints the earliest arrival from another unit at the RAM macro input pins and
-# at the register data pins of the last linked top, which sets the SDC's minimum input delay; parameters
-# after the build replace the build's own for a reduced run, whose results go to the variant <build>_reduced
+# at the register data pins of the last linked top, which sets the SDC's minimum input delay; budgets writes
+# syn/port_budgets.tcl from the unit netlists of the last design run and the blocks of reduced runs
+# synthesized in the same folder, with the arrival at every port on a combinational path through one;
+# parameters after the build replace the build's own for a reduced run, whose results go to the variant
+# <build>_reduced
 set -euo pipefail
 
 usage() {
   echo "usage: $0 synth|pnr|timing|report <unit|top> <small|large> [NAME=VALUE...]" >&2
   echo "       $0 breakdown <unit> <small|large>" >&2
-  echo "       $0 design|arrival <small|large>" >&2
+  echo "       $0 design|arrival|budgets <small|large>" >&2
   exit 2
 }
 
@@ -29,11 +32,11 @@ mode=${1:-}
 case $mode in
   synth | pnr | timing | report) [ $# -ge 3 ] || usage ;;
   breakdown) [ $# -eq 3 ] || usage ;;
-  design | arrival) [ $# -eq 2 ] || usage ;;
+  design | arrival | budgets) [ $# -eq 2 ] || usage ;;
   *) usage ;;
 esac
 case $mode in
-  design | arrival) build=$2 ;;
+  design | arrival | budgets) build=$2 ;;
   *) build=$3 ;;
 esac
 [ -f "$repo/rtl/icu_$build.f" ] || { echo "no file list rtl/icu_$build.f" >&2; exit 2; }
@@ -244,6 +247,50 @@ if [ "$mode" = arrival ]; then
           corner, kind, low, n }' "$reports/arrival.rpt" || { echo "no $corner path from another unit" >&2; exit 1; }
     done
   done
+  exit
+fi
+
+if [ "$mode" = budgets ]; then
+  boxed=$work/results/asap7/icu_top/${build}_boxed/1_2_yosys.v
+  [ -f "$boxed" ] || { echo "no $boxed, run syn/run.sh design $build first" >&2; exit 1; }
+  export ICU_TOP_PARAMS=$build_params
+  delays=$work/port_delays/$build
+  rm -rf "$delays"
+  mkdir -p "$delays"
+  lib_script=$delays/libs.tcl
+  {
+    echo "define_corners WC BC"
+    for corner in WC BC; do
+      lib_files=$(flow icu_top "$build" -s --no-print-directory "print-${corner}_LIB_FILES" | sed -E "s/^[A-Z_]+: //")
+      echo "foreach lib {$lib_files} { read_liberty -corner $corner \$lib }"
+    done
+  } >"$lib_script"
+
+  # ICU_SYN_JOBS units at a time; the decoder front end takes about 2 GB
+  python3 "$repo/syn/units.py" list --top "$boxed" --units "${units[*]}" | while read -r name module _; do
+    database=$work/results/asap7/$module/${build}_$name/1_synth.odb
+    [ -f "$database" ] || { echo "no $database, run syn/run.sh design $build first" >&2; exit 1; }
+    echo "$name $database"
+  done | ICU_PORT_LIBS=$lib_script ICU_PORT_SDC=$repo/syn/constraint.sdc ICU_PORT_SCRIPT=$repo/syn/port_delays.tcl \
+    ICU_PORT_OUT=$delays xargs -P "${ICU_SYN_JOBS:-2}" -L 1 sh -c 'ICU_PORT_DB=$2 \
+      openroad -no_init -no_splash -exit "$ICU_PORT_SCRIPT" >"$ICU_PORT_OUT/$1.log" 2>&1 &&
+      grep -E "^(input|output|through) " "$ICU_PORT_OUT/$1.log" >"$ICU_PORT_OUT/$1.txt" ||
+      { tail -5 "$ICU_PORT_OUT/$1.log" >&2; exit 255; }' sh \
+    || { echo "port delays stopped early" >&2; exit 1; }
+  # blocks of the reduced layouts that are not units of the top, as last synthesized in this build folder
+  blocks=()
+  for database in "$work"/results/asap7/*/"${build}_reduced/1_synth.odb"; do
+    [ -f "$database" ] || continue
+    module=$(basename "$(dirname "$(dirname "$database")")")
+    [[ " ${units[*]} " == *" $module "* ]] && continue
+    ICU_PORT_LIBS=$lib_script ICU_PORT_DB=$database ICU_PORT_SDC=$repo/syn/constraint.sdc \
+      openroad -no_init -no_splash -exit "$repo/syn/port_delays.tcl" >"$delays/$module.log" 2>&1 \
+      || { tail -5 "$delays/$module.log" >&2; echo "port delays of $module stopped early" >&2; exit 1; }
+    grep -E "^(input|output|through) " "$delays/$module.log" >"$delays/$module.txt" || true
+    blocks+=(--block "$module=$delays/$module.txt")
+  done
+  python3 "$repo/syn/units.py" budgets --top "$boxed" --units "${units[*]}" --netlists "$work/netlists/$build" \
+    --delays "$delays" --build "$build" --out "$repo/syn/port_budgets.tcl" "${blocks[@]}"
   exit
 fi
 

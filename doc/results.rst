@@ -623,15 +623,20 @@ they take turns on one lock (``/tmp/icu_detail_route.lock``).
 
 The whole top is not laid out. About 60,000 cells take 18 GB in layout, and these machines have 24 GB.
 
-The SDC gives every data input a maximum delay of 30% of the cycle and a minimum of 44 ps, and every output a
-maximum of 30% and a minimum of 0 ps. They count from the clock edge at the neighbouring unit's registers. Up to clock
-tree synthesis the clock is ideal, and they count from the ideal edge. From clock tree synthesis on,
-``syn/cts_ports.tcl`` refers every one of them to the clock pin of the register or macro nearest the unit's mean
-insertion delay at both corners, taken 50 ps early for skew between units, so an input's delays shrink by 50 ps and an
-output's grow by 50 ps. This happens before the hold repair that follows clock tree synthesis. The flow keeps the
-ideal-edge delays in ``ideal_port_delays.sdc`` in the unit's objects folder, and every later SDC it writes
-(``4_cts.sdc`` to ``6_final.sdc``) carries the referred ones. Referred to the ideal edge, an input path was credited
-with the whole insertion delay at setup and charged it at hold, and hold repair made up the difference with buffers
+A path between two units has one cycle less the skew allowance of 50 ps, and the SDC splits it at the boundary.
+Every data input has a maximum delay of half the cycle and a minimum of 44 ps, and every output a maximum of half the
+cycle and a minimum of 0 ps, counted from the clock edge at the neighbouring unit's registers. A net on a
+combinational path through a unit crosses more than one boundary, so its ports take their arrivals from
+``syn/port_budgets.tcl`` instead. That table is written by ``syn/run.sh budgets small`` after ``syn/run.sh design
+small``: each unit on such a path gets its own delay from the small build's synthesis and an equal share of the rest
+of the cycle, and the step fails where a path through a unit does not fit. Up to clock tree synthesis the clock is
+ideal. From clock tree synthesis on, ``syn/cts_ports.tcl`` refers every port delay to the clock pin of the register
+or macro nearest the unit's mean insertion delay at both corners, and moves only the input minimum 50 ps earlier and
+the output maximum 50 ps later, so the skew allowance is charged once at hold and once at setup on every boundary.
+This happens before the hold repair that follows clock tree synthesis. The flow keeps the ideal-edge delays in
+``ideal_port_delays.sdc`` in the unit's objects folder, and every later SDC it writes (``4_cts.sdc`` to
+``6_final.sdc``) carries the referred ones. Referred to the ideal edge, an input path was credited with the whole
+insertion delay at setup and charged it at hold, and hold repair made up the difference with buffers
 (9,865 buffers and 14.6% more cell area in ``icu_write_dma``).
 
 Port paths after clock tree synthesis
@@ -1029,8 +1034,8 @@ Reduced blocks
 ~~~~~~~~~~~~~~
 
 Each of the four units past 40,000 cells is laid out as one of its sub-blocks or at fewer columns. A sub-block alone
-sees its neighbours only through the SDC's port budgets, so a path across its boundary is timed against 30% of the
-cycle at each end. Every path of the whole unit that a reduced run shortens or leaves out keeps more than 200 ps of
+sees its neighbours only through the SDC's port budgets, so a path across its boundary is timed against half the
+cycle at each end, or the arrivals of ``syn/port_budgets.tcl`` on a path through the block. Every path of the whole unit that a reduced run shortens or leaves out keeps more than 200 ps of
 setup slack before placement (section Synthesis).
 
 .. list-table::

@@ -5,17 +5,13 @@ Every figure here was measured on one machine of 8 cores and 24 GB, shared with 
 layouts. Each row gives the command that measured it and its sources, either as a commit or as the sources of the
 date on which the figure was recorded.
 
-The last synthesis, the throughput runs and the first gate-level netlist are of the RTL of ad56a7d, and the last
-whole CI run is of f623f55, which has the same RTL. Main differs from that RTL in three changes:
-
-- A flush of the forward engine clears its level count with the pass registers (2264580).
-- The decoder resets its search kind and chunk and the CRC byte count (404ce05).
-- The lowest-set-bit function of ``rtl/icu_first_set.vh`` is a priority ``if`` chain in place of a ``casez``, the same
-  function of its argument (d680fdf).
-
-These change the sources of ``icu_fwd_dwt``, ``icu_dec_front`` and ``icu_enc_lane``. Every other unit has the same
-sources in main as in ad56a7d, 791e48c and b6ef105, apart from ``icu_read_dma``, whose stream port held 32 beats
-before ad56a7d.
+The last synthesis of the small build is of e4771db, and that of the large build of ad56a7d. The shipped sources
+differ from e4771db in the sources of ``icu_dec_front`` (the decoder's search, its read-error precedence and its cut
+flag), ``icu_write_dma`` and ``icu_read_dma`` (write data ahead of its address, error events per burst),
+``icu_job_queue`` (``ABORTED`` records after every burst, an abort ended by a failed record write),
+``icu_scheduler``, ``icu_inv_dwt`` and ``icu_recon_store`` (no buffer access or SECDED event after a flush) and
+``icu_top``. The layout rows name their own sources. The throughput rows of ``top_throughput`` and
+``top_throughput_small`` are of the shipped sources.
 
 Throughput
 ----------
@@ -38,14 +34,14 @@ clock against the limit its parts allow.
      - 1.278 samples per clock (51,288 cycles per 32 by 2048 segment of 16-bit samples). Encoder lanes at 0.9998 to
        0.9999 decisions per clock against limits of 0.9970 to 0.9984, decoder lanes at 0.9988 to 0.9996 against
        0.9983 to 0.9993.
-     - ad56a7d
-     - ``make test-slow``, 2026-12-22
+     - shipped sources
+     - ``make test-slow``, 2026-12-23
    * - ``top_throughput_small``
      - small
-     - 0.600 samples per clock (54,571 cycles per 32 by 1024 segment). Encoder lane at 0.9996 to 0.9997, decoder lane
+     - 0.600 samples per clock (54,570 cycles per 32 by 1024 segment). Encoder lane at 0.9996 to 0.9997, decoder lane
        at 0.9979 to 0.9988 against 0.9975 to 0.9982.
-     - ad56a7d
-     - ``make test-slow``, 2026-12-22
+     - shipped sources
+     - ``make test-slow``, 2026-12-23
    * - ``top_throughput_periodic``
      - large
      - 1.225 samples per clock (53,506 cycles per segment) on periodic segments only. Decoder lanes at 0.9991 to

@@ -252,11 +252,7 @@ class Driver:
                 break
             await self.service()
             await self.env.cycles(self.poll)
-        job.reads_before = len(self.mem.read_log)
-        job.writes_before = len(self.mem.write_log)
-        self.mem.write(DQ_BASE + self.dq_tail * spec.DESC_BYTES, job.descriptor())
-        self.dq_tail = (self.dq_tail + 1) % self.dq_size
-        self.pending.append(job)
+        self._place(job)
         await self.apb.write(spec.DQ_TAIL, self.dq_tail)
 
     async def submit_together(self, jobs):
@@ -264,12 +260,15 @@ class Driver:
         for job in jobs:
             if job.expected is None:
                 self.expect(job)
-            job.reads_before = len(self.mem.read_log)
-            job.writes_before = len(self.mem.write_log)
-            self.mem.write(DQ_BASE + self.dq_tail * spec.DESC_BYTES, job.descriptor())
-            self.dq_tail = (self.dq_tail + 1) % self.dq_size
-            self.pending.append(job)
+            self._place(job)
         await self.apb.write(spec.DQ_TAIL, self.dq_tail)
+
+    def _place(self, job):
+        job.reads_before = len(self.mem.read_log)
+        job.writes_before = len(self.mem.write_log)
+        self.mem.write(DQ_BASE + self.dq_tail * spec.DESC_BYTES, job.descriptor())
+        self.dq_tail = (self.dq_tail + 1) % self.dq_size
+        self.pending.append(job)
 
     async def submit_many(self, jobs):
         for job in jobs:

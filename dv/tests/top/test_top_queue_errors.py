@@ -178,40 +178,39 @@ def error_count_job(env, driver):
     return driver.encode_job(samples, bits=12, filt="97", levels=4, decode_back=False)
 
 
-@cocotb.test()
-async def top_queue_read_error_count(dut):
-    """The first two source-read bursts of an encode job are answered with SLVERR, and CNT_RD_ERR counts both."""
+async def error_count(dut, write, status, counter, name):
+    """The first two bursts of an encode job's source reads or stream writes are answered with SLVERR, and the
+    counter counts both, then nothing in a clean job."""
     env, driver = await bring_up(dut)
     job = error_count_job(env, driver)
-    rule = env.mem.add_read_error(job.src_addr, job.src_addr + 32 * job.stride, nth=(1, 2))
-    driver.expect(job, spec.ST_READ_ERROR)
+    if write:
+        rule = env.mem.add_write_error(OUT_BASE, OUT_BASE + driver.out_size, nth=(1, 2))
+        what = "stream-write"
+    else:
+        rule = env.mem.add_read_error(job.src_addr, job.src_addr + 32 * job.stride, nth=(1, 2))
+        what = "source-read"
+    driver.expect(job, status)
     await driver.run([job], 400_000)
     env.mem.clear_rules()
-    env.check(len(rule.hits) == 2, f"{len(rule.hits)} source-read bursts answered with SLVERR, the case needs 2")
-    count = await checks.counter(env, spec.CNT_RD_ERR)
-    env.check(count == len(rule.hits), f"CNT_RD_ERR {count} after {len(rule.hits)} read bursts with SLVERR")
+    env.check(len(rule.hits) == 2, f"{len(rule.hits)} {what} bursts answered with SLVERR, the case needs 2")
+    count = await checks.counter(env, counter)
+    env.check(count == len(rule.hits), f"{name} {count} after {len(rule.hits)} {what} bursts with SLVERR")
     await driver.run([driver.encode_job(segment(env, "edges", 48), budget=300)], 400_000)
-    env.check(await checks.counter(env, spec.CNT_RD_ERR) == 0, "CNT_RD_ERR counts without a read error")
+    env.check(await checks.counter(env, counter) == 0, f"{name} counts without an error response")
     await driver.check_final_pointers()
     env.finish()
+
+
+@cocotb.test()
+async def top_queue_read_error_count(dut):
+    """CNT_RD_ERR counts two source-read bursts answered with SLVERR."""
+    await error_count(dut, False, spec.ST_READ_ERROR, spec.CNT_RD_ERR, "CNT_RD_ERR")
 
 
 @cocotb.test()
 async def top_queue_write_error_count(dut):
-    """The first two stream-write bursts of an encode job are answered with SLVERR, and CNT_WR_ERR counts both."""
-    env, driver = await bring_up(dut)
-    job = error_count_job(env, driver)
-    rule = env.mem.add_write_error(OUT_BASE, OUT_BASE + driver.out_size, nth=(1, 2))
-    driver.expect(job, spec.ST_WRITE_ERROR)
-    await driver.run([job], 400_000)
-    env.mem.clear_rules()
-    env.check(len(rule.hits) == 2, f"{len(rule.hits)} stream-write bursts answered with SLVERR, the case needs 2")
-    count = await checks.counter(env, spec.CNT_WR_ERR)
-    env.check(count == len(rule.hits), f"CNT_WR_ERR {count} after {len(rule.hits)} write bursts with SLVERR")
-    await driver.run([driver.encode_job(segment(env, "edges", 48), budget=300)], 400_000)
-    env.check(await checks.counter(env, spec.CNT_WR_ERR) == 0, "CNT_WR_ERR counts without a write error")
-    await driver.check_final_pointers()
-    env.finish()
+    """CNT_WR_ERR counts two stream-write bursts answered with SLVERR."""
+    await error_count(dut, True, spec.ST_WRITE_ERROR, spec.CNT_WR_ERR, "CNT_WR_ERR")
 
 
 # legal input that the checkers once stopped

@@ -5,23 +5,23 @@ set port_arrivals {
     lane_part_bits 0.331
     lane_part_ready 0.731
     lane_part_valid 0.346
-    rst_n 0.277
+    rst_n 0.276
   }
   icu_coef_store {
-    rst_n 0.277
+    rst_n 0.276
     wr_buf 0.657
   }
   icu_dec_front {
-    flush 0.289
-    rst_n 0.277
-    start 0.309
-    strm_cmd_ready 0.654
-    strm_data_ready 0.316
-    strm_err 0.726
-    strm_flush 0.415
+    flush 0.274
+    rst_n 0.276
+    start 0.307
+    strm_cmd_ready 0.648
+    strm_data_ready 0.321
+    strm_err 0.734
+    strm_flush 0.392
     y_clear 0.634
-    yl_rd_en 0.663
-    yl_wr_en 0.727
+    yl_rd_en 0.669
+    yl_wr_en 0.738
   }
   icu_dec_summary_kind {
     fresh 0.743
@@ -32,7 +32,7 @@ set port_arrivals {
     part_bits 0.331
     part_ready 0.731
     part_valid 0.346
-    rst_n 0.277
+    rst_n 0.276
   }
   icu_fwd_col {
     hold 0.278
@@ -44,153 +44,153 @@ set port_arrivals {
   }
   icu_fwd_dwt {
     flush 0.585
-    in_ready 0.511
-    rst_n 0.277
+    in_ready 0.507
+    rst_n 0.276
   }
   icu_inv_dwt {
-    flush 0.389
+    flush 0.406
     out_data 0.317
-    out_ready 0.642
-    out_valid 0.219
-    rst_n 0.277
+    out_ready 0.641
+    out_valid 0.220
+    rst_n 0.276
   }
   icu_job_queue {
-    abort_request 0.602
-    abort_rollback 0.251
+    abort_request 0.610
+    abort_rollback 0.262
     cq_base 0.279
-    cq_size 0.246
+    cq_size 0.235
     cq_size_write 0.672
-    cq_tail 0.296
-    desc_cmd_ready 0.666
-    desc_data_ready 0.304
-    desc_err 0.648
-    desc_flush 0.218
-    dq_size_write 0.677
-    enable_clear 0.321
-    enable_rise 0.658
-    halt_set 0.338
-    job_ready 0.660
-    out_size_write 0.519
+    cq_tail 0.282
+    desc_cmd_ready 0.672
+    desc_data_ready 0.309
+    desc_err 0.646
+    desc_flush 0.215
+    dq_size_write 0.688
+    enable_clear 0.323
+    enable_rise 0.662
+    halt_set 0.340
+    job_ready 0.665
+    out_size_write 0.538
     rec_addr 0.736
-    ret_ready 0.731
-    ret_valid 0.389
-    rst_n 0.277
-    sched_flush 0.163
+    ret_ready 0.741
+    ret_valid 0.386
+    rst_n 0.276
+    sched_flush 0.155
   }
   icu_quality {
-    chk_ready 0.668
+    chk_ready 0.673
     chk_valid 0.248
     dec_data 0.681
     dec_ready 0.515
-    dec_valid 0.467
-    flush 0.389
-    rst_n 0.277
+    dec_valid 0.444
+    flush 0.406
+    rst_n 0.276
   }
   icu_read_dma {
-    chk_cmd_ready 0.777
-    chk_err 0.861
-    chk_flush 0.363
-    chk_smp_ready 0.668
+    chk_cmd_ready 0.773
+    chk_err 0.860
+    chk_flush 0.369
+    chk_smp_ready 0.673
     chk_smp_valid 0.248
-    desc_cmd_ready 0.666
-    desc_data_ready 0.304
-    desc_err 0.648
-    desc_flush 0.218
-    rst_n 0.277
-    src_cmd_ready 0.781
+    desc_cmd_ready 0.672
+    desc_data_ready 0.309
+    desc_err 0.646
+    desc_flush 0.215
+    rst_n 0.276
+    src_cmd_ready 0.779
     src_err 0.773
-    src_flush 0.374
-    src_smp_ready 0.511
-    strm_cmd_ready 0.654
-    strm_data_ready 0.316
-    strm_err 0.726
-    strm_flush 0.415
+    src_flush 0.372
+    src_smp_ready 0.507
+    strm_cmd_ready 0.648
+    strm_data_ready 0.321
+    strm_err 0.734
+    strm_flush 0.392
   }
   icu_recon_store {
     clear 0.634
-    ln_rd_en 0.663
-    ln_wr_en 0.727
-    rst_n 0.277
+    ln_rd_en 0.669
+    ln_wr_en 0.738
+    rst_n 0.276
   }
   icu_regs {
-    abort_request 0.602
+    abort_request 0.610
     cq_base 0.279
-    cq_size 0.246
+    cq_size 0.235
     cq_size_write 0.672
-    cq_tail 0.296
-    dq_size_write 0.677
-    enable_clear 0.321
-    enable_rise 0.658
-    halt_set 0.338
-    out_size_write 0.519
-    rst_n 0.277
-    s_apb_paddr 0.192
-    s_apb_penable 0.192
+    cq_tail 0.282
+    dq_size_write 0.688
+    enable_clear 0.323
+    enable_rise 0.662
+    halt_set 0.340
+    out_size_write 0.538
+    rst_n 0.276
+    s_apb_paddr 0.201
+    s_apb_penable 0.202
     s_apb_pready 0.686
-    s_apb_psel 0.192
+    s_apb_psel 0.202
     s_apb_pslverr 0.696
-    s_apb_pwdata 0.269
-    s_apb_pwrite 0.192
+    s_apb_pwdata 0.273
+    s_apb_pwrite 0.202
   }
   icu_sample_pack {
     in_data 0.597
     in_ready 0.377
-    in_valid 0.654
-    rst_n 0.277
+    in_valid 0.662
+    rst_n 0.276
   }
   icu_scheduler {
-    abort_rollback 0.251
-    chk_cmd_ready 0.777
-    chk_err 0.861
-    chk_flush 0.363
-    flush 0.163
+    abort_rollback 0.262
+    chk_cmd_ready 0.773
+    chk_err 0.860
+    chk_flush 0.369
+    flush 0.155
     inv_out_data 0.317
-    inv_out_ready 0.642
-    inv_out_valid 0.219
-    job_ready 0.660
+    inv_out_ready 0.641
+    inv_out_valid 0.220
+    job_ready 0.665
     pack_in_data 0.597
     pack_in_ready 0.377
-    pack_in_valid 0.654
+    pack_in_valid 0.662
     quality_in_data 0.681
     quality_in_ready 0.515
-    quality_in_valid 0.467
-    ret_ready 0.731
-    ret_valid 0.389
-    rst_n 0.277
+    quality_in_valid 0.444
+    ret_ready 0.741
+    ret_valid 0.386
+    rst_n 0.276
     s1_buf 0.472
     s1_flush 0.585
     s2_flush 0.582
-    s3_flush 0.289
-    s3_start 0.309
-    s4_flush 0.389
+    s3_flush 0.274
+    s3_start 0.307
+    s4_flush 0.406
     smp_cmd_ready 0.762
-    src_cmd_ready 0.781
+    src_cmd_ready 0.779
     src_err 0.773
-    src_flush 0.374
-    strm_rollback 0.472
+    src_flush 0.372
+    strm_rollback 0.494
   }
   icu_top {
-    rst_n 0.277
-    s_apb_paddr 0.192
-    s_apb_penable 0.192
+    rst_n 0.276
+    s_apb_paddr 0.201
+    s_apb_penable 0.202
     s_apb_pready 0.686
-    s_apb_psel 0.192
+    s_apb_psel 0.202
     s_apb_pslverr 0.696
-    s_apb_pwdata 0.269
-    s_apb_pwrite 0.192
+    s_apb_pwdata 0.273
+    s_apb_pwrite 0.202
   }
   icu_tree_writer {
     cfg_buf 0.472
     flush 0.585
-    rst_n 0.277
+    rst_n 0.276
     wr_buf 0.657
   }
   icu_write_dma {
-    out_clear 0.519
+    out_clear 0.538
     rec_addr 0.736
-    rst_n 0.277
+    rst_n 0.276
     smp_cmd_ready 0.762
-    smp_flush 0.389
-    strm_rollback 0.472
+    smp_flush 0.406
+    strm_rollback 0.494
   }
 }

@@ -607,6 +607,13 @@ attempt gave 91,569 cells, 7,877 flip-flops and 50 macros with WC setup of -267.
 register of the decision stage through the state search's choice of lines into its second-level bits
 (``syn/run.sh synth icu_enc_lane small``, sources of 2026-12-21).
 
+The small build's linked top was also synthesized with the port budgets of ``syn/port_budgets.tcl`` on the RTL of
+e4771db, which is before the mends of this release (``syn/run.sh design small``). It has +342.9 ps of setup slack
+and +10.8 ps of hold slack. Six units keep less than the 200 ps of setup slack before placement that units not laid
+out must keep: ``icu_enc_lane`` (-57.2 ps, from ``buffer_release`` into the emit queue), ``icu_dec_front``
+(+30.4 ps), ``icu_tree_writer`` (+57.9 ps), ``icu_assembler`` (+168.7 ps), ``icu_scheduler`` (+172.2 ps) and
+``icu_inv_dwt`` (+190.5 ps).
+
 Layout
 ------
 
@@ -1026,6 +1033,13 @@ spent waiting for another detailed route.
      - not finished. The run reached global route (setup slack +0.7 ps at WC) and the detailed route was not started
        before the layout runs ended.
 
+With the present port budgets, the detailed route of ``icu_tree_writer`` was stopped for memory at 13.3 GB, 30%
+through its first iteration, and the four reduced blocks reached global route only, because detailed routes run one
+at a time. Their setup slack at WC after global route is +69.4 ps (``icu_fwd_col``), +2.1 ps (``icu_enc_lane``),
+-7.9 ps (``icu_dec_summary_kind``) and +194.5 ps (``icu_inv_col``). ``icu_job_queue``, ``icu_scheduler``,
+``icu_write_dma``, ``icu_read_dma`` and ``icu_recon_store``, whose RTL changed in this release, were not laid out
+again.
+
 Reduced blocks
 ~~~~~~~~~~~~~~
 
@@ -1232,3 +1246,11 @@ stopped the top-level test from X, and on the latter the forward transform check
 Whether the same flip-flop caused it was not checked. Memory is the peak resident size of the Icarus compiler and of
 ``vvp``. The compiler of the whole netlist takes most of it, and ``vvp`` held about 2.5 GB when sampled. Icarus ran
 the whole netlist at about 8 cycles per second.
+
+Continuous integration
+----------------------
+
+On 8 cores, ``env -u HOME .ci/run`` on a clean clone of e30dc60 passed in 39 min on 2026-12-23, with a layout
+running beside it. 407 tests passed in 1,838 s, then coverage, lint and elab passed, with 30 of 30 formal tasks, the
+mutants and 68 unit tests at seed 2. The run was not timed on 2 cores, where the last run, of older code with about
+100 fewer cases, took 43 min 53 s.

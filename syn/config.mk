@@ -106,12 +106,20 @@ ifneq ($(filter $(ICU_UNIT),icu_coef_store icu_recon_store),)
 endif
 
 # 24 coefficient macros (fakeram7_2048x39) and 64 maximum-plane macros (fakeram_512x8) around one
-# channel, every narrow macro on the 5.4 um pitch of the core grid's stripes so that it reaches power
+# channel. Every narrow macro and every pin gap between coefficient macros lies on the 5.4 um pitch of the
+# core grid's stripes so that it reaches power, and no cell row crosses the gap between the two kinds.
 ifeq ($(ICU_UNIT),icu_coef_store)
   export DIE_AREA = 0 0 304 446
   export CORE_AREA = 2 2 302 444
   export ICU_MACRO_ROWS = up:fakeram7_2048x39:12 up:fakeram_512x8:32 | down:fakeram_512x8:32 down:fakeram7_2048x39:12
   export ICU_MACRO_PIN_GAP = 6.62
+  export ICU_MACRO_GAP_STRIPES = 1
+  export ICU_MACRO_GAP_ROWS = 0
+
+  # Hold is repaired to 20 ps (the platform's unit) rather than to zero. The input paths from the
+  # maximum-plane ports to the fakeram_512x8 write data pins met BC hold after repair and missed it by
+  # 8.8 ps once detailed route had changed the wires.
+  export HOLD_SLACK_MARGIN = 20
 endif
 
 # 260 register files (fakeregfile_128x64) in eight rows around four channels

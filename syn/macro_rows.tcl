@@ -14,6 +14,12 @@ set channel $::env(ICU_MACRO_CHANNEL)
 # the core grid's M5 stripes repeat every 5.4 um, and a macro narrower than that must lie across a pair
 set stripe_pitch 5.4
 
+# With ICU_MACRO_GAP_STRIPES=1 the pin gap of a pair of wider macros is centred on a stripe pair, whose
+# middle lies 0.45 um past the core edge. The rows in a gap of 6.62 um are 2.6 um wide, and a gap whose rows
+# began on a VSS stripe had no VSS at all (PSM-0069).
+set gap_stripes [expr {[info exists ::env(ICU_MACRO_GAP_STRIPES)] && $::env(ICU_MACRO_GAP_STRIPES)}]
+set stripe_pair_middle 0.45
+
 # macros of each master, in name order
 set pending [dict create]
 foreach inst [$block getInsts] {
@@ -39,6 +45,7 @@ set y 0.0
 set total_width 0.0
 set previous ""
 set channels {}
+set gaps {}
 foreach token $::env(ICU_MACRO_ROWS) {
   if {$token eq "|"} {
     lappend channels [expr {$y + $channel / 2.0}]
@@ -49,6 +56,7 @@ foreach token $::env(ICU_MACRO_ROWS) {
   lassign [split $token :] direction master count
   lassign [master_size $master] width height
   if {$previous ne "" && $previous ne "|"} {
+    lappend gaps [list $y [expr {$y + $row_gap}]]
     set y [expr {$y + $row_gap}]
   }
   set pairs [expr {$count / 2}]
@@ -67,6 +75,8 @@ if {$origin_x < $core_llx || $origin_y < $core_lly} {
   utl::error FLW 1 "macro rows of [format %.1f $total_width] by [format %.1f $total_height] um do not fit the core"
 }
 
+set macros_llx $core_urx
+set macros_urx $core_llx
 foreach row $rows {
   lassign $row direction master count width height y row_width
   set names [dict get $pending $master]
@@ -86,14 +96,52 @@ foreach row $rows {
     }
     if {$width < $stripe_pitch} {
       set x [expr {$core_llx + ceil(($x - $core_llx) / $stripe_pitch - 1e-6) * $stripe_pitch}]
+    } elseif {$mirrored && $gap_stripes} {
+      set gap_middle [expr {$x + $width + $pin_gap / 2.0 - $core_llx - $stripe_pair_middle}]
+      set x [expr {$x + round($gap_middle / $stripe_pitch) * $stripe_pitch - $gap_middle}]
     }
     place_macro -macro_name [lindex $names $index] -location [list $x [expr {$origin_y + $y}]] \
       -orientation $orientation
     [$block findInst [lindex $names $index]] setPlacementStatus FIRM
+    set macros_llx [expr {min($macros_llx, $x)}]
+    set macros_urx [expr {max($macros_urx, $x + $width)}]
     if {$mirrored} {
       set x [expr {$x + $width + $pin_gap}]
     } else {
       set x [expr {$x + $width + $back_gap}]
+    }
+  }
+}
+
+# With ICU_MACRO_GAP_ROWS=0 no cell row crosses the gap between two macro rows. Where the pin gaps of the
+# rows above and below overlap, the rows there span only the overlap, which no stripe pair reaches, and
+# their rails had no supply (PSM-0069).
+if {[info exists ::env(ICU_MACRO_GAP_ROWS)] && !$::env(ICU_MACRO_GAP_ROWS)} {
+  set cut_llx [expr {round($macros_llx * $dbu)}]
+  set cut_urx [expr {round($macros_urx * $dbu)}]
+  foreach gap $gaps {
+    set gap_lly [expr {round(($origin_y + [lindex $gap 0]) * $dbu)}]
+    set gap_ury [expr {round(($origin_y + [lindex $gap 1]) * $dbu)}]
+    foreach row [$block getRows] {
+      set box [$row getBBox]
+      if {[$box yMin] >= $gap_ury || [$box yMax] <= $gap_lly} { continue }
+      if {[$box xMax] <= $cut_llx || [$box xMin] >= $cut_urx} { continue }
+      set site [$row getSite]
+      set site_width [$site getWidth]
+      lassign [$row getOrigin] row_x row_y
+      set name [$row getName]
+      set orient [$row getOrient]
+      set left_sites [expr {max(0, ($cut_llx - $row_x) / $site_width)}]
+      set right_x [expr {$row_x + (($cut_urx - $row_x + $site_width - 1) / $site_width) * $site_width}]
+      set right_sites [expr {($row_x + [$row getSiteCount] * $site_width - $right_x) / $site_width}]
+      odb::dbRow_destroy $row
+      if {$left_sites > 0} {
+        odb::dbRow_create $block ${name}_left $site $row_x $row_y $orient HORIZONTAL $left_sites $site_width
+      }
+      if {$right_sites > 0} {
+        odb::dbRow_create $block ${name}_right $site $right_x $row_y $orient HORIZONTAL $right_sites \
+          $site_width
+      }
     }
   }
 }

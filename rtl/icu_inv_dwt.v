@@ -579,14 +579,19 @@ module icu_inv_dwt #(
 
   assign engine_credit = ({1'b0, flight_reg} + {1'b0, samples_count} < OUT_DEPTH);
 
-  // output register, one or two samples a beat
+  // output register and skid, one or two samples a beat
+  // out_ready reaches only the output register and the skid flag, because it arrives late from the
+  // sample packer. The queue is popped while the skid is empty, and a beat taken in a stall waits there.
   reg out_valid_reg;
   reg out_last_reg;
   reg [OUT_LANES*SAMPLE_BITS-1:0] out_data_reg;
+  reg skid_valid_reg;
+  reg skid_last_reg;
+  reg [OUT_LANES*SAMPLE_BITS-1:0] skid_data_reg;
   reg [BEAT_BITS-1:0] beat_reg;
   reg half_reg;
   wire load = !out_valid_reg || out_ready;
-  wire take = samples_valid && load && running_reg;
+  wire take = samples_valid && !skid_valid_reg && running_reg;
   wire [OUT_LANES*SAMPLE_BITS-1:0] beat_data;
 
   generate
@@ -605,10 +610,16 @@ module icu_inv_dwt #(
   always @(posedge clk) begin
     if (!rst_n || flush || start) begin
       out_valid_reg <= 1'b0;
+      skid_valid_reg <= 1'b0;
       beat_reg <= {BEAT_BITS{1'b0}};
       half_reg <= 1'b0;
     end else begin
-      if (load) out_valid_reg <= take;
+      if (load) begin
+        out_valid_reg <= skid_valid_reg || take;
+        skid_valid_reg <= 1'b0;
+      end else if (take) begin
+        skid_valid_reg <= 1'b1;
+      end
       if (take) begin
         beat_reg <= beat_reg + 1'b1;
         half_reg <= !half_reg;
@@ -618,6 +629,13 @@ module icu_inv_dwt #(
 
   always @(posedge clk) begin
     if (take) begin
+      skid_data_reg <= beat_data;
+      skid_last_reg <= beat_last;
+    end
+    if (load && skid_valid_reg) begin
+      out_data_reg <= skid_data_reg;
+      out_last_reg <= skid_last_reg;
+    end else if (load && take) begin
       out_data_reg <= beat_data;
       out_last_reg <= beat_last;
     end

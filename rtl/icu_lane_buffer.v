@@ -17,8 +17,11 @@ module icu_lane_buffer #(
   localparam ADDRESS_BITS = $clog2(WORDS);
 
   reg  [ADDRESS_BITS:0] write_pointer_reg;
+  reg  [ADDRESS_BITS:0] release_pointer_reg;
 
-  wire [ADDRESS_BITS:0] used = write_pointer_reg - release_pointer;
+  // The reader's pointer arrives late in the cycle, so the room is taken from the copy of the clock before.
+  // The pointer only advances between clears, so the copy can only under-report the room.
+  wire [ADDRESS_BITS:0] used = write_pointer_reg - release_pointer_reg;
 
   // two words of margin cover the word written in the cycle the room is sampled
   assign has_room = (used <= WORDS[ADDRESS_BITS:0] - {{(ADDRESS_BITS - 1) {1'b0}}, 2'd2});
@@ -27,6 +30,12 @@ module icu_lane_buffer #(
   always @(posedge clk) begin
     if (!rst_n || clear) write_pointer_reg <= {(ADDRESS_BITS + 1) {1'b0}};
     else if (write_valid) write_pointer_reg <= write_pointer_reg + 1'b1;
+  end
+
+  // the reader clears its pointer on the same start and flush
+  always @(posedge clk) begin
+    if (!rst_n || clear) release_pointer_reg <= {(ADDRESS_BITS + 1) {1'b0}};
+    else release_pointer_reg <= release_pointer;
   end
 
   icu_ram_1r1w #(

@@ -35,6 +35,10 @@ module icu_enc_emit_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) packer_word_valid |-> buffer_room);
   assert property (@(posedge clk) disable iff (!rst_n || start || flush) buffer_used <= BUFFER_WORDS);
 
+  // room is taken from the release pointer of the clock before, which may only under-report it
+  assert property (@(posedge clk) disable iff (!rst_n || start || flush)
+                   buffer_room |-> buffer_used <= BUFFER_WORDS - 2);
+
   // decisions only from a loaded element
   assert property (@(posedge clk) disable iff (!rst_n) emit |-> dec_valid_reg);
 

@@ -111,16 +111,21 @@ module icu_dec_front #(
   reg [15:0] cmds_issued_reg;
   reg [15:0] cmds_ended_reg;
 
-  // The stream and ring ends are registered at the start and the stream is split at the ring end one
-  // clock later, so no configuration sum lies on the path into the region counters.
+  // Apart from the short-stream test in the start clock, the job's settings are used from registers loaded at
+  // the start. The stream is split at the ring end one clock later, so no sum lies on a path from an input port.
   reg split_reg;
   reg wrap_reg;
   reg [31:0] stream_length_reg;
-  reg [32:0] ring_end_reg;
-  reg [32:0] stream_end_reg;
-  wire wraps = wrap_reg && (stream_end_reg > ring_end_reg);
-  wire [31:0] first_bytes = wraps ? (ring_end_reg[31:0] - cmd_addr_reg) : stream_length_reg;
-  wire [31:0] past_end = stream_end_reg[31:0] - ring_end_reg[31:0];
+  reg complete_reg;
+  reg [31:0] ring_base_reg;
+  reg [31:0] ring_size_reg;
+  reg check_stride_reg;
+  reg [31:0] dest_stride_reg;
+  wire [32:0] ring_end = {1'b0, ring_base_reg} + {1'b0, ring_size_reg};
+  wire [32:0] stream_end = {1'b0, cmd_addr_reg} + {1'b0, stream_length_reg};
+  wire wraps = wrap_reg && (stream_end > ring_end);
+  wire [31:0] first_bytes = wraps ? (ring_end[31:0] - cmd_addr_reg) : stream_length_reg;
+  wire [31:0] past_end = stream_end[31:0] - ring_end[31:0];
 
   always @(posedge clk) begin
     if (!rst_n || flush) split_reg <= 1'b0;
@@ -131,8 +136,11 @@ module icu_dec_front #(
     if (start) begin
       wrap_reg <= cfg_wrap;
       stream_length_reg <= cfg_length;
-      ring_end_reg <= {1'b0, cfg_ring_base} + {1'b0, cfg_ring_size};
-      stream_end_reg <= {1'b0, cfg_addr} + {1'b0, cfg_length};
+      complete_reg <= cfg_complete;
+      ring_base_reg <= cfg_ring_base;
+      ring_size_reg <= cfg_ring_size;
+      check_stride_reg <= cfg_check_stride;
+      dest_stride_reg <= cfg_dest_stride;
     end
   end
   wire [15:0] chunk = (region_left_reg > CHUNK_BYTES) ? CHUNK_BYTES[15:0] : region_left_reg[15:0];
@@ -172,7 +180,7 @@ module icu_dec_front #(
     end else if (cmd_fire) begin
       cmds_issued_reg <= cmds_issued_reg + 1'b1;
       if ((region_left_reg == {16'd0, chunk}) && (second_left_reg != 32'd0)) begin
-        cmd_addr_reg <= cfg_ring_base;
+        cmd_addr_reg <= ring_base_reg;
         region_left_reg <= second_left_reg;
         second_left_reg <= 32'd0;
       end else begin
@@ -262,12 +270,12 @@ module icu_dec_front #(
   ) u_header (
       .clk             (clk),
       .rst_n           (rst_n),
-      .start           ((state_reg == FR_HEADER) && head_valid && (cfg_length >= 32'd16)),
+      .start           ((state_reg == FR_HEADER) && head_valid),
       .header          (head_data),
-      .cfg_length      (cfg_length),
-      .cfg_complete    (cfg_complete),
-      .cfg_check_stride(cfg_check_stride),
-      .cfg_dest_stride (cfg_dest_stride),
+      .cfg_length      (stream_length_reg),
+      .cfg_complete    (complete_reg),
+      .cfg_check_stride(check_stride_reg),
+      .cfg_dest_stride (dest_stride_reg),
       .done            (hdr_done),
       .header_error    (hdr_error),
       .limit_error     (hdr_limit_error),
@@ -572,14 +580,14 @@ module icu_dec_front #(
         end
         FR_END: state_reg <= FR_DECIDE;
         FR_DECIDE: begin
-          if (cfg_complete) begin
-            if (end_with_crc != {2'd0, cfg_length}) begin
+          if (complete_reg) begin
+            if (end_with_crc != {2'd0, stream_length_reg}) begin
               status_reg <= `ICU_ST_STREAM_ERROR;
               state_reg  <= FR_FINISH;
             end else begin
               state_reg <= FR_CRC_WORDS;
             end
-          end else if ((final_end_reg || geo_limit_is_budget) && (end_with_crc <= {2'd0, cfg_length})) begin
+          end else if ((final_end_reg || geo_limit_is_budget) && (end_with_crc <= {2'd0, stream_length_reg})) begin
             state_reg <= FR_CRC_WORDS;
           end else begin
             status_reg <= `ICU_ST_TRUNCATED;

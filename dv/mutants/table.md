@@ -85,7 +85,7 @@ killed, survived, equivalent and not decided. Equivalent rows are reported from 
 | 33 | icu_inv_dwt.v:658 | control | swap_constant | `` if (start) ecc_error_reg <= 1'b0; `` | `` if (start) ecc_error_reg <= 1'b1; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
 | 34 | icu_scheduler.v:528 | control | plus_to_minus | `` s4_ptr_reg  <= s4_ptr_reg + 1'b1; `` | `` s4_ptr_reg  <= s4_ptr_reg - 1'b1; `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
 | 35 | icu_dec_update.v:45 | control | plus_to_minus | `` valid_reg <= {(READ_DELAY + 1) {1'b0}}; `` | `` valid_reg <= {(READ_DELAY - 1) {1'b0}}; `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[small] |
-| 37 | icu_dec_front.v:238 | data | plus_to_minus | `` for (b = 0; b < 16; b = b + 1) swap_bytes[(15-b)*8+:8] = word[b*8+:8]; `` | `` for (b = 0; b < 16; b = b - 1) swap_bytes[(15-b)*8+:8] = word[b*8+:8]; `` | dv/tests/unit/test_dec_front.py::test_dec_front[lossless_round_trip-small] |
+| 37 | icu_dec_front.v:246 | data | plus_to_minus | `` for (b = 0; b < 16; b = b + 1) swap_bytes[(15-b)*8+:8] = word[b*8+:8]; `` | `` for (b = 0; b < 16; b = b - 1) swap_bytes[(15-b)*8+:8] = word[b*8+:8]; `` | dv/tests/unit/test_dec_front.py::test_dec_front[lossless_round_trip-small] |
 | 38 | icu_part_bound.vh:13 | data | off_by_one | `` 3'd1: high = n << 3; `` | `` 3'd2: high = n << 3; `` | dv/tests/unit/test_dec_front.py::test_dec_front[part_bounds-small] |
 | 39 | icu_read_port.v:77 | data | swap_constant | `` assign row_len = (beats_left_reg < {{(ROW_BEAT_BITS - LEN_BITS) {1'b0}}, MAX_LEN}) ? `` | `` assign row_len = (beats_left_reg < {{(ROW_BEAT_BITS - LEN_BITS) {1'b1}}, MAX_LEN}) ? `` | dv/tests/unit/test_read_dma.py::test_read_dma[small] |
 | 40 | icu_dec_decide.v:212 | data | ne_to_eq | `` (split_set && (sig != 4'b1111)); `` | `` (split_set && (sig == 4'b1111)); `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[small] |

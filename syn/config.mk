@@ -82,6 +82,14 @@ ifeq ($(ICU_UNIT),icu_tree_writer)
       -macro_clustering_max_diameter 15
 endif
 
+# Hold is repaired to 20 ps (the platform's unit) rather than to zero on units whose input paths met BC hold
+# after repair and missed it by a few ps once detailed route had changed the wires: the maximum-plane ports
+# into the fakeram_512x8 write data pins of the coefficient store (8.8 ps) and the descriptor data into the
+# job queue's descriptor register (2.9 ps).
+ifneq ($(filter $(ICU_UNIT),icu_coef_store icu_job_queue),)
+  export HOLD_SLACK_MARGIN = 20
+endif
+
 # port delays follow the unit's own clock tree from clock tree synthesis on
 export PRE_CTS_TCL = $(ICU_SYN_DIR)/cts_ports.tcl
 
@@ -116,10 +124,6 @@ ifeq ($(ICU_UNIT),icu_coef_store)
   export ICU_MACRO_GAP_STRIPES = 1
   export ICU_MACRO_GAP_ROWS = 0
 
-  # Hold is repaired to 20 ps (the platform's unit) rather than to zero. The input paths from the
-  # maximum-plane ports to the fakeram_512x8 write data pins met BC hold after repair and missed it by
-  # 8.8 ps once detailed route had changed the wires.
-  export HOLD_SLACK_MARGIN = 20
 endif
 
 # 260 register files (fakeregfile_128x64) in eight rows around four channels

@@ -123,7 +123,6 @@ ifeq ($(ICU_UNIT),icu_coef_store)
   export ICU_MACRO_PIN_GAP = 6.62
   export ICU_MACRO_GAP_STRIPES = 1
   export ICU_MACRO_GAP_ROWS = 0
-
 endif
 
 # 260 register files (fakeregfile_128x64) in eight rows around four channels

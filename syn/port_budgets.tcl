@@ -2,26 +2,26 @@
 set port_arrivals {
   icu_assembler {
     flush 0.582
-    lane_part_bits 0.331
-    lane_part_ready 0.731
-    lane_part_valid 0.346
-    rst_n 0.276
+    lane_part_bits 0.344
+    lane_part_ready 0.742
+    lane_part_valid 0.348
+    rst_n 0.267
   }
   icu_coef_store {
-    rst_n 0.276
+    rst_n 0.267
     wr_buf 0.657
   }
   icu_dec_front {
-    flush 0.274
-    rst_n 0.276
-    start 0.307
-    strm_cmd_ready 0.648
-    strm_data_ready 0.321
+    flush 0.276
+    rst_n 0.267
+    start 0.302
+    strm_cmd_ready 0.652
+    strm_data_ready 0.319
     strm_err 0.734
-    strm_flush 0.392
+    strm_flush 0.395
     y_clear 0.634
-    yl_rd_en 0.669
-    yl_wr_en 0.738
+    yl_rd_en 0.667
+    yl_wr_en 0.729
   }
   icu_dec_summary_kind {
     fresh 0.743
@@ -29,10 +29,10 @@ set port_arrivals {
   }
   icu_enc_lane {
     flush 0.582
-    part_bits 0.331
-    part_ready 0.731
-    part_valid 0.346
-    rst_n 0.276
+    part_bits 0.344
+    part_ready 0.742
+    part_valid 0.348
+    rst_n 0.267
   }
   icu_fwd_col {
     hold 0.278
@@ -45,14 +45,14 @@ set port_arrivals {
   icu_fwd_dwt {
     flush 0.585
     in_ready 0.507
-    rst_n 0.276
+    rst_n 0.267
   }
   icu_inv_dwt {
     flush 0.406
     out_data 0.317
-    out_ready 0.641
+    out_ready 0.750
     out_valid 0.220
-    rst_n 0.276
+    rst_n 0.267
   }
   icu_job_queue {
     abort_request 0.610
@@ -74,43 +74,43 @@ set port_arrivals {
     rec_addr 0.736
     ret_ready 0.741
     ret_valid 0.386
-    rst_n 0.276
-    sched_flush 0.155
+    rst_n 0.267
+    sched_flush 0.156
   }
   icu_quality {
     chk_ready 0.673
-    chk_valid 0.248
+    chk_valid 0.284
     dec_data 0.681
-    dec_ready 0.515
+    dec_ready 0.587
     dec_valid 0.444
     flush 0.406
-    rst_n 0.276
+    rst_n 0.267
   }
   icu_read_dma {
     chk_cmd_ready 0.773
     chk_err 0.860
     chk_flush 0.369
     chk_smp_ready 0.673
-    chk_smp_valid 0.248
+    chk_smp_valid 0.284
     desc_cmd_ready 0.672
     desc_data_ready 0.309
     desc_err 0.646
     desc_flush 0.215
-    rst_n 0.276
+    rst_n 0.267
     src_cmd_ready 0.779
     src_err 0.773
     src_flush 0.372
     src_smp_ready 0.507
-    strm_cmd_ready 0.648
-    strm_data_ready 0.321
+    strm_cmd_ready 0.652
+    strm_data_ready 0.319
     strm_err 0.734
-    strm_flush 0.392
+    strm_flush 0.395
   }
   icu_recon_store {
     clear 0.634
-    ln_rd_en 0.669
-    ln_wr_en 0.738
-    rst_n 0.276
+    ln_rd_en 0.667
+    ln_wr_en 0.729
+    rst_n 0.267
   }
   icu_regs {
     abort_request 0.610
@@ -123,7 +123,7 @@ set port_arrivals {
     enable_rise 0.662
     halt_set 0.340
     out_size_write 0.538
-    rst_n 0.276
+    rst_n 0.267
     s_apb_paddr 0.201
     s_apb_penable 0.202
     s_apb_pready 0.686
@@ -134,34 +134,34 @@ set port_arrivals {
   }
   icu_sample_pack {
     in_data 0.597
-    in_ready 0.377
+    in_ready 0.425
     in_valid 0.662
-    rst_n 0.276
+    rst_n 0.267
   }
   icu_scheduler {
     abort_rollback 0.262
     chk_cmd_ready 0.773
     chk_err 0.860
     chk_flush 0.369
-    flush 0.155
+    flush 0.156
     inv_out_data 0.317
-    inv_out_ready 0.641
+    inv_out_ready 0.750
     inv_out_valid 0.220
     job_ready 0.665
     pack_in_data 0.597
-    pack_in_ready 0.377
+    pack_in_ready 0.425
     pack_in_valid 0.662
     quality_in_data 0.681
-    quality_in_ready 0.515
+    quality_in_ready 0.587
     quality_in_valid 0.444
     ret_ready 0.741
     ret_valid 0.386
-    rst_n 0.276
+    rst_n 0.267
     s1_buf 0.472
     s1_flush 0.585
     s2_flush 0.582
-    s3_flush 0.274
-    s3_start 0.307
+    s3_flush 0.276
+    s3_start 0.302
     s4_flush 0.406
     smp_cmd_ready 0.762
     src_cmd_ready 0.779
@@ -170,7 +170,7 @@ set port_arrivals {
     strm_rollback 0.494
   }
   icu_top {
-    rst_n 0.276
+    rst_n 0.267
     s_apb_paddr 0.201
     s_apb_penable 0.202
     s_apb_pready 0.686
@@ -182,13 +182,13 @@ set port_arrivals {
   icu_tree_writer {
     cfg_buf 0.472
     flush 0.585
-    rst_n 0.276
+    rst_n 0.267
     wr_buf 0.657
   }
   icu_write_dma {
     out_clear 0.538
     rec_addr 0.736
-    rst_n 0.276
+    rst_n 0.267
     smp_cmd_ready 0.762
     smp_flush 0.406
     strm_rollback 0.494

@@ -5,13 +5,10 @@ Every figure here was measured on one machine of 8 cores and 24 GB, shared with 
 layouts. Each row gives the command that measured it and its sources, either as a commit or as the sources of the
 date on which the figure was recorded.
 
-The last synthesis of the small build is of e4771db, and that of the large build of ad56a7d. The shipped sources
-differ from e4771db in the sources of ``icu_dec_front`` (the decoder's search, its read-error precedence and its cut
-flag), ``icu_write_dma`` and ``icu_read_dma`` (write data ahead of its address, error events per burst),
-``icu_job_queue`` (``ABORTED`` records after every burst, an abort ended by a failed record write),
-``icu_scheduler``, ``icu_inv_dwt`` and ``icu_recon_store`` (no buffer access or SECDED event after a flush) and
-``icu_top``. The layout rows name their own sources. The throughput rows of ``top_throughput`` and
-``top_throughput_small`` are of the shipped sources.
+The synthesis and gate-level rows are of the shipped RTL. The layout rows name their own sources, and the units
+laid out in this release ran on the RTL of 63f3a5b, which differs from the shipped RTL only in ``icu_dec_front``,
+``icu_enc_lane`` and ``icu_inv_dwt``, where ports were taken into registers. None of these three is laid out whole.
+The throughput rows of ``top_throughput`` and ``top_throughput_small`` are of the sources before that change.
 
 Throughput
 ----------
@@ -170,11 +167,12 @@ memory in one synthesis. OpenSTA times every netlist at 480 MHz with ``syn/const
 them. ABC maps with the flow's area script, because the speed script had not finished the large decoder front end
 after 2 h 21 min.
 
-The small build's rows are of the sources of e81db01 (2026-12-22, 16 minutes with two units at a time, no netlist
-reused, ``syn/run.sh design small``). The large build's rows are of ad56a7d (2026-12-22, about 70 minutes with two
-units at a time) and the large build has not been synthesized from the shipped sources, because a run of about 70
-minutes, with ABC peaking at about 8.8 GB on the decoder front end, could not share the machine with the detailed
-routes. Slack is in ps. Cells include the RAM macros, and the linked top's logic cells are its cells less its macros.
+Both builds' rows are of the sources of 1468b20, whose RTL is the shipped RTL (2026-12-23, ``syn/run.sh design
+<build>``), with the port budgets of 63f3a5b in the SDC. The small build took 54 min with three units at a time and a
+peak of 3.4 GB. For the large build, 14 of its 18 unit variants were synthesized ahead of the run by the flow command
+that the run itself uses, two at a time, and the run reused them (``ICU_SYN_REUSE=1``). It took 88 min with a peak of
+8.7 GB. Both shared the machine with layouts and CI. Slack is in ps. Cells include the RAM macros, and the linked
+top's logic cells are its cells less its macros.
 
 .. list-table::
    :header-rows: 1
@@ -192,33 +190,33 @@ routes. Slack is in ps. Cells include the RAM macros, and the linked top's logic
      - BC hold
    * - ``icu_dec_front`` with one decoder lane
      - small
-     - 153,832
-     - 14,940
+     - 154,568
+     - 14,975
      - 45
      - 348,160
-     - 412.9
+     - 182.1
      - 46.3
-     - 789.9
+     - 236.2
      - 11.8
    * - ``icu_enc_lane``
      - small
-     - 128,322
-     - 15,606
+     - 129,560
+     - 15,618
      - 48
      - 393,216
-     - 359.4
+     - 112.9
      - -6.0
-     - 922.3
+     - 357.2
      - -6.0
    * - ``icu_inv_dwt``
      - small
-     - 98,074
-     - 18,563
+     - 97,746
+     - 18,577
      - 82
      - 614,720
-     - 736.9
-     - 55.7
-     - 1090.1
+     - 303.0
+     - 39.3
+     - 412.7
      - 10.8
    * - ``icu_fwd_dwt``
      - small
@@ -226,60 +224,20 @@ routes. Slack is in ps. Cells include the RAM macros, and the linked top's logic
      - 14,393
      - 51
      - 393,216
-     - 864.8
+     - 462.8
      - 59.5
-     - 1176.8
+     - 686.9
      - 11.2
-   * - ``icu_write_dma``
-     - small
-     - 31,051
-     - 5,636
-     - 4
-     - 5,888
-     - 727.0
-     - -6.0
-     - 786.6
-     - -6.0
    * - ``icu_tree_writer``
      - small
      - 27,478
      - 4,839
      - 46
      - 286,720
-     - 474.5
+     - 57.9
      - 55.6
-     - 823.7
+     - 375.8
      - 10.9
-   * - ``icu_scheduler``
-     - small
-     - 26,788
-     - 3,279
-     - 0
-     - 0
-     - 588.8
-     - 56.7
-     - 796.8
-     - 43.2
-   * - ``icu_recon_store``
-     - small
-     - 25,662
-     - 1,058
-     - 260
-     - 2,129,920
-     - 811.5
-     - -6.0
-     - 1155.4
-     - -6.0
-   * - ``icu_read_dma``
-     - small
-     - 24,281
-     - 3,023
-     - 9
-     - 36,864
-     - 570.7
-     - 55.6
-     - 709.0
-     - 10.8
    * - ``icu_assembler``
      - small
      - 11,584
@@ -290,235 +248,275 @@ routes. Slack is in ps. Cells include the RAM macros, and the linked top's logic
      - 55.6
      - 507.6
      - 43.2
+   * - ``icu_read_dma``
+     - small
+     - 24,652
+     - 3,028
+     - 9
+     - 36,864
+     - 225.5
+     - 55.6
+     - 361.2
+     - 10.8
+   * - ``icu_write_dma``
+     - small
+     - 31,137
+     - 5,636
+     - 4
+     - 5,888
+     - 353.8
+     - -6.0
+     - 492.8
+     - -6.0
    * - ``icu_job_queue``
      - small
-     - 9,153
-     - 1,845
+     - 9,141
+     - 1,847
      - 0
      - 0
-     - 265.3
+     - 224.9
      - 26.6
-     - 559.6
+     - 278.2
      - 36.1
+   * - ``icu_scheduler``
+     - small
+     - 26,851
+     - 3,279
+     - 0
+     - 0
+     - 197.4
+     - 57.2
+     - 238.3
+     - 43.2
    * - ``icu_regs``
      - small
      - 3,536
      - 479
      - 0
      - 0
-     - 525.8
+     - 388.8
      - 41.0
-     - 682.0
+     - 443.5
      - 42.9
-   * - ``icu_sample_pack``
-     - small
-     - 3,345
-     - 584
-     - 0
-     - 0
-     - 1038.0
-     - 77.9
-     - 1253.8
-     - 50.9
    * - ``icu_coef_store``
      - small
      - 3,535
      - 254
      - 88
      - 2,179,072
-     - 739.4
+     - 314.3
      - 26.6
-     - 1095.6
+     - 494.6
      - 36.1
+   * - ``icu_recon_store``
+     - small
+     - 25,769
+     - 1,059
+     - 260
+     - 2,129,920
+     - 315.9
+     - -6.0
+     - 452.7
+     - -6.0
    * - ``icu_quality``
      - small
      - 2,094
      - 183
      - 0
      - 0
-     - 785.0
+     - 428.8
      - 55.6
-     - 808.7
+     - 452.5
      - 43.2
-   * - top-level glue
+   * - ``icu_sample_pack``
      - small
-     - 1
-     - 28
+     - 3,345
+     - 584
      - 0
      - 0
-     -
-     -
-     -
-     -
+     - 365.2
+     - 77.9
+     - 577.1
+     - 50.9
    * - linked top
      - small
-     - 646,467
-     - 85,659
+     - 648,714
+     - 85,728
      - 633
      - 6,387,776
-     - 373.0
+     - 369.0
      - 47.3
-     - 819.3
+     - 727.8
      - 10.8
    * - ``icu_dec_front`` with four decoder lanes
      - large
-     - 480,605
-     - 45,153
+     - 480,268
+     - 45,190
      - 116
      - 868,352
-     - 438.4
-     - 73.8
-     - 797.9
+     - 193.9
+     - 46.3
+     - 236.2
      - 11.6
-   * - ``icu_fwd_dwt``
-     - large
-     - 119,472
-     - 17,158
-     - 96
-     - 786,432
-     - 846.2
-     - 76.0
-     - 1165.9
-     - 11.5
-   * - ``icu_inv_dwt``
-     - large
-     - 106,736
-     - 19,000
-     - 161
-     - 1,298,432
-     - 690.0
-     - 68.1
-     - 1068.5
-     - 10.8
    * - ``icu_enc_lane``, lane 0
      - large
-     - 71,520
-     - 8,834
+     - 72,290
+     - 8,845
      - 24
      - 196,608
-     - 268.0
-     - 24.0
-     - 909.5
-     - 11.6
+     - 114.2
+     - -6.0
+     - 439.0
+     - -6.0
    * - ``icu_enc_lane``, lane 1
      - large
-     - 70,696
-     - 8,834
+     - 72,497
+     - 8,845
      - 24
      - 196,608
-     - 316.4
-     - 24.0
-     - 948.1
-     - 11.6
+     - 82.2
+     - -6.0
+     - 453.2
+     - -6.0
    * - ``icu_enc_lane``, lane 2
      - large
-     - 72,239
-     - 8,834
+     - 72,478
+     - 8,845
      - 24
      - 196,608
-     - 239.2
-     - 24.0
-     - 870.8
-     - 11.6
+     - 4.9
+     - -6.0
+     - 445.8
+     - -6.0
    * - ``icu_enc_lane``, lane 3
      - large
-     - 72,254
-     - 8,834
+     - 72,002
+     - 8,845
      - 24
      - 196,608
-     - 295.4
-     - 24.0
-     - 918.8
-     - 11.6
-   * - ``icu_recon_store``
+     - 15.4
+     - -6.0
+     - 453.2
+     - -6.0
+   * - ``icu_inv_dwt``
      - large
-     - 66,218
-     - 3,738
-     - 528
-     - 4,259,840
-     - 664.9
-     - 24.0
-     - 1119.7
-     - 24.0
+     - 107,953
+     - 19,040
+     - 161
+     - 1,298,432
+     - 272.4
+     - 54.3
+     - 412.7
+     - 10.8
+   * - ``icu_fwd_dwt``
+     - large
+     - 120,088
+     - 17,157
+     - 96
+     - 786,432
+     - 413.5
+     - 59.5
+     - 678.4
+     - 11.6
    * - ``icu_tree_writer``
      - large
      - 32,744
      - 5,597
      - 68
      - 671,744
-     - 473.8
-     - 73.8
-     - 823.7
+     - 57.2
+     - 55.6
+     - 375.8
      - 12.6
-   * - ``icu_write_dma``
-     - large
-     - 31,022
-     - 5,636
-     - 4
-     - 5,888
-     - 729.7
-     - 24.0
-     - 783.1
-     - 24.0
-   * - ``icu_scheduler``
-     - large
-     - 26,794
-     - 3,282
-     - 0
-     - 0
-     - 616.0
-     - 86.7
-     - 806.1
-     - 43.2
-   * - ``icu_read_dma``
-     - large
-     - 24,712
-     - 3,101
-     - 9
-     - 36,864
-     - 617.9
-     - 75.0
-     - 728.9
-     - 10.8
    * - ``icu_assembler``
      - large
-     - 12,555
+     - 12,534
      - 1,018
      - 0
      - 0
-     - 86.0
-     - 85.6
-     - 466.3
+     - 142.0
+     - 62.0
+     - 496.7
      - 43.2
-   * - ``icu_coef_store``
+   * - ``icu_read_dma``
      - large
-     - 9,670
-     - 857
-     - 176
-     - 4,358,144
-     - 692.9
-     - 56.6
-     - 1073.5
-     - 36.7
+     - 24,696
+     - 3,106
+     - 9
+     - 36,864
+     - 271.8
+     - 55.6
+     - 361.8
+     - 10.8
+   * - ``icu_write_dma``
+     - large
+     - 31,137
+     - 5,636
+     - 4
+     - 5,888
+     - 353.8
+     - -6.0
+     - 492.8
+     - -6.0
    * - ``icu_job_queue``
      - large
-     - 9,064
-     - 1,842
+     - 9,123
+     - 1,847
      - 0
      - 0
-     - 187.4
-     - 56.6
-     - 520.0
-     - 36.7
+     - 224.9
+     - 26.6
+     - 278.2
+     - 36.1
+   * - ``icu_scheduler``
+     - large
+     - 26,874
+     - 3,281
+     - 0
+     - 0
+     - 196.6
+     - 57.2
+     - 238.3
+     - 43.2
+   * - ``icu_regs``
+     - large
+     - 3,561
+     - 479
+     - 0
+     - 0
+     - 388.8
+     - 55.6
+     - 443.5
+     - 43.4
+   * - ``icu_coef_store``
+     - large
+     - 10,784
+     - 1,149
+     - 176
+     - 4,358,144
+     - 263.4
+     - 26.6
+     - 481.2
+     - 36.1
+   * - ``icu_recon_store``
+     - large
+     - 66,326
+     - 3,739
+     - 528
+     - 4,259,840
+     - 303.7
+     - -6.0
+     - 452.2
+     - -6.0
    * - ``icu_quality``
      - large
      - 7,100
      - 323
      - 0
      - 0
-     - 698.6
-     - 87.2
-     - 766.1
+     - 342.4
+     - 57.2
+     - 409.9
      - 43.2
    * - ``icu_sample_pack``
      - large
@@ -526,46 +524,47 @@ routes. Slack is in ps. Cells include the RAM macros, and the linked top's logic
      - 583
      - 0
      - 0
-     - 976.9
-     - 104.0
-     - 1226.3
+     - 304.1
+     - 77.9
+     - 553.5
      - 50.9
-   * - ``icu_regs``
-     - large
-     - 3,561
-     - 479
-     - 0
-     - 0
-     - 520.7
-     - 85.6
-     - 680.5
-     - 43.4
    * - linked top
      - large
-     - 1,220,777
-     - 143,103
+     - 1,226,257
+     - 143,525
      - 1,254
      - 13,072,128
-     - 268.0
-     - 73.8
-     - 819.3
+     - 350.1
+     - 47.3
+     - 727.8
      - 10.8
 
-Every unit and both linked tops meet 480 MHz at WC before placement. On the small build ``icu_enc_lane``,
-``icu_write_dma`` and ``icu_recon_store`` alone miss hold by 6.0 ps at both corners. The figure is the RAM macros'
-50 ps hold time against the SDC's minimum input delay of 44 ps on an input port wired straight to a macro pin, and
-hold repair in layout buffers such paths. The linked small top, where a neighbour's register drives these pins,
-keeps +47.3 ps at WC and +10.8 ps at BC. The worst path of
-the small linked top runs from the scheduler into the limit bits of the decoder front end's header check (logic depth
-53), and that of the large linked top runs in lane 0 of the encoder from ``u_control.phase`` into
-``u_control.position`` (depth 57). The large decoder front end's worst path runs from lane 0's
-``u_decide.refine_reg`` into a pending clear of the sorting summary (depth 46).
+Every unit and both linked tops meet 480 MHz at WC before placement. The linked tops have +369.0 ps (small) and
++350.1 ps (large) of setup slack at WC and +10.8 ps of hold slack at BC. Their worst paths run in the encoder lanes
+from ``u_control.sort`` or ``u_control.phase`` into ``u_control.position`` (logic depth 53 and 54). Alone,
+``icu_enc_lane``, ``icu_write_dma`` and ``icu_recon_store`` miss hold by 6.0 ps at both corners. The figure is the RAM
+macros' 50 ps hold time against the SDC's minimum input delay of 44 ps on an input port wired straight to a macro pin,
+and hold repair in layout buffers such paths. The linked tops, where a neighbour's register drives these pins, keep
+their hold slack.
 
-Units that are not laid out must keep at least 200 ps of setup slack at WC before placement. In the earlier layouts
-with port delays from the ideal clock edge, the units lost between 9 ps (``icu_job_queue``) and 383 ps
-(``icu_sample_pack``) of it from synthesis to route. On the small build only ``icu_assembler`` keeps less than
-200 ps (168.7 ps), on a port budget of the SDC (``lane_part_bits`` to ``lane_part_ready``), and it met 480 MHz after
-route in its earlier layout.
+Units that are not laid out must keep at least 200 ps of setup slack at WC before placement, because the units laid
+out lost up to 380 ps between synthesis and route. Two units keep less, both on port paths:
+
+- ``icu_enc_lane`` (+112.9 ps small, +4.9 ps to +114.2 ps for the four large lanes), from the coefficient store's
+  maximum-plane port ``cr_dmax`` through the visit's split decision into the state search's summary. The search bit
+  is set in the clock in which the split is decided, so the path cannot be cut at the port without a change of the
+  visit. The lane takes its release pointer from the stream assembler into a register, which removed the earlier
+  worst path (-57.2 ps, ``buffer_release`` into the emit queue).
+- ``icu_dec_front`` (+182.1 ps small, +193.9 ps large), from the byte count of the stream body into
+  ``bytes_consumed`` and from ``strm_cmd_ready`` into the count of issued read commands. The job's settings are taken
+  into registers at the start, which removed the earlier worst path (-89.0 ps, ``cfg_length`` into the header
+  check's body limit).
+
+Of the units laid out whole, ``icu_tree_writer`` (+57.9 ps small, from ``cfg_levels`` into the block count),
+``icu_assembler`` (+168.7 ps small, +142.0 ps large, ``lane_part_bits`` to ``lane_part_ready``) and
+``icu_scheduler`` (+197.4 ps small) keep less than 200 ps before placement. The inverse transform holds a beat behind
+its output register, so ``out_ready`` reaches only that register and a flag (+303.0 ps small, against +189.2 ps
+before).
 
 The minimum input delay of 44 ps in the SDC is the earliest arrival from a register of another unit in the small
 linked top, at a register data pin (the register block's descriptor ring base into the job queue's fetch address,
@@ -584,15 +583,15 @@ Both builds miss the design's area budget for logic outside the RAM macros:
      - Sources
      - Command, date
    * - small
-     - 645,834
+     - 648,081
      - 300,000
-     - e81db01
-     - ``syn/run.sh design small``, 2026-12-22
+     - 1468b20
+     - ``syn/run.sh design small``, 2026-12-23
    * - large
-     - 1,219,523
+     - 1,225,003
      - 700,000
-     - ad56a7d
-     - ``make synth``, 2026-12-22
+     - 1468b20
+     - ``syn/run.sh design large``, 2026-12-23
 
 No unit was redesigned for area. A run that keeps the hierarchy (``syn/run.sh breakdown <unit> <build>``, sources of
 2026-12-21 and 2026-12-22) places most of the generic cells in the decoder's visit (79.6% of the small decoder front
@@ -606,13 +605,6 @@ The encoder lane keeps its search maps in flip-flops because the two-level summa
 attempt gave 91,569 cells, 7,877 flip-flops and 50 macros with WC setup of -267.8 ps at a logic depth of 65, from a
 register of the decision stage through the state search's choice of lines into its second-level bits
 (``syn/run.sh synth icu_enc_lane small``, sources of 2026-12-21).
-
-The small build's linked top was also synthesized with the port budgets of ``syn/port_budgets.tcl`` on the RTL of
-e4771db, which is before the mends of this release (``syn/run.sh design small``). It has +342.9 ps of setup slack
-and +10.8 ps of hold slack. Six units keep less than the 200 ps of setup slack before placement that units not laid
-out must keep: ``icu_enc_lane`` (-57.2 ps, from ``buffer_release`` into the emit queue), ``icu_dec_front``
-(+30.4 ps), ``icu_tree_writer`` (+57.9 ps), ``icu_assembler`` (+168.7 ps), ``icu_scheduler`` (+172.2 ps) and
-``icu_inv_dwt`` (+190.5 ps).
 
 Layout
 ------
@@ -770,8 +762,11 @@ RTL, and the Set-up column the commit of ``syn/constraint.sdc``, ``syn/cts_ports
 the placed area of cells and macros in µm² and its share of the core. Slack is the worst after route in ps at each
 corner, read by ``syn/report.py``, and a passing row has no negative total. The insertion delay is the mean clock
 arrival in ps at the clock pins of registers and macros after route, WC / BC. Peak memory and run time are those of
-the flow's own stages, synthesis included, with four threads (eight for ``icu_quality``), and leave out the time
-spent waiting for another detailed route.
+the flow's own stages, synthesis included, with four threads (eight for ``icu_quality`` and for the runs on 63f3a5b, which shared the machine with
+two syntheses and CI), and leave out the time spent waiting for another detailed route. The runs on 63f3a5b
+had the port budgets of that commit, which differ from the shipped ``syn/port_budgets.tcl`` by up to 109 ps
+(``out_ready`` of ``icu_inv_dwt`` and ``inv_out_ready`` of ``icu_scheduler``) since the inverse transform's
+output register.
 
 .. list-table::
    :header-rows: 1
@@ -840,20 +835,22 @@ spent waiting for another detailed route.
      - 5 min 32 s
      - pass. The later set-up lowers only the maximum delay of ``rst_n``.
    * - ``icu_job_queue``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run with the new port delays, because the layout runs ended before it was reached.
+     - 63f3a5b
+     - 63f3a5b
+     - 1,473.0
+     - 44%
+     - 140.7
+     - 7.6
+     - 213.0
+     - -2.9
+     - 0
+     - 0
+     - 170.0 / 94.9
+     - 5.1 GB
+     - 64 min 43 s
+     - fail after one attempt. BC hold misses by 2.9 ps (total -4.1 ps) from ``desc_data[36]`` into the
+       descriptor register. The set-up of 7fe667c repairs its hold to 20 ps, and the second attempt with it had not
+       reached detailed route when the layout runs ended.
    * - ``icu_assembler``
      - e4771db
      - 037599b
@@ -871,36 +868,35 @@ spent waiting for another detailed route.
      - pass. The worst path is the one through the unit, ``lane_part_bits[1]`` to ``lane_part_ready``. The later set-up
        lowers only the maximum delay of ``rst_n``.
    * - ``icu_read_dma``
-     - a98dba2
-     - c21bc68
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not finished. The run reached global route (setup slack +272.1 ps at WC, 90 hold buffers after clock tree
-       synthesis) and the detailed route was not started before the layout runs ended.
+     - 63f3a5b
+     - 63f3a5b
+     - 5,326.0
+     - 42%
+     - 178.3
+     - 16.5
+     - 278.0
+     - 3.5
+     - 0
+     - 0
+     - 261.1 / 155.2
+     - 10.3 GB
+     - 91 min 57 s
+     - pass. The worst path runs from ``m_axi_arready`` into the row registers of requester port 2.
    * - ``icu_scheduler``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run with the new port delays, because the layout runs ended before it was reached.
+     - 63f3a5b
+     - 63f3a5b
+     - 3,416.0
+     - 42%
+     - 52.0
+     - 11.9
+     - 161.8
+     - 0.6
+     - 0
+     - 0
+     - 198.7 / 118.4
+     - 9.6 GB
+     - 104 min 51 s
+     - pass
    * - ``icu_tree_writer``
      - a7ad0d9
      - c21bc68
@@ -920,6 +916,8 @@ spent waiting for another detailed route.
        enables (WC setup +308.4 ps, 13.1 GB, 69 min), and the row above one line of pairing RAMs had no VDD
        connection (PSM-0069). The second has the row and clock tree settings of ``syn/config.mk``.
    * - ``icu_write_dma``
+     - 63f3a5b
+     - 63f3a5b
      -
      -
      -
@@ -931,9 +929,7 @@ spent waiting for another detailed route.
      -
      -
      -
-     -
-     -
-     - not run with the new port delays, because the layout runs ended before it was reached.
+     - not finished. The run reached detailed route, which had not ended when the layout runs ended.
    * - ``icu_coef_store``
      - e4771db
      - d291e94
@@ -948,13 +944,18 @@ spent waiting for another detailed route.
      - 276.6 / 176.8
      - 9.4 GB
      - 45 min 57 s
-     - fail after one attempt. BC hold misses by 8.8 ps (total -21.2 ps) from ``wr_maxplane[6]`` into the write data of
-       a maximum-plane RAM (``fakeram_512x8``). The flow stopped in its final report on PSM-0069, because 35 edge-row
-       cells at x = 31.968 µm have no VDD connection, so the figures were read by ``syn/run.sh report`` with the SDC of
-       the fill stage.
+     - fail after two attempts. BC hold misses by 8.8 ps (total -21.2 ps) from ``wr_maxplane[6]`` into the write data of
+       a maximum-plane RAM (``fakeram_512x8``), and the final report stopped on PSM-0069, because 35 edge-row cells at
+       x = 31.968 µm have no VDD connection, so the figures were read by ``syn/run.sh report`` with the SDC of the fill
+       stage. The cells lay in short rows across the pin gaps where the two kinds of macro row meet, and a pin-gap column
+       of each coefficient row began on a VSS stripe. The set-up of a6a7592 removes those rows, centres the pin gaps on
+       stripe pairs and repairs hold to 20 ps. The second attempt with it was run to global route (``ICU_PNR_STOP=grt``):
+       every row of its placement reaches VDD and VSS, and it has -0.3 ps of WC setup at one endpoint
+       (``wr_quad[116]`` into the write data of a coefficient RAM), +57.6 ps WC hold, +274.9 ps BC setup and +20.8 ps BC
+       hold. Its detailed route was not run.
    * - ``icu_recon_store``
-     - a7ad0d9
-     - 1cdeb35
+     - ab86c73
+     - ab86c73
      -
      -
      -
@@ -964,11 +965,13 @@ spent waiting for another detailed route.
      -
      -
      -
-     -
-     -
-     - not finished. The detailed route was stopped in its second iteration after 65 min at 18.1 GB, with 14,448
-       violations left by the first, so that units that could finish went first. After global route the worst setup
-       slack was -2.7 ps at WC.
+     - 2.8 GB
+     - not run to route
+     - fail after two attempts. The second reached global route with ``ICU_PNR_STOP=grt`` and no overflow on any
+       layer, and every row of its placement reaches VDD and VSS. After clock tree synthesis it missed WC setup by
+       221.7 ps at 799 endpoints, from the read-address input ports into the read addresses of the 260 macros. Its
+       detailed route was not run. The first attempt, on a7ad0d9 with the set-up of 1cdeb35, had -2.7 ps at WC after
+       global route and was stopped in its second detailed route iteration at 18.1 GB with 14,448 violations left.
    * - ``icu_inv_col`` (reduced)
      - a7ad0d9
      - 1cdeb35
@@ -1033,12 +1036,12 @@ spent waiting for another detailed route.
      - not finished. The run reached global route (setup slack +0.7 ps at WC) and the detailed route was not started
        before the layout runs ended.
 
-With the present port budgets, the detailed route of ``icu_tree_writer`` was stopped for memory at 13.3 GB, 30%
+With the port budgets that compose, the detailed route of ``icu_tree_writer`` was stopped for memory at 13.3 GB, 30%
 through its first iteration, and the four reduced blocks reached global route only, because detailed routes run one
 at a time. Their setup slack at WC after global route is +69.4 ps (``icu_fwd_col``), +2.1 ps (``icu_enc_lane``),
--7.9 ps (``icu_dec_summary_kind``) and +194.5 ps (``icu_inv_col``). ``icu_job_queue``, ``icu_scheduler``,
-``icu_write_dma``, ``icu_read_dma`` and ``icu_recon_store``, whose RTL changed in this release, were not laid out
-again.
+-7.9 ps (``icu_dec_summary_kind``) and +194.5 ps (``icu_inv_col``). The encoder lane at 128 columns has not been laid
+out since its lane buffer took the release pointer into a register. No unit was changed by an ECO or metal change:
+every unit whose RTL changed is laid out again from its sources.
 
 Reduced blocks
 ~~~~~~~~~~~~~~
@@ -1149,9 +1152,9 @@ run to the next.
 Results
 ~~~~~~~
 
-The release's netlist is that of ``syn/run.sh design small`` on the sources of e81db01, the shipped RTL (section
-Synthesis). ``make gate`` on it passed all three checks on 2026-12-22 in 16 min 40 s with a peak of 6.9 GB, almost
-all of it the Icarus compile of the whole netlist:
+The release's netlist is that of ``syn/run.sh design small`` on the sources of 1468b20, the shipped RTL (section
+Synthesis). ``make gate`` with ``GATE_NETLIST`` at a copy of it passed all three checks on 2026-12-23 in 27 min 41 s
+with a peak of 6.9 GB, almost all of it the Icarus compile of the whole netlist, on a machine shared with layouts:
 
 .. list-table::
    :header-rows: 1
@@ -1165,15 +1168,18 @@ all of it the Icarus compile of the whole netlist:
      - 0
      - PASS. Handshakes known in each of the 1,298 cycles after reset, 512 beats, ``done`` 300 cycles after the last
        sample.
-     - 49 s
+     - 80 s
    * - reset check
      - X
      - PASS. Every control output known from reset cycle 2 of 16 and in each of the 612 cycles after reset.
-     - 193 s
+     - 448 s
    * - top-level test
      - 0
      - PASS. The encode job with decode-back matches the model.
-     - 756 s
+     - 1,131 s
+
+The netlist of the sources of ab86c73, whose RTL differs only in the three units with registered ports, passed the
+same three checks on the same day (``make gate``, 65 min 23 s on a more loaded machine).
 
 The bisection and the runs below are of the netlist of ``syn/run.sh design small`` on the sources of 295b452
 (2026-12-22, 37 min with one unit at a time, peak 3.5 GB), whose RTL is that of main at a7ad0d9. Its summary gives
@@ -1250,7 +1256,7 @@ the whole netlist at about 8 cycles per second.
 Continuous integration
 ----------------------
 
-On 8 cores, ``env -u HOME .ci/run`` on a clean clone of e30dc60 passed in 39 min on 2026-12-23, with a layout
-running beside it. 407 tests passed in 1,838 s, then coverage, lint and elab passed, with 30 of 30 formal tasks, the
-mutants and 68 unit tests at seed 2. The run was not timed on 2 cores, where the last run, of older code with about
-100 fewer cases, took 43 min 53 s.
+On 8 cores, ``env -u HOME .ci/run`` on a clean clone of 7fe667c passed in 53 min 22 s on 2026-12-23, with two
+syntheses, layouts and ``make gate`` running beside it. 407 tests passed in 2,443 s, then coverage, lint and elab
+passed, with 30 of 30 formal tasks, 30 mutants killed and 7 proved equivalent, and 68 unit tests at seed 2. The run
+was not timed on 2 cores, where the last run, of older code with about 100 fewer cases, took 43 min 53 s.

@@ -9,7 +9,7 @@ The RTL is in `rtl/`, the cocotb testbench in `dv/` and the register header in `
 `doc/interface.rst` is the specification, and `doc/results.rst` gives every measured figure with its command.
 
 Version 1.0 (`VERSION` reads 0x00010000) runs the whole path on both builds.
-It is not released, because `make synth` and `make pnr` have not passed on the shipped sources.
+It is not released, because both builds miss the area budget (`make synth`) and `make pnr` has not passed on every unit.
 
 ## Block diagram
 
@@ -81,24 +81,21 @@ It installs what is missing, runs `make formal`, `make lint` and `make elab` bes
 | 9/7 mean PSNR within 0.05 dB of double precision at 0.5, 1 and 2 bits per sample | 0.017 dB at most | `make psnr` | yes |
 | Tree-order scan within 0.3 dB of classic SPIHT | 0.19 dB at 32 by 2048, 1.35 dB at 32 by 128 | `make psnr` | no, at 32 by 128 |
 | 5/3 bit-exact on every test segment | every lossless case exact | `make test` | yes |
-| 480 MHz, no negative slack at WC and BC, before placement | small linked top +342.9 ps setup, +10.8 ps hold, `icu_enc_lane` alone -57.2 ps setup | `make synth` | no |
-| The same after route | `icu_regs`, `icu_quality`, `icu_sample_pack`, `icu_assembler` pass, `icu_coef_store` BC hold -8.8 ps | `make pnr` | no |
-| Logic outside the RAM macros of about 300,000 cells (small) and 700,000 (large) | 645,834 (small), 1,219,523 (large) | `make synth` | no |
+| 480 MHz, no negative slack at WC and BC, before placement | linked tops +369.0 ps (small) and +350.1 ps (large) setup, +10.8 ps hold; alone, three units -6.0 ps hold at ports wired to RAM macro pins | `make synth` | yes for the linked tops |
+| The same after route | `icu_regs`, `icu_quality`, `icu_sample_pack`, `icu_assembler`, `icu_scheduler` and `icu_read_dma` pass; `icu_coef_store` BC hold -8.8 ps, `icu_job_queue` BC hold -2.9 ps, `icu_recon_store` -221.7 ps WC setup after clock tree synthesis; the rest not finished | `make pnr` | no |
+| Logic outside the RAM macros of about 300,000 cells (small) and 700,000 (large) | 648,081 (small), 1,225,003 (large) | `make synth` | no |
 | 90% of lines and branches per RTL file, every cover point | every `.v` file at 90% or more, every bin hit | `make coverage` | yes |
 | 30 one-line RTL faults caught, a survivor proved equivalent, at most two waived | 30 killed, 7 proved equivalent, none surviving or waived | `make mutants` | yes |
 | SymbiYosys proofs at small sizes, a bounded one stating its depth | 30 of 30 tasks, 21 unbounded by k-induction, 9 cover | `make formal` | yes |
 
 Throughput and PSNR are measured on the segments of `dv/tests/cases/cases.py`.
 The throughput, coverage, mutant and proof figures are of the shipped sources, and the PSNR figures are of the model on 2026-12-21.
-The synthesis and layout figures are of earlier sources, which `doc/results.rst` names.
+The synthesis and gate-level figures are of the shipped sources, and `doc/results.rst` names the sources of each layout.
 
 ## Checks not run
 
-- `make synth` on the shipped sources. The last syntheses (small e4771db, large ad56a7d) predate the mends of the decoder, both DMAs, the job queue, the scheduler, the inverse transform and the reconstruction store.
-- `make pnr` as a whole, because detailed routes take turns for memory on a 24 GB machine. Five changed units were not laid out again, `icu_tree_writer` was stopped in detailed route, and the reduced blocks reached global route only.
-- `make gate` on the shipped sources, because it needs a netlist from `make synth`. It was last run on the small netlist of e81db01.
+- `make pnr` as a whole, because detailed routes of up to 18 GB take turns on a 24 GB machine and did not all fit in the time given to layout. The detailed routes of `icu_write_dma` and of the second attempts at `icu_job_queue` and `icu_coef_store` were not finished, the second attempt at `icu_recon_store` and the reduced blocks reached global route only, `icu_tree_writer` was stopped in detailed route, and the encoder lane at 128 columns has not been laid out since its lane buffer changed.
 - The top-level test of `make gate` in Verilator, which ran out of memory at 6.3 GB on the flat netlist.
-- `make test-icarus` on the shipped sources, because it is outside CI. It last passed on the sources of 2026-12-22.
 - `make test-slow` as a whole, because CI runs only the mutant rows' slow tests. Its throughput cases ran on the shipped sources, and the others on older sources.
 
 ## Known issues
@@ -106,9 +103,11 @@ The synthesis and layout figures are of earlier sources, which `doc/results.rst`
 - The scan order misses its 0.3 dB target at 32 by 128 (1.35 dB, `make psnr`), where width codes and length fields cost 0.16 to 0.88 dB.
 - Both builds miss the area budget (`make synth`), mostly in the decoder's visit, the encoder's searches and the transforms' column engines.
 - The encoder's search maps are flip-flops (two searches of three 2,048-bit maps, small build), because a two-level summary in RAM missed 480 MHz by 267.8 ps.
-- Six units have less than the 200 ps setup slack before placement that units not laid out must keep, worst `icu_enc_lane` at -57.2 ps from `buffer_release` into the emit queue (`make synth`), and the reduced `icu_dec_summary_kind` had -7.9 ps after global route (`make pnr`).
-- `icu_coef_store` misses BC hold by 8.8 ps (`wr_maxplane[6]` into a `fakeram_512x8`), and its final report stopped on 35 edge-row cells without VDD (PSM-0069, `make pnr`).
-- The port budgets take the small build's synthesis delays for both builds and leave the 28 cells of top-level glue out.
+- Two units not laid out whole have less than the 200 ps of setup slack before placement that the architecture asks of them: `icu_enc_lane` (+4.9 ps to +114.2 ps, from the maximum-plane port `cr_dmax` through the split decision into the search summary) and `icu_dec_front` (+182.1 ps small, +193.9 ps large) (`make synth`). The reduced `icu_dec_summary_kind` had -7.9 ps after global route (`make pnr`).
+- `icu_coef_store` missed BC hold by 8.8 ps (`wr_maxplane[6]` into a `fakeram_512x8`) and had rows without a supply. Its second attempt, with rows that reach the supply and hold repaired to 20 ps, has -0.3 ps of WC setup after global route and no detailed route (`make pnr`).
+- `icu_job_queue` misses BC hold by 2.9 ps after route (`desc_data[36]` into the descriptor register). Its second attempt, with hold repaired to 20 ps, was not routed (`make pnr`).
+- `icu_recon_store` misses WC setup by 221.7 ps after clock tree synthesis, from its read-address ports into the read addresses of its 260 macros, after two attempts (`make pnr`).
+- The port budgets take the small build's synthesis delays for both builds and leave the 28 cells of top-level glue out. The layouts on 63f3a5b had a table that differs from the shipped one by up to 109 ps at `out_ready` of `icu_inv_dwt`.
 - On sparse segments at L = 3 and 4 the encoder's level phase waits about 9 clocks per part for the phase before (`test_enc_lane`, within its allowance).
 - The encoder lane loses runs of 7 clocks between one-decision group words in a sparse group phase (`encoder_rates_queue`, strict xfail).
 - The decoder lane loses 1 to 3 clocks after a group split or a sorting level-1 word (`test_dec_lane_rate[small]`, `test_dec_lane_rate_full`), and 6 to 14 at full width where the summary read-ahead lacks the next word (`test_dec_lane_full_width`), all strict xfails.

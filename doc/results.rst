@@ -8,7 +8,8 @@ date on which the figure was recorded.
 The synthesis and gate-level rows are of the shipped RTL. The layout rows name their own sources, and the units
 laid out in this release ran on the RTL of 63f3a5b, which differs from the shipped RTL only in ``icu_dec_front``,
 ``icu_enc_lane`` and ``icu_inv_dwt``, where ports were taken into registers. None of these three is laid out whole.
-The throughput rows of ``top_throughput`` and ``top_throughput_small`` are of the sources before that change.
+The throughput rows of ``top_throughput`` and ``top_throughput_small`` are of the shipped sources (``make
+test-slow``, 2026-12-23).
 
 Throughput
 ----------
@@ -1260,3 +1261,6 @@ On 8 cores, ``env -u HOME .ci/run`` on a clean clone of 7fe667c passed in 53 min
 syntheses, layouts and ``make gate`` running beside it. 407 tests passed in 2,443 s, then coverage, lint and elab
 passed, with 30 of 30 formal tasks, 30 mutants killed and 7 proved equivalent, and 68 unit tests at seed 2. The run
 was not timed on 2 cores, where the last run, of older code with about 100 fewer cases, took 43 min 53 s.
+
+``make test-icarus``, which CI does not run, passed its two cases on the shipped sources on 2026-12-23 in
+3 min 49 s.

@@ -919,18 +919,19 @@ output register.
    * - ``icu_write_dma``
      - 63f3a5b
      - 63f3a5b
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not finished. The run reached detailed route, which had not ended when the layout runs ended.
+     - 5,002.0
+     - 42%
+     - 95.3
+     - 18.5
+     - 464.9
+     - -17.1
+     - 0
+     - 0
+     - 261.5 / 154.2
+     - 11.6 GB
+     - 101 min 41 s
+     - fail after one attempt. BC hold misses by 17.1 ps (total -1,882.1 ps) from ``smp_data`` into the write data of
+       the row buffer RAM (``fakeram_32x46``). A second attempt was not run before the layout runs ended.
    * - ``icu_coef_store``
      - e4771db
      - d291e94

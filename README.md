@@ -82,7 +82,7 @@ It installs what is missing, runs `make formal`, `make lint` and `make elab` bes
 | Tree-order scan within 0.3 dB of classic SPIHT | 0.19 dB at 32 by 2048, 1.35 dB at 32 by 128 | `make psnr` | no, at 32 by 128 |
 | 5/3 bit-exact on every test segment | every lossless case exact | `make test` | yes |
 | 480 MHz, no negative slack at WC and BC, before placement | linked tops +369.0 ps (small) and +350.1 ps (large) setup, +10.8 ps hold; alone, three units -6.0 ps hold at ports wired to RAM macro pins | `make synth` | yes for the linked tops |
-| The same after route | `icu_regs`, `icu_quality`, `icu_sample_pack`, `icu_assembler`, `icu_scheduler` and `icu_read_dma` pass; `icu_coef_store` BC hold -8.8 ps, `icu_job_queue` BC hold -2.9 ps, `icu_recon_store` -221.7 ps WC setup after clock tree synthesis; the rest not finished | `make pnr` | no |
+| The same after route | `icu_regs`, `icu_quality`, `icu_sample_pack`, `icu_assembler`, `icu_scheduler` and `icu_read_dma` pass; `icu_coef_store` BC hold -8.8 ps, `icu_job_queue` BC hold -2.9 ps, `icu_write_dma` BC hold -17.1 ps, `icu_recon_store` -221.7 ps WC setup after clock tree synthesis; the others not routed | `make pnr` | no |
 | Logic outside the RAM macros of about 300,000 cells (small) and 700,000 (large) | 648,081 (small), 1,225,003 (large) | `make synth` | no |
 | 90% of lines and branches per RTL file, every cover point | every `.v` file at 90% or more, every bin hit | `make coverage` | yes |
 | 30 one-line RTL faults caught, a survivor proved equivalent, at most two waived | 30 killed, 7 proved equivalent, none surviving or waived | `make mutants` | yes |
@@ -94,7 +94,7 @@ The synthesis and gate-level figures are of the shipped sources, and `doc/result
 
 ## Checks not run
 
-- `make pnr` as a whole, because detailed routes of up to 18 GB take turns on a 24 GB machine and did not all fit in the time given to layout. The detailed routes of `icu_write_dma` and of the second attempts at `icu_job_queue` and `icu_coef_store` were not finished, the second attempt at `icu_recon_store` and the reduced blocks reached global route only, `icu_tree_writer` was stopped in detailed route, and the encoder lane at 128 columns has not been laid out since its lane buffer changed.
+- `make pnr` as a whole, because detailed routes of up to 18 GB take turns on a 24 GB machine and did not all fit in the time given to layout. The second attempts at `icu_write_dma`, `icu_job_queue` and `icu_coef_store` were not routed, the second attempt at `icu_recon_store` and the reduced blocks reached global route only, `icu_tree_writer` was stopped in detailed route, and the encoder lane at 128 columns has not been laid out since its lane buffer changed.
 - The top-level test of `make gate` in Verilator, which ran out of memory at 6.3 GB on the flat netlist.
 - `make test-slow` as a whole, because CI runs only the mutant rows' slow tests. Its throughput cases ran on the shipped sources, and the others on older sources.
 
@@ -106,6 +106,7 @@ The synthesis and gate-level figures are of the shipped sources, and `doc/result
 - Two units not laid out whole have less than the 200 ps of setup slack before placement that the architecture asks of them: `icu_enc_lane` (+4.9 ps to +114.2 ps, from the maximum-plane port `cr_dmax` through the split decision into the search summary) and `icu_dec_front` (+182.1 ps small, +193.9 ps large) (`make synth`). The reduced `icu_dec_summary_kind` had -7.9 ps after global route (`make pnr`).
 - `icu_coef_store` missed BC hold by 8.8 ps (`wr_maxplane[6]` into a `fakeram_512x8`) and had rows without a supply. Its second attempt, with rows that reach the supply and hold repaired to 20 ps, has -0.3 ps of WC setup after global route and no detailed route (`make pnr`).
 - `icu_job_queue` misses BC hold by 2.9 ps after route (`desc_data[36]` into the descriptor register). Its second attempt, with hold repaired to 20 ps, was not routed (`make pnr`).
+- `icu_write_dma` misses BC hold by 17.1 ps after its first layout (`smp_data` into the row buffer RAM's write data, `make pnr`).
 - `icu_recon_store` misses WC setup by 221.7 ps after clock tree synthesis, from its read-address ports into the read addresses of its 260 macros, after two attempts (`make pnr`).
 - The port budgets take the small build's synthesis delays for both builds and leave the 28 cells of top-level glue out. The layouts on 63f3a5b had a table that differs from the shipped one by up to 109 ps at `out_ready` of `icu_inv_dwt`.
 - On sparse segments at L = 3 and 4 the encoder's level phase waits about 9 clocks per part for the phase before (`test_enc_lane`, within its allowance).

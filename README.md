@@ -94,7 +94,7 @@ The synthesis and gate-level figures are of the shipped sources, and `doc/result
 
 ## Checks not run
 
-- `make pnr` as a whole, because detailed routes of up to 18 GB take turns on a 24 GB machine and did not all fit in the time given to layout. The second attempts at `icu_write_dma`, `icu_job_queue` and `icu_coef_store` were not routed, the second attempt at `icu_recon_store` and the reduced blocks reached global route only, `icu_tree_writer` was stopped in detailed route, and the encoder lane at 128 columns has not been laid out since its lane buffer changed.
+- `make pnr` as a whole, because detailed routes of up to 18 GB take turns on a 24 GB machine and did not all fit in the time given to layout. No second attempt at `icu_write_dma` was run, the second attempts at `icu_job_queue` and `icu_coef_store` were not routed, the second attempt at `icu_recon_store` and the reduced blocks reached global route only, `icu_tree_writer` was stopped in detailed route, and the encoder lane at 128 columns has not been laid out since its lane buffer changed.
 - The top-level test of `make gate` in Verilator, which ran out of memory at 6.3 GB on the flat netlist.
 - `make test-slow` as a whole, because CI runs only the mutant rows' slow tests. Its throughput cases ran on the shipped sources, and the others on older sources.
 

@@ -549,7 +549,8 @@ and hold repair in layout buffers such paths. The linked tops, where a neighbour
 their hold slack.
 
 Units that are not laid out must keep at least 200 ps of setup slack at WC before placement, because the units laid
-out lost up to 380 ps between synthesis and route. Two units keep less, both on port paths:
+out with port delays from the ideal clock edge lost 9 to 383 ps between synthesis and route. Two units keep less,
+both on port paths:
 
 - ``icu_enc_lane`` (+112.9 ps small, +4.9 ps to +114.2 ps for the four large lanes), from the coefficient store's
   maximum-plane port ``cr_dmax`` through the visit's split decision into the state search's summary. The search bit

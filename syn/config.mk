@@ -82,13 +82,10 @@ ifeq ($(ICU_UNIT),icu_tree_writer)
       -macro_clustering_max_diameter 15
 endif
 
-# Hold is repaired to 20 ps (the platform's unit) rather than to zero on units whose input paths met BC hold
-# after repair and missed it by a few ps once detailed route had changed the wires: the maximum-plane ports
-# into the fakeram_512x8 write data pins of the coefficient store (8.8 ps) and the descriptor data into the
-# job queue's descriptor register (2.9 ps).
-ifneq ($(filter $(ICU_UNIT),icu_coef_store icu_job_queue),)
-  export HOLD_SLACK_MARGIN = 20
-endif
+# Hold is repaired to 20 ps (the platform's unit) rather than to zero. Input paths that met BC hold after repair
+# missed it by up to 17 ps once detailed route had changed the wires, on the coefficient store, the job queue, the
+# write DMA, the encoder lane and the forward column engine.
+export HOLD_SLACK_MARGIN = 20
 
 # port delays follow the unit's own clock tree from clock tree synthesis on
 export PRE_CTS_TCL = $(ICU_SYN_DIR)/cts_ports.tcl

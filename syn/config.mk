@@ -82,9 +82,10 @@ ifeq ($(ICU_UNIT),icu_tree_writer)
       -macro_clustering_max_diameter 15
 endif
 
-# Hold is repaired to 20 ps (the platform's unit) rather than to zero. Input paths that met BC hold after repair
-# missed it by up to 17 ps once detailed route had changed the wires, on the coefficient store, the job queue, the
-# write DMA, the encoder lane and the forward column engine.
+# Hold is repaired to 20 ps (the platform's unit) rather than to zero. With repair to zero, input paths of the
+# coefficient store and the job queue that met BC hold after repair missed it by 8.8 and 2.9 ps once detailed
+# route had changed the wires, and the write DMA, the encoder lane and the forward column engine missed it by 2.8
+# to 17.1 ps after route.
 export HOLD_SLACK_MARGIN = 20
 
 # port delays follow the unit's own clock tree from clock tree synthesis on

@@ -29,11 +29,11 @@ module icu_dec_update #(
 
   localparam MAG_BITS = COEF_BITS - 1;
   localparam OP_BITS = ADDR_BITS + 2 + 1 + 1 + 5;
-  localparam READ_DELAY = 3;
-  // writes presented up to this many clocks before a read is issued are not yet in the macro
+  localparam READ_DELAY = 4;
+  // writes presented from the clock of a read to its data are not in the quad it returns
   localparam HISTORY = 5;
 
-  // operation pipeline: read request, then three clocks to the data
+  // operation pipeline: read request, then four clocks to the data
   reg [READ_DELAY:0] valid_reg;
   reg [OP_BITS-1:0] op_reg[0:READ_DELAY];
   integer pipe_index;
@@ -112,10 +112,8 @@ module icu_dec_update #(
     end
   end
 
-  // a quad written this clock or the last is not read from the store, because the
-  // history supplies it
-  wire recent = (hist_valid_reg[1] && (hist_addr_reg[1] == yl_rd_addr)) ||
-      (hist_valid_reg[2] && (hist_addr_reg[2] == yl_rd_addr));
+  // a quad written this clock is not read from the store, because the history supplies it
+  wire recent = hist_valid_reg[1] && (hist_addr_reg[1] == yl_rd_addr);
 
   // A read or write in a flush clock is dropped, because an abort moves the store's buffer select
   // on the next edge and the store would finish the access in the other buffer.

@@ -34,8 +34,8 @@ module icu_inv_dwt #(
 
   localparam LEVELS = `ICU_MAX_LEVELS;
   localparam OUT_LANES = SAMPLES_PER_CLOCK;
-  // grant (1), tree address (2) and buffer read (3)
-  localparam RETURN_LATENCY = 6;
+  // grant (1), tree address (2) and buffer read (4)
+  localparam RETURN_LATENCY = 7;
   localparam BEAT_BITS = `ICU_WIDTH_BITS + 5;
   localparam NODE_BITS = SAMPLE_BITS + 15;
   localparam LL_BITS = SAMPLE_BITS + 9;

@@ -56,7 +56,7 @@ module icu_inv_fetch #(
   reg [10:0] col_reg;
   reg [1:0] band_reg;
   reg [COUNT_BITS-1:0] reserved_reg;
-  reg [2:0] outstanding_reg;
+  reg [3:0] outstanding_reg;
   reg cache_pace_reg;
   wire [COUNT_BITS-1:0] fifo_count;
   wire push;
@@ -68,7 +68,7 @@ module icu_inv_fetch #(
   wire credit = !opens_words || (committed + need <= DEPTH_LIMIT);
   // the cached row is read only once every quad of the row above is back,
   // at most every other cycle because each read gives two words
-  wire cache_ok = !cache_pace_reg && ((col_reg != 11'd0) || (outstanding_reg == 3'd0));
+  wire cache_ok = !cache_pace_reg && ((col_reg != 11'd0) || (outstanding_reg == 4'd0));
   wire cache_read = active_reg && from_cache && credit && cache_ok;
 
   assign req_valid = active_reg && !from_cache && credit;
@@ -115,11 +115,11 @@ module icu_inv_fetch #(
   always @(posedge clk) begin
     if (!rst_n || flush || start) begin
       reserved_reg <= {COUNT_BITS{1'b0}};
-      outstanding_reg <= 3'd0;
+      outstanding_reg <= 4'd0;
       cache_pace_reg <= 1'b0;
     end else begin
       reserved_reg <= reserved_reg + opened - {{(COUNT_BITS - 1) {1'b0}}, push};
-      outstanding_reg <= outstanding_reg + {2'd0, granted} - {2'd0, ret_valid};
+      outstanding_reg <= outstanding_reg + {3'd0, granted} - {3'd0, ret_valid};
       cache_pace_reg <= cache_read;
     end
   end

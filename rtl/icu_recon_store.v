@@ -58,7 +58,10 @@ module icu_recon_store #(
     end
   endgenerate
 
-  // stage 1 selects of the inverse transform read
+  // inverse transform read: request, RAM word, word register, result
+  reg yr_valid_0_reg;
+  reg yr_buf_0_reg;
+  reg [BANK_SELECT_BITS-1:0] yr_bank_0_reg;
   reg yr_valid_1_reg;
   reg yr_buf_1_reg;
   reg [BANK_SELECT_BITS-1:0] yr_bank_1_reg;
@@ -79,34 +82,14 @@ module icu_recon_store #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_bank
       wire [ADDR_BITS-1:0] lane_rd_addr = ln_rd_addr[lane*ADDR_BITS+:ADDR_BITS];
       wire [ADDR_BITS-1:0] lane_wr_addr = ln_wr_addr[lane*ADDR_BITS+:ADDR_BITS];
+      wire [QUAD_BITS-1:0] lane_wr_quad = ln_wr_quad[lane*QUAD_BITS+:QUAD_BITS];
       wire yr_hit = yr_en && (yr_bank_index == lane[BANK_SELECT_BITS-1:0]);
-
-      // write stage: register, then encode and write, so a lane read issued
-      // two cycles after its write sees the new quad
-      reg wr_valid_reg;
-      reg [ADDR_BITS-1:0] wr_addr_reg;
-      reg [QUAD_BITS-1:0] wr_quad_reg;
       wire [CHECK_BITS-1:0] wr_check;
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          wr_valid_reg <= 1'b0;
-        end else begin
-          wr_valid_reg <= ln_wr_en[lane];
-        end
-      end
-
-      always @(posedge clk) begin
-        if (ln_wr_en[lane]) begin
-          wr_addr_reg <= lane_wr_addr;
-          wr_quad_reg <= ln_wr_quad[lane*QUAD_BITS+:QUAD_BITS];
-        end
-      end
 
       icu_secded_enc #(
           .DATA_BITS(QUAD_BITS)
       ) u_enc (
-          .data (wr_quad_reg),
+          .data (lane_wr_quad),
           .check(wr_check)
       );
 
@@ -115,30 +98,62 @@ module icu_recon_store #(
       // read-modify-write of a lane write can both read in one cycle. A clear
       // only sets the buffer's cleared bits, which read a word as zero until
       // its next merge.
-      wire [FLAG_ADDR_BITS-1:0] update_raddr = lane_wr_addr[ADDR_BITS-1:FLAG_INDEX_BITS];
       wire [FLAG_BITS-1:0] update_rdata[0:1];
       wire [1:0] merge_cleared;
 
-      // merge stage
+      // clear, one cycle late like the requests
+      reg clear_reg;
+      reg clear_buf_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          clear_reg <= 1'b0;
+        end else begin
+          clear_reg <= clear;
+        end
+      end
+
+      always @(posedge clk) begin
+        clear_buf_reg <= wr_buf;
+      end
+
+      // write taken, update copy read, merge
+      reg take_valid_reg;
+      reg take_buf_reg;
+      reg [ADDR_BITS-1:0] take_addr_reg;
+      reg update_valid_reg;
+      reg update_buf_reg;
+      reg [ADDR_BITS-1:0] update_addr_reg;
       reg flag_valid_reg;
       reg flag_buf_reg;
       reg [ADDR_BITS-1:0] flag_addr_reg;
       reg [FLAG_BITS-1:0] update_word_reg;
 
-      // a write landing in a clear cycle is dropped, as the clear wins
+      // a write whose merge would land after the clear of its buffer is dropped, as the clear wins
       always @(posedge clk) begin
         if (!rst_n) begin
-          flag_valid_reg <= 1'b0;
+          take_valid_reg   <= 1'b0;
+          update_valid_reg <= 1'b0;
+          flag_valid_reg   <= 1'b0;
         end else begin
-          flag_valid_reg <= wr_valid_reg && !clear;
+          take_valid_reg   <= ln_wr_en[lane];
+          update_valid_reg <= take_valid_reg;
+          flag_valid_reg   <= update_valid_reg && !clear_reg;
         end
       end
 
+      // loaded in every cycle, so that the late write enable drives few loads
       always @(posedge clk) begin
-        if (wr_valid_reg) begin
-          flag_buf_reg <= wr_buf;
-          flag_addr_reg <= wr_addr_reg;
-          update_word_reg <= wr_buf ? update_rdata[1] : update_rdata[0];
+        take_buf_reg  <= wr_buf;
+        take_addr_reg <= lane_wr_addr;
+        if (take_valid_reg) begin
+          update_buf_reg  <= take_buf_reg;
+          update_addr_reg <= take_addr_reg;
+        end
+        if (update_valid_reg) begin
+          flag_buf_reg <= update_buf_reg;
+          flag_addr_reg <= update_addr_reg;
+          update_word_reg <= update_buf_reg ? update_rdata[1] : update_rdata[0];
         end
       end
 
@@ -146,8 +161,8 @@ module icu_recon_store #(
       wire [FLAG_INDEX_BITS-1:0] flag_index = flag_addr_reg[FLAG_INDEX_BITS-1:0];
 
       // The update copy was read two cycles before the merge, so the words
-      // merged in the last two cycles are forwarded. The older one also
-      // stands in for a lookup that collided with its write.
+      // merged in the last two cycles are forwarded. They also stand in for a
+      // lookup that collided with a merge or read just before one.
       reg last_valid_reg;
       reg last_buf_reg;
       reg [FLAG_ADDR_BITS-1:0] last_waddr_reg;
@@ -206,9 +221,35 @@ module icu_recon_store #(
       for (buffer = 0; buffer < 2; buffer = buffer + 1) begin : g_buf
         wire is_write_buf = (wr_buf == buffer[0]);
         wire is_read_buf = (yr_buf == buffer[0]);
-        wire ram_re = is_write_buf ? ln_rd_en[lane] : (yr_hit && is_read_buf);
-        wire [ADDR_BITS-1:0] ram_raddr = is_write_buf ? lane_rd_addr : yr_addr;
-        wire ram_we = wr_valid_reg && is_write_buf;
+
+        // Each buffer registers its own copy of every request before the
+        // macros, because a port wired through the select and the RAM decode
+        // to the far macros misses setup. The write copies load only while
+        // their buffer takes lane writes, so synthesis keeps both copies.
+        reg rd_en_reg;
+        reg [ADDR_BITS-1:0] rd_addr_reg;
+        reg wr_en_reg;
+        reg [ADDR_BITS-1:0] wr_addr_reg;
+        reg [WORD_BITS-1:0] wr_word_reg;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            rd_en_reg <= 1'b0;
+            wr_en_reg <= 1'b0;
+          end else begin
+            rd_en_reg <= is_write_buf ? ln_rd_en[lane] : (yr_hit && is_read_buf);
+            wr_en_reg <= ln_wr_en[lane] && is_write_buf;
+          end
+        end
+
+        always @(posedge clk) begin
+          rd_addr_reg <= is_write_buf ? lane_rd_addr : yr_addr;
+          if (is_write_buf) begin
+            wr_addr_reg <= lane_wr_addr;
+            wr_word_reg <= {wr_check, lane_wr_quad};
+          end
+        end
+
         wire [WORD_BITS-1:0] ram_rdata;
 
         icu_ram_1r1w #(
@@ -216,23 +257,23 @@ module icu_recon_store #(
             .WIDTH(WORD_BITS)
         ) u_ram (
             .clk  (clk),
-            .re   (ram_re),
-            .raddr(ram_raddr),
+            .re   (rd_en_reg),
+            .raddr(rd_addr_reg),
             .rdata(ram_rdata),
-            .we   (ram_we),
+            .we   (wr_en_reg),
             .waddr(wr_addr_reg),
-            .wdata({wr_check, wr_quad_reg})
+            .wdata(wr_word_reg)
         );
 
         // cleared bits, one per flag word
         wire flag_here = flag_valid_reg && (flag_buf_reg == buffer[0]);
-        wire [FLAG_ADDR_BITS-1:0] look_raddr = ram_raddr[ADDR_BITS-1:FLAG_INDEX_BITS];
+        wire [FLAG_ADDR_BITS-1:0] look_raddr = rd_addr_reg[ADDR_BITS-1:FLAG_INDEX_BITS];
         reg [FLAG_WORDS-1:0] cleared_reg;
 
         always @(posedge clk) begin
           if (!rst_n) begin
             cleared_reg <= {FLAG_WORDS{1'b1}};
-          end else if (clear && is_write_buf) begin
+          end else if (clear_reg && (clear_buf_reg == buffer[0])) begin
             cleared_reg <= {FLAG_WORDS{1'b1}};
           end else if (flag_here) begin
             cleared_reg[flag_waddr] <= 1'b0;
@@ -249,7 +290,7 @@ module icu_recon_store #(
             .WIDTH(FLAG_BITS)
         ) u_look_ram (
             .clk  (clk),
-            .re   (ram_re),
+            .re   (rd_en_reg),
             .raddr(look_raddr),
             .rdata(look_rdata),
             .we   (flag_here),
@@ -262,8 +303,8 @@ module icu_recon_store #(
             .WIDTH(FLAG_BITS)
         ) u_update_ram (
             .clk  (clk),
-            .re   (ln_wr_en[lane]),
-            .raddr(update_raddr),
+            .re   (wr_en_reg),
+            .raddr(wr_addr_reg[ADDR_BITS-1:FLAG_INDEX_BITS]),
             .rdata(update_rdata[buffer]),
             .we   (flag_here),
             .waddr(flag_waddr),
@@ -274,8 +315,10 @@ module icu_recon_store #(
         reg look_valid_1_reg;
         reg look_hit_1_reg;
         reg look_cleared_1_reg;
+        reg [FLAG_ADDR_BITS-1:0] look_waddr_1_reg;
         reg [FLAG_INDEX_BITS-1:0] look_index_1_reg;
         reg look_hit_2_reg;
+        reg look_late_2_reg;
         reg look_cleared_2_reg;
         reg [FLAG_INDEX_BITS-1:0] look_index_2_reg;
         reg [FLAG_BITS-1:0] look_word_2_reg;
@@ -284,27 +327,32 @@ module icu_recon_store #(
           if (!rst_n) begin
             look_valid_1_reg <= 1'b0;
           end else begin
-            look_valid_1_reg <= ram_re;
+            look_valid_1_reg <= rd_en_reg;
           end
         end
 
-        // a lookup of the word merged in the same cycle takes that merge's
-        // word, which is prev_word_reg two cycles later
+        // A lookup of the word merged in the same cycle takes that merge's
+        // word, which is prev_word_reg two cycles later. One whose word is
+        // merged in the next cycle takes last_word_reg, so a read sees the
+        // write taken in the cycle before it.
         always @(posedge clk) begin
-          if (ram_re) begin
+          if (rd_en_reg) begin
             look_hit_1_reg <= flag_here && (flag_waddr == look_raddr);
             look_cleared_1_reg <= cleared_reg[look_raddr];
-            look_index_1_reg <= ram_raddr[FLAG_INDEX_BITS-1:0];
+            look_waddr_1_reg <= look_raddr;
+            look_index_1_reg <= rd_addr_reg[FLAG_INDEX_BITS-1:0];
           end
           if (look_valid_1_reg) begin
             look_hit_2_reg <= look_hit_1_reg;
+            look_late_2_reg <= flag_here && (flag_waddr == look_waddr_1_reg);
             look_cleared_2_reg <= look_cleared_1_reg;
             look_index_2_reg <= look_index_1_reg;
             look_word_2_reg <= look_rdata;
           end
         end
 
-        wire look_written = look_hit_2_reg ? prev_word_reg[look_index_2_reg] :
+        wire look_written = look_late_2_reg ? last_word_reg[look_index_2_reg] :
+            look_hit_2_reg ? prev_word_reg[look_index_2_reg] :
             (!look_cleared_2_reg && look_word_2_reg[look_index_2_reg]);
 
         if (buffer == 0) begin : g_out0
@@ -316,10 +364,13 @@ module icu_recon_store #(
         end
       end
 
-      // Lane read: register the RAM word, check, register the result. A quad
-      // not written since the last clear of its buffer reads as zero without a
-      // check, so nothing is left from an earlier segment.
+      // Lane read: request, register the RAM word, check, register the result.
+      // A quad not written since the last clear of its buffer reads as zero
+      // without a check, so nothing is left from an earlier segment.
+      reg ln_valid_0_reg;
+      reg ln_buf_0_reg;
       reg ln_valid_1_reg;
+      reg ln_buf_1_reg;
       reg ln_valid_2_reg;
       reg [WORD_BITS-1:0] ln_word_2_reg;
       reg ln_buf_2_reg;
@@ -334,19 +385,25 @@ module icu_recon_store #(
 
       always @(posedge clk) begin
         if (!rst_n) begin
+          ln_valid_0_reg <= 1'b0;
           ln_valid_1_reg <= 1'b0;
           ln_valid_2_reg <= 1'b0;
         end else begin
-          ln_valid_1_reg <= ln_rd_en[lane];
+          ln_valid_0_reg <= ln_rd_en[lane];
+          ln_valid_1_reg <= ln_valid_0_reg;
           ln_valid_2_reg <= ln_valid_1_reg;
         end
       end
 
       always @(posedge clk) begin
+        ln_buf_0_reg <= wr_buf;
+        if (ln_valid_0_reg) begin
+          ln_buf_1_reg <= ln_buf_0_reg;
+        end
         if (ln_valid_1_reg) begin
-          ln_word_2_reg <= wr_buf ? bank_rdata_buf1[lane*WORD_BITS+:WORD_BITS] :
+          ln_word_2_reg <= ln_buf_1_reg ? bank_rdata_buf1[lane*WORD_BITS+:WORD_BITS] :
               bank_rdata_buf0[lane*WORD_BITS+:WORD_BITS];
-          ln_buf_2_reg <= wr_buf;
+          ln_buf_2_reg <= ln_buf_1_reg;
         end
         if (ln_valid_2_reg) begin
           ln_quad_3_reg <= ln_written_2 ? ln_fixed : {QUAD_BITS{1'b0}};
@@ -385,10 +442,12 @@ module icu_recon_store #(
   // inverse transform read pipeline
   always @(posedge clk) begin
     if (!rst_n) begin
+      yr_valid_0_reg <= 1'b0;
       yr_valid_1_reg <= 1'b0;
       yr_valid_2_reg <= 1'b0;
     end else begin
-      yr_valid_1_reg <= yr_en;
+      yr_valid_0_reg <= yr_en;
+      yr_valid_1_reg <= yr_valid_0_reg;
       yr_valid_2_reg <= yr_valid_1_reg;
     end
   end
@@ -396,9 +455,11 @@ module icu_recon_store #(
   // A read ends in the buffer it was issued to, because an abort moves yr_buf while reads are in
   // flight.
   always @(posedge clk) begin
-    if (yr_en) begin
-      yr_buf_1_reg  <= yr_buf;
-      yr_bank_1_reg <= yr_bank_index;
+    yr_buf_0_reg  <= yr_buf;
+    yr_bank_0_reg <= yr_bank_index;
+    if (yr_valid_0_reg) begin
+      yr_buf_1_reg  <= yr_buf_0_reg;
+      yr_bank_1_reg <= yr_bank_0_reg;
     end
     if (yr_valid_1_reg) begin
       yr_bank_2_reg <= yr_bank_1_reg;

@@ -7,14 +7,14 @@ module icu_dec_update_chk #(
     input wire yl_rd_en,
     input wire [ADDR_BITS-1:0] yl_rd_addr,
     input wire [ADDR_BITS-1:0] yl_wr_addr,
-    input wire [3:0] valid_reg,
+    input wire [4:0] valid_reg,
     input wire yl_wr_en,
     input wire busy,
     input wire op_valid
 );
 
-  // every update reads once and writes once, four clocks apart
-  assert property (@(posedge clk) disable iff (!rst_n || flush) valid_reg[0] |-> ##4 yl_wr_en);
+  // every update reads once and writes once, five clocks apart
+  assert property (@(posedge clk) disable iff (!rst_n || flush) valid_reg[0] |-> ##5 yl_wr_en);
   assert property (@(posedge clk) disable iff (!rst_n || flush) yl_rd_en |-> valid_reg[0]);
   assert property (@(posedge clk) disable iff (!rst_n || flush) op_valid |=> busy);
 
@@ -23,7 +23,7 @@ module icu_dec_update_chk #(
 
   // every quad read from the buffer is written back, so an error found here is gone from the buffer
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      yl_rd_en |-> ##4 yl_wr_en && yl_wr_addr == $past(yl_rd_addr, 4));
+      yl_rd_en |-> ##5 yl_wr_en && yl_wr_addr == $past(yl_rd_addr, 5));
 
 endmodule
 

@@ -12,7 +12,7 @@ module icu_inv_fetch_chk (
     input logic cache_valid_reg,
     input logic second_valid_reg,
     input logic ret_last_band,
-    input logic [2:0] outstanding_reg,
+    input logic [3:0] outstanding_reg,
     input logic [10:0] col_reg
 );
 
@@ -23,12 +23,12 @@ module icu_inv_fetch_chk (
   // every return answers a request of this level
   return_expected :
   assert property (@(posedge clk) disable iff (!rst_n || flush || start)
-      ret_valid |-> outstanding_reg != 3'd0);
+      ret_valid |-> outstanding_reg != 4'd0);
 
   // the cached row is read after the row above is back, one read every other cycle
   cache_after_returns :
   assert property (@(posedge clk) disable iff (!rst_n || flush || start)
-      cache_read && col_reg == 11'd0 |-> outstanding_reg == 3'd0 && !ret_valid);
+      cache_read && col_reg == 11'd0 |-> outstanding_reg == 4'd0 && !ret_valid);
   cache_paced :
   assert property (@(posedge clk) disable iff (!rst_n || flush || start)
       cache_read |=> !cache_read);

@@ -33,11 +33,11 @@ module icu_recon_store_chk #(
       wr_buf
   ));
 
-  // a lane read takes its data and written flag one clock later by the same select
+  // nor under a lane read
   assert property (@(posedge clk) disable iff (!rst_n) (|ln_rd_en) |=> wr_buf == $past(wr_buf));
 
-  // A lane write lands one clock after it is taken. One taken with a clear would land after it and
-  // leave a written flag of the old segment in the new one.
+  // A lane write lands after it is taken. One taken with a clear would land after it and leave a
+  // written flag of the old segment in the new one.
   assert property (@(posedge clk) disable iff (!rst_n) clear |-> !(|ln_wr_en));
 
   genvar lane;
@@ -46,28 +46,19 @@ module icu_recon_store_chk #(
       wire [ADDR_BITS-1:0] rd_addr = ln_rd_addr[lane*ADDR_BITS+:ADDR_BITS];
       wire [ADDR_BITS-1:0] wr_addr = ln_wr_addr[lane*ADDR_BITS+:ADDR_BITS];
 
-      // a write becomes visible two cycles later: no lane read of it before then
+      // a write becomes visible to the reads of the next cycle on: no lane read of it before then
       assert property (@(posedge clk) disable iff (!rst_n)
                        ln_rd_en[lane] && ln_wr_en[lane] |-> rd_addr != wr_addr);
-      reg last_wr_en;
-      reg last_wr_buf;
-      reg [ADDR_BITS-1:0] last_wr_addr;
-      always @(posedge clk) begin
-        last_wr_en   <= rst_n && ln_wr_en[lane];
-        last_wr_buf  <= wr_buf;
-        last_wr_addr <= wr_addr;
-      end
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       last_wr_en && ln_rd_en[lane] |-> rd_addr != last_wr_addr);
 
       // A segment starts on a buffer whose written flags are all clear, with no write of the last
-      // segment left in the store's pipeline to set one afterwards.
+      // segment left in the store's pipeline to set one afterwards. The store takes the clear a
+      // cycle late, like the requests.
       wire [1:0] all_cleared = {
         &icu_recon_store.g_bank[lane].g_buf[1].cleared_reg, &icu_recon_store.g_bank[lane].g_buf[0].cleared_reg
       };
       flags_clear_at_start: assert property (@(posedge clk) disable iff (!rst_n)
-          $past(clear) |-> all_cleared[$past(wr_buf)] && !icu_recon_store.g_bank[lane].wr_valid_reg &&
-          !icu_recon_store.g_bank[lane].flag_valid_reg);
+          $past(clear, 2) |-> all_cleared[$past(wr_buf, 2)] &&
+          !icu_recon_store.g_bank[lane].update_valid_reg && !icu_recon_store.g_bank[lane].flag_valid_reg);
 
       // reference written flags, one per quad
       logic [BANK_QUADS-1:0] written[2];
@@ -76,39 +67,39 @@ module icu_recon_store_chk #(
         for (int buffer = 0; buffer < 2; buffer++) begin
           if (!rst_n || (clear && wr_buf == buffer[0])) begin
             written[buffer] <= '0;
-          end else if (last_wr_en && last_wr_buf == buffer[0]) begin
-            written[buffer][last_wr_addr] <= 1'b1;
+          end else if (ln_wr_en[lane] && wr_buf == buffer[0]) begin
+            written[buffer][wr_addr] <= 1'b1;
           end
         end
       end
 
-      // lane reads three cycles on
-      logic [2:0] read_pending;
-      logic [2:0] read_expected;
+      // lane reads four cycles on
+      logic [3:0] read_pending;
+      logic [3:0] read_expected;
 
       // a reset drops the reads in flight, as the store does
       always_ff @(posedge clk) begin
-        read_pending  <= rst_n ? {read_pending[1:0], ln_rd_en[lane]} : '0;
-        read_expected <= {read_expected[1:0], written[wr_buf][rd_addr]};
+        read_pending  <= rst_n ? {read_pending[2:0], ln_rd_en[lane]} : '0;
+        read_expected <= {read_expected[2:0], written[wr_buf][rd_addr]};
       end
 
       written_flag: assert property (@(posedge clk) disable iff (!rst_n)
-          read_pending[2] |-> ln_rd_written[lane] == read_expected[2]);
+          read_pending[3] |-> ln_rd_written[lane] == read_expected[3]);
       unwritten_reads_zero: assert property (@(posedge clk) disable iff (!rst_n)
-          read_pending[2] && !read_expected[2] |->
+          read_pending[3] && !read_expected[3] |->
           ln_rd_quad[lane*QUAD_BITS+:QUAD_BITS] == '0 && !ln_rd_corr[lane] && !ln_rd_uncorr[lane]);
 
       // inverse transform reads of this bank
-      logic [2:0] yr_pending;
-      logic [2:0] yr_expected;
+      logic [3:0] yr_pending;
+      logic [3:0] yr_expected;
 
       always_ff @(posedge clk) begin
-        yr_pending  <= rst_n ? {yr_pending[1:0], yr_en && (LANES == 1 || int'(yr_bank) == lane)} : '0;
-        yr_expected <= {yr_expected[1:0], written[yr_buf][yr_addr]};
+        yr_pending  <= rst_n ? {yr_pending[2:0], yr_en && (LANES == 1 || int'(yr_bank) == lane)} : '0;
+        yr_expected <= {yr_expected[2:0], written[yr_buf][yr_addr]};
       end
 
       yr_unwritten_reads_zero: assert property (@(posedge clk) disable iff (!rst_n)
-          yr_pending[2] && !yr_expected[2] |-> yr_quad == '0 && !yr_corr && !yr_uncorr);
+          yr_pending[3] && !yr_expected[3] |-> yr_quad == '0 && !yr_corr && !yr_uncorr);
     end
   endgenerate
 

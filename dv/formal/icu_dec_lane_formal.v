@@ -67,32 +67,27 @@ module icu_dec_lane_formal #(
     end
   end
 
-  // written flags of the reconstruction buffer, as the store reports them three clocks after a read
+  // written flags of the reconstruction buffer, as the store reports them four clocks after a read
   wire yl_rd_en;
   wire [ADDR_BITS-1:0] yl_rd_addr;
   wire yl_wr_en;
   wire [ADDR_BITS-1:0] yl_wr_addr;
   wire [QUAD_BITS-1:0] yl_wr_quad;
   reg [BANK_QUADS-1:0] written_reg;
-  reg write_valid_reg;
-  reg [ADDR_BITS-1:0] write_addr_reg;
-  reg [2:0] written_pipe_reg;
+  reg [3:0] written_pipe_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      write_valid_reg <= 1'b0;
       written_reg <= {BANK_QUADS{1'b0}};
     end else begin
-      write_valid_reg <= yl_wr_en;
       if (start) written_reg <= {BANK_QUADS{1'b0}};
-      else if (write_valid_reg) written_reg[write_addr_reg] <= 1'b1;
+      else if (yl_wr_en) written_reg[yl_wr_addr] <= 1'b1;
     end
-    write_addr_reg <= yl_wr_addr;
     if (yl_rd_en) written_pipe_reg[0] <= written_reg[yl_rd_addr];
-    written_pipe_reg[2:1] <= written_pipe_reg[1:0];
+    written_pipe_reg[3:1] <= written_pipe_reg[2:0];
   end
 
-  wire yl_rd_written = written_pipe_reg[2];
+  wire yl_rd_written = written_pipe_reg[3];
 
   wire done;
   wire ecc_error;

@@ -52,7 +52,7 @@ async def read_y_buffer(dut, lanes, coef_bits, words_per_bank, buf):
             dut.yr_en.value = 1
             dut.yr_bank.value = bank
             dut.yr_addr.value = addr
-            pending.append((tick + 3, bank, addr))
+            pending.append((tick + 4, bank, addr))
             index += 1
         else:
             dut.yr_en.value = 0

@@ -27,7 +27,7 @@ STORE_SOURCES = ["icu_recon_store.v", "icu_secded_enc.v", "icu_secded_dec.v"]
 STORE_CHECKER_FILES = ("icu_recon_store_chk.sv",)
 GENERATORS = ("all_zero_coefficients", "all_zero_samples", "checkerboard", "gradient", "edges", "texture",
               "periodic64", "noise")
-READ_LATENCY = 3
+READ_LATENCY = 4
 CHANGE = 64
 # clocks from a returned word to the first clock in which the sample path is stopped
 STOP_CLOCKS = 1

@@ -367,9 +367,18 @@ module icu_write_dma (
   reg [DATA_BITS-1:0] w_data_reg;
   reg [STRB_BITS-1:0] w_strb_reg;
   reg w_last_reg;
+  reg skid_valid_reg;
+  reg [DATA_BITS-1:0] skid_data_reg;
+  reg [STRB_BITS-1:0] skid_strb_reg;
+  reg skid_last_reg;
+  reg [DATA_BITS-1:0] beat_data;
+  reg [STRB_BITS-1:0] beat_strb;
 
+  // Beats leave the buffers on registered state alone, so that WREADY reaches no RAM pin. The beat taken
+  // while WREADY is low waits in the skid register, which keeps one beat per clock.
   assign queue_take = !w_active_reg && queue_out_valid;
-  wire w_load = w_active_reg && (!w_valid_reg || m_axi_wready);
+  wire w_load = w_active_reg && !skid_valid_reg;
+  wire w_free = !w_valid_reg || m_axi_wready;
   wire w_final = (w_left_reg == {{(LEN_BITS - 1) {1'b0}}, 1'b1});
 
   generate
@@ -378,10 +387,28 @@ module icu_write_dma (
     end
   endgenerate
 
+  always @(*) begin
+    case (w_source_reg)
+      ID_STRM[1:0]: begin
+        beat_data = strm_pop_data;
+        beat_strb = {STRB_BITS{1'b1}};
+      end
+      ID_REC[1:0]: begin
+        beat_data = rec_beat_reg ? rec_data_reg[DATA_BITS+:DATA_BITS] : rec_data_reg[DATA_BITS-1:0];
+        beat_strb = {STRB_BITS{1'b1}};
+      end
+      default: begin
+        beat_data = smp_pop_data;
+        beat_strb = smp_pop_strb;
+      end
+    endcase
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      w_active_reg <= 1'b0;
-      w_valid_reg  <= 1'b0;
+      w_active_reg   <= 1'b0;
+      w_valid_reg    <= 1'b0;
+      skid_valid_reg <= 1'b0;
     end else begin
       if (queue_take) begin
         w_active_reg <= 1'b1;
@@ -389,10 +416,11 @@ module icu_write_dma (
         w_active_reg <= 1'b0;
       end
 
-      if (w_load) begin
-        w_valid_reg <= 1'b1;
-      end else if (m_axi_wready) begin
-        w_valid_reg <= 1'b0;
+      if (w_free) begin
+        w_valid_reg    <= skid_valid_reg || w_load;
+        skid_valid_reg <= 1'b0;
+      end else if (w_load) begin
+        skid_valid_reg <= 1'b1;
       end
     end
   end
@@ -405,22 +433,20 @@ module icu_write_dma (
       w_left_reg <= w_left_reg - 1'b1;
     end
 
-    if (w_load) begin
+    if (w_free && skid_valid_reg) begin
+      w_data_reg <= skid_data_reg;
+      w_strb_reg <= skid_strb_reg;
+      w_last_reg <= skid_last_reg;
+    end else if (w_free && w_load) begin
+      w_data_reg <= beat_data;
+      w_strb_reg <= beat_strb;
       w_last_reg <= w_final;
-      case (w_source_reg)
-        ID_STRM[1:0]: begin
-          w_data_reg <= strm_pop_data;
-          w_strb_reg <= {STRB_BITS{1'b1}};
-        end
-        ID_REC[1:0]: begin
-          w_data_reg <= rec_beat_reg ? rec_data_reg[DATA_BITS+:DATA_BITS] : rec_data_reg[DATA_BITS-1:0];
-          w_strb_reg <= {STRB_BITS{1'b1}};
-        end
-        default: begin
-          w_data_reg <= smp_pop_data;
-          w_strb_reg <= smp_pop_strb;
-        end
-      endcase
+    end
+
+    if (!w_free && w_load) begin
+      skid_data_reg <= beat_data;
+      skid_strb_reg <= beat_strb;
+      skid_last_reg <= w_final;
     end
   end
 

@@ -65,15 +65,36 @@ module icu_write_ring #(
   wire buffer_out_valid;
   wire [COUNT_BITS-1:0] unclaimed = buffer_count - claimed_reg;
 
+  reg slice_valid_reg;
+  reg [`ICU_AXI_DATA_BITS-1:0] slice_data_reg;
+
   // stream beats
-  wire accept = active_reg && !last_in_reg && (discard_reg || buffer_in_ready);
+  wire slice_free = !slice_valid_reg || buffer_in_ready;
+  wire accept = active_reg && !last_in_reg && (discard_reg || slice_free);
   wire take = strm_valid && accept;
-  wire push = take && !discard_reg;
+  wire load = take && !discard_reg;
+  wire push = slice_valid_reg && buffer_in_ready;
   wire drop_head = discard_reg && buffer_out_valid && (claimed_reg == {COUNT_BITS{1'b0}});
 
   assign strm_ready = accept;
 
-  icu_fifo #(
+  // Every beat waits one clock in flip-flops before the buffer, because a port wired straight to the RAM's
+  // data pins misses hold. A beat held at a rollback goes on into the buffer and is dropped there.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slice_valid_reg <= 1'b0;
+    end else if (load) begin
+      slice_valid_reg <= 1'b1;
+    end else if (push) begin
+      slice_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) slice_data_reg <= strm_data;
+  end
+
+  icu_fifo_ram #(
       .WIDTH(`ICU_AXI_DATA_BITS),
       .DEPTH(DEPTH)
   ) u_buffer (
@@ -82,7 +103,7 @@ module icu_write_ring #(
       .flush    (1'b0),
       .in_valid (push),
       .in_ready (buffer_in_ready),
-      .in_data  (strm_data),
+      .in_data  (slice_data_reg),
       .out_valid(buffer_out_valid),
       .out_ready(pop || drop_head),
       .out_data (pop_data),
@@ -134,9 +155,9 @@ module icu_write_ring #(
   wire [LEN_BITS-1:0] limit_room = (free_p2_reg < limit_page_end) ? free_p2_reg : limit_page_end;
   wire unclaimed_short = (unclaimed < {{(COUNT_BITS - LEN_BITS) {1'b0}}, limit_room});
   wire [LEN_BITS-1:0] burst_len = unclaimed_short ? unclaimed[LEN_BITS-1:0] : limit_room;
-  // a short burst is only formed once the stream's last beat is buffered
+  // a short burst is only formed once the stream's last beat is in the buffer
   wire burst_ok = active_reg && !discard_reg && (settle_reg == SETTLE_CYCLES) &&
-      (burst_len != {LEN_BITS{1'b0}}) && (!unclaimed_short || last_in_reg);
+      (burst_len != {LEN_BITS{1'b0}}) && (!unclaimed_short || (last_in_reg && !slice_valid_reg));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -187,8 +208,8 @@ module icu_write_ring #(
   end
 
   // stream progress
-  wire drained = (buffer_count == {COUNT_BITS{1'b0}}) && (claimed_reg == {COUNT_BITS{1'b0}}) &&
-      (bursts_reg == {BURST_COUNT_BITS{1'b0}});
+  wire drained = !slice_valid_reg && (buffer_count == {COUNT_BITS{1'b0}}) &&
+      (claimed_reg == {COUNT_BITS{1'b0}}) && (bursts_reg == {BURST_COUNT_BITS{1'b0}});
   wire finish = active_reg && (last_in_reg || discard_reg) && drained && !done_reg;
   wire [LEN_BITS-1:0] granted = req_grant ? cand_len_reg : {LEN_BITS{1'b0}};
 

@@ -71,6 +71,8 @@ module icu_write_rows #(
   wire buffer_in_ready;
   wire buffer_out_valid;
   wire [ENTRY_BITS-1:0] buffer_out;
+  reg slice_valid_reg;
+  reg [ENTRY_BITS-1:0] slice_data_reg;
 
   wire start = cmd_valid && cmd_ready;
   wire [ROW_BEAT_BITS-1:0] cmd_row_beats = {1'b0, cmd_bytes[15:4]} +
@@ -78,10 +80,28 @@ module icu_write_rows #(
 
   // after a flush or a stop, queued beats outside issued bursts and late beats are dropped
   wire drop_head = discard_reg && buffer_out_valid && (claimed_reg == {COUNT_BITS{1'b0}});
-  wire push = in_valid && busy_reg && !discard_reg && buffer_in_ready;
+  wire slice_free = !slice_valid_reg || buffer_in_ready;
+  wire take = in_valid && busy_reg && !discard_reg && slice_free;
+  wire push = slice_valid_reg && buffer_in_ready;
 
   assign cmd_ready = !busy_reg && !flush;
-  assign in_ready  = busy_reg && (discard_reg || buffer_in_ready);
+  assign in_ready  = busy_reg && (discard_reg || slice_free);
+
+  // Every beat waits one clock in flip-flops before the buffer, because a port wired straight to the RAM's
+  // data pins misses hold. A beat held at a flush or a stop goes on into the buffer and is dropped there.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slice_valid_reg <= 1'b0;
+    end else if (take) begin
+      slice_valid_reg <= 1'b1;
+    end else if (push) begin
+      slice_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) slice_data_reg <= {in_strb, in_data};
+  end
 
   // row beats
   generate
@@ -95,7 +115,7 @@ module icu_write_rows #(
           .flush    (1'b0),
           .in_valid (push),
           .in_ready (buffer_in_ready),
-          .in_data  ({in_strb, in_data}),
+          .in_data  (slice_data_reg),
           .out_valid(buffer_out_valid),
           .out_ready(pop || drop_head),
           .out_data (buffer_out),
@@ -111,7 +131,7 @@ module icu_write_rows #(
           .flush    (1'b0),
           .in_valid (push),
           .in_ready (buffer_in_ready),
-          .in_data  ({in_strb, in_data}),
+          .in_data  (slice_data_reg),
           .out_valid(buffer_out_valid),
           .out_ready(pop || drop_head),
           .out_data (buffer_out),
@@ -167,7 +187,7 @@ module icu_write_rows #(
   wire settled = (claimed_reg == {COUNT_BITS{1'b0}}) && (bursts_reg == {BURST_COUNT_BITS{1'b0}});
   wire finish = busy_reg && !flush && !discard_reg && !walking_reg && !cand_valid_reg && settled &&
       !done_reg;
-  wire drained = discard_reg && settled && (buffer_count == {COUNT_BITS{1'b0}});
+  wire drained = discard_reg && settled && !slice_valid_reg && (buffer_count == {COUNT_BITS{1'b0}});
 
   // a stopped command still ends with done once its issued bursts have their responses
   wire stop_now = stop && busy_reg && !discard_reg && !flush && !finish;

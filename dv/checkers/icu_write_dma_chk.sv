@@ -48,6 +48,7 @@ module icu_write_dma_chk (
     input wire       aw_load,
     input wire [4:0] pick_len,
     input wire       queue_in_ready,
+    input wire       skid_valid_reg,
 
     input wire burst_err,
     input wire idle
@@ -111,6 +112,11 @@ module icu_write_dma_chk (
   assert property (@(posedge clk) disable iff (!rst_n) w_transfer |-> queued_reg != 6'd0);
   assert property (@(posedge clk) disable iff (!rst_n)
                    w_transfer |-> m_axi_wlast == (beat_reg == lengths_reg[head_reg]));
+
+  // a beat waits in the skid register only behind a stalled beat
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_reg |-> m_axi_wvalid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   skid_valid_reg |-> $past(m_axi_wvalid && !m_axi_wready));
 
   // responses
   assert property (@(posedge clk) disable iff (!rst_n) outstanding_reg != 6'd0 |-> m_axi_bready);

@@ -19,6 +19,7 @@ module icu_write_ring_chk #(
     input wire [       LEN_BITS-1:0] req_len,
     input wire                       cand_wrap_reg,
     input wire                       push,
+    input wire                       slice_valid_reg,
     input wire                       buffer_in_ready,
     input wire                       pop,
     input wire                       buffer_out_valid,
@@ -48,6 +49,7 @@ module icu_write_ring_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) push |-> buffer_in_ready);
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> buffer_out_valid && claimed_reg != 0);
   assert property (@(posedge clk) disable iff (!rst_n) claimed_reg <= buffer_count);
+  assert property (@(posedge clk) disable iff (!rst_n) strm_done |-> !slice_valid_reg);
 
   // stream sequencing
   assert property (@(posedge clk) disable iff (!rst_n) strm_begin |-> !active_reg);

@@ -589,6 +589,70 @@ async def address_after_data(dut):
     await with_timeout(body(), watchdog_cycles(20000) * PERIOD_NS, "ns")
 
 
+async def count_rate(dut, valid, ready, beats):
+    """Clocks from the first to the last of `beats` transfers on one handshake."""
+    first = None
+    taken = 0
+    cycle = 0
+    while taken < beats:
+        await RisingEdge(dut.clk)
+        cycle += 1
+        if int(getattr(dut, valid).value) and int(getattr(dut, ready).value):
+            taken += 1
+            if first is None:
+                first = cycle
+    return cycle - first + 1
+
+
+@cocotb.test()
+async def stream_rate(dut):
+    """An always-ready memory takes a stream at one beat per clock, less one clock per 16-beat burst."""
+    env = WriteEnv(dut, 79, ring_base=0x40000, ring_size=0x8000)
+
+    async def body():
+        await env.reset()
+        beats = env.random_beats(320)
+        feeder = cocotb.start_soon(env.send_stream(beats, gap=0.0))
+        w_clocks = cocotb.start_soon(count_rate(dut, "m_axi_wvalid", "m_axi_wready", len(beats)))
+        in_clocks = await count_rate(dut, "strm_valid", "strm_ready", len(beats))
+        await feeder
+        await env.wait_done("strm")
+        bursts = len(beats) // 16
+        dut._log.info("stream of %d beats: taken in %d clocks, written in %d", len(beats), in_clocks,
+                      await w_clocks)
+        assert await w_clocks <= len(beats) + bursts, "write data slower than one beat per clock"
+        assert in_clocks <= len(beats) + bursts, "stream taken slower than one beat per clock"
+        assert env.ring_bytes(0, len(beats) * BEAT) == beats_bytes(beats)
+
+    await with_timeout(body(), watchdog_cycles(20000) * PERIOD_NS, "ns")
+
+
+@cocotb.test()
+async def sample_rate(dut):
+    """An always-ready memory takes sample rows at one beat per clock, less one clock per 16-beat burst."""
+    env = WriteEnv(dut, 80)
+
+    async def body():
+        await env.reset()
+        rows = [env.rng.randbytes(1024) for _ in range(5)]
+        beats = row_beats(rows, 1024)
+        feeder = cocotb.start_soon(env.send_rows(0x48000, 1024, 1024, len(rows), beats, gap=0.0))
+        w_clocks = cocotb.start_soon(count_rate(dut, "m_axi_wvalid", "m_axi_wready", len(beats)))
+        in_clocks = await count_rate(dut, "smp_valid", "smp_ready", len(beats))
+        await feeder
+        _, err = await env.wait_done("smp")
+        assert not err
+        bursts = len(beats) // 16
+        dut._log.info("rows of %d beats: taken in %d clocks, written in %d", len(beats), in_clocks,
+                      await w_clocks)
+        assert await w_clocks <= len(beats) + bursts, "write data slower than one beat per clock"
+        assert in_clocks <= len(beats) + bursts, "rows taken slower than one beat per clock"
+        for r, row in enumerate(rows):
+            assert env.mem.read(0x48000 + r * 1024, 1024) == row
+
+    await with_timeout(body(), watchdog_cycles(20000) * PERIOD_NS, "ns")
+
+
 def pack_rows(samples, width, bits16):
     """Row bytes of a raster, from the packing rules of the interface specification."""
     rows = []
@@ -678,7 +742,7 @@ def write_dma_sources():
 def test_write_dma():
     tests = ",".join(["ring_streams_wrap", "room_wait_others_proceed", "commit_and_rollback", "write_errors",
                       "late_responses", "sample_rows", "sample_flush", "sample_stop", "reset_mid_traffic",
-                      "address_after_data", "burst_errors"])
+                      "address_after_data", "burst_errors", "stream_rate", "sample_rate"])
     run("write_dma", "icu_write_dma", write_dma_sources(), "test_write_dma", Path(__file__).parent,
         testcase=tests, checkers=False)
 

@@ -77,7 +77,7 @@ killed, survived, equivalent and not decided. Equivalent rows are reported from 
 | 20 | icu_regs.v:270 | data | drop_term | `` assign enable_rise = enable_set && !enable_clear && !halt_set; `` | `` assign enable_rise = enable_set && !enable_clear; `` | dv/tests/unit/test_regs.py::test_regs[small] |
 | 21 | icu_maxplane.v:63 | data | swap_constant | `` bit_length = {PLANE_BITS{1'b0}}; `` | `` bit_length = {PLANE_BITS{1'b1}}; `` | dv/tests/unit/test_tree_writer.py::test_tree_writer[small] |
 | 23 | icu_read_port.v:121 | data | swap_constant | `` {BEAT_BYTES_LOG2{1'b0}}}; `` | `` {BEAT_BYTES_LOG2{1'b1}}}; `` | dv/tests/unit/test_read_dma.py::test_read_dma[small] |
-| 24 | icu_write_dma.v:371 | data | and_to_or | `` assign queue_take = !w_active_reg && queue_out_valid; `` | `` assign queue_take = !w_active_reg \|\| queue_out_valid; `` | dv/tests/unit/test_write_dma.py::test_write_dma |
+| 24 | icu_write_dma.v:379 | data | and_to_or | `` assign queue_take = !w_active_reg && queue_out_valid; `` | `` assign queue_take = !w_active_reg \|\| queue_out_valid; `` | dv/tests/unit/test_write_dma.py::test_write_dma |
 | 25 | icu_read_unpack.v:157 | data | and_to_or | `` assign err = smp_valid && smp_ready && smp_last && out_entry[OUT_BITS-2]; `` | `` assign err = smp_valid \|\| smp_ready && smp_last && out_entry[OUT_BITS-2]; `` | dv/tests/unit/test_read_dma.py::test_read_dma[small] |
 | 30 | icu_job_queue.v:556 | data | swap_constant | `` event_lossless <= 1'b0; `` | `` event_lossless <= 1'b1; `` | dv/tests/unit/test_regs.py::test_regs[small] |
 | 31 | icu_regs.v:188 | control | swap_constant | `` int_enable_reg <= {`ICU_INT_BITS{1'b0}}; `` | `` int_enable_reg <= {`ICU_INT_BITS{1'b1}}; `` | dv/tests/unit/test_regs.py::test_regs[small] |

@@ -9,7 +9,9 @@ module icu_lane_buffer #(
     output wire                     has_room,
     output wire [  $clog2(WORDS):0] write_pointer,
     input  wire                     read_enable,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [$clog2(WORDS)-1:0] read_address,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [             63:0] read_data,
     input  wire [  $clog2(WORDS):0] release_pointer
 );
@@ -18,6 +20,7 @@ module icu_lane_buffer #(
 
   reg  [ADDRESS_BITS:0] write_pointer_reg;
   reg  [ADDRESS_BITS:0] release_pointer_reg;
+  reg  [ADDRESS_BITS:0] read_pointer_reg;
 
   // The reader's pointer arrives late in the cycle, so the room is taken from the copy of the clock before.
   // The pointer only advances between clears, so the copy can only under-report the room.
@@ -38,13 +41,21 @@ module icu_lane_buffer #(
     else release_pointer_reg <= release_pointer;
   end
 
+  // The reader takes the words in order from the clear, so the RAM is read at a copy of its pointer kept
+  // here whenever a word is waiting, and no read port reaches a macro pin. The address port is left to the
+  // bound checker, which compares it with the reads counted since the clear.
+  always @(posedge clk) begin
+    if (!rst_n || clear) read_pointer_reg <= {(ADDRESS_BITS + 1) {1'b0}};
+    else if (read_enable) read_pointer_reg <= read_pointer_reg + 1'b1;
+  end
+
   icu_ram_1r1w #(
       .DEPTH(WORDS),
       .WIDTH(64)
   ) u_ram (
       .clk(clk),
-      .re(read_enable),
-      .raddr(read_address),
+      .re(read_pointer_reg != write_pointer_reg),
+      .raddr(read_pointer_reg[ADDRESS_BITS-1:0]),
       .rdata(read_data),
       .we(write_valid),
       .waddr(write_pointer_reg[ADDRESS_BITS-1:0]),

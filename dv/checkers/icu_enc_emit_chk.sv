@@ -18,6 +18,8 @@ module icu_enc_emit_chk #(
     input wire                      buffer_room,
     input wire [BUFFER_ADDR_BITS:0] buffer_write_pointer,
     input wire [BUFFER_ADDR_BITS:0] buffer_release,
+    input wire                      buffer_read_enable,
+    input wire [BUFFER_ADDR_BITS-1:0] buffer_read_address,
     input wire                      emit,
     input wire                      dec_valid_reg
 );
@@ -38,6 +40,19 @@ module icu_enc_emit_chk #(
   // room is taken from the release pointer of the clock before, which may only under-report it
   assert property (@(posedge clk) disable iff (!rst_n || start || flush)
                    buffer_room |-> buffer_used <= BUFFER_WORDS - 2);
+
+  // the lane buffer reads at its own copy of the reader's pointer, so the reader takes written words in order
+  reg [BUFFER_ADDR_BITS:0] reads_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || start || flush) reads_reg <= {(BUFFER_ADDR_BITS + 1) {1'b0}};
+    else if (buffer_read_enable) reads_reg <= reads_reg + 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || start || flush)
+                   buffer_read_enable |-> buffer_read_address == reads_reg[BUFFER_ADDR_BITS-1:0]);
+  assert property (@(posedge clk) disable iff (!rst_n || start || flush)
+                   buffer_read_enable |-> reads_reg != buffer_write_pointer);
 
   // decisions only from a loaded element
   assert property (@(posedge clk) disable iff (!rst_n) emit |-> dec_valid_reg);

@@ -228,7 +228,7 @@ module icu_dec_fetch #(
 
   // a child word activated where the search waits is never written yet, so it is
   // queued at once with every entry TYPE_A instead of being read
-  wire fast_room = summary_room && search_wait && !search_wait_written && (search_phase == decide_phase + 3'd1) && !pick_valid &&
+  wire fast_room = search_wait && !search_wait_written && (search_phase == decide_phase + 3'd1) && !pick_valid &&
       !issue_valid && !f2_valid_reg && (queue_count_reg != QUEUE_DEPTH);
   wire member_fast = members_en && fast_room && (members_addr == search_wait_addr);
   assign skip = (child_en && fast_room && (child_addr == search_wait_addr)) || member_fast;
@@ -241,7 +241,9 @@ module icu_dec_fetch #(
   wire queue_any = (queue_count_reg != {COUNT_BITS{1'b0}});
   wire next_valid = queue_any || in_valid;
   wire [ENTRY_BITS-1:0] next_entry = queue_any ? queue_live[0] : in_entry;
-  assign load = run && next_valid && (!decide_active || decide_done);
+  // A word is handed to the decisions only while the summaries have room for its pending sets and for those
+  // of the word finishing beside it, so the words waiting here need none reserved.
+  assign load = run && next_valid && (!decide_active || decide_done) && summary_room;
   wire pop = load && queue_any;
   wire push = in_valid && !(load && !queue_any);
 
@@ -266,7 +268,7 @@ module icu_dec_fetch #(
 
   wire [COUNT_BITS+1:0] in_flight = {2'b00, queue_count_reg} + {{(COUNT_BITS + 1) {1'b0}}, f2_valid_reg} +
       {{(COUNT_BITS + 1) {1'b0}}, issue_valid} + {{(COUNT_BITS + 1) {1'b0}}, pick_valid};
-  assign credit = (in_flight < QUEUE_DEPTH) && summary_room;
+  assign credit = (in_flight < QUEUE_DEPTH);
   assign empty = !pick_valid && !issue_valid && !f2_valid_reg && !queue_any;
   assign write_busy = wb_valid_reg;
 

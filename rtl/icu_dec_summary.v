@@ -105,11 +105,29 @@ module icu_dec_summary #(
   // Member words of a group are one block apart and can cross into the next chunk, because a
   // sub-stream's table starts at any multiple of the block size. The part past the chunk end goes
   // through the extra port of the sorting summary.
-  wire [2*ROW_BITS-1:0] member_base = {{ROW_BITS{1'b0}}, bit_of(members_addr)};
-  wire [2*ROW_BITS-1:0] member_bits = (members_mask[0] ? member_base : {2 * ROW_BITS{1'b0}}) |
-      (members_mask[1] ? (member_base << member_step_reg) : {2 * ROW_BITS{1'b0}}) |
-      (members_mask[2] ? (member_base << {member_step_reg, 1'b0}) : {2 * ROW_BITS{1'b0}}) |
-      (members_mask[3] ? ((member_base << member_step_reg) << {member_step_reg, 1'b0}) : {2 * ROW_BITS{1'b0}});
+  reg [63:0] member_spread;
+  always @(*) begin
+    member_spread = 64'd0;
+    case (member_step_reg)
+      6'd16: begin
+        member_spread[0]  = members_mask[0];
+        member_spread[16] = members_mask[1];
+        member_spread[32] = members_mask[2];
+        member_spread[48] = members_mask[3];
+      end
+      6'd4: begin
+        member_spread[0]  = members_mask[0];
+        member_spread[4]  = members_mask[1];
+        member_spread[8]  = members_mask[2];
+        member_spread[12] = members_mask[3];
+      end
+      default: member_spread[3:0] = members_mask;
+    endcase
+  end
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*ROW_BITS+63:0] member_shifted = {{(2 * ROW_BITS) {1'b0}}, member_spread} << members_addr[COL_BITS-1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2*ROW_BITS-1:0] member_bits = member_shifted[2*ROW_BITS-1:0];
   wire [CHUNK_BITS-1:0] members_chunk = chunk_of(members_addr);
   wire members_cross = members_en && (member_bits[2*ROW_BITS-1:ROW_BITS] != {ROW_BITS{1'b0}});
 
@@ -160,9 +178,9 @@ module icu_dec_summary #(
   assign update_clear[KIND_GROUP_BAND*ROW_BITS+:ROW_BITS] = group_update_band ? {ROW_BITS{1'b0}} : group_bit;
 
   // one summary per kind
-  // The spare entries cover the words already taken when the room falls, four in the fetch stages and one
-  // under decision. Each queues at most two chunks of the sorting kind (a level word its own chunk and
-  // that of its children, a group word the chunk of its members and the next one) and one of any other.
+  // A word is decided only with room for its sets and for those of the word finishing beside it. Each
+  // queues at most two chunks of the sorting kind (a level word its own chunk and that of its children, a
+  // group word the chunk of its members and the next one) and one of any other.
   wire [KINDS-1:0] held_ready;
   wire [KINDS-1:0] fresh;
   wire [KINDS*CHUNK_BITS-1:0] held_chunk;
@@ -209,8 +227,8 @@ module icu_dec_summary #(
           .GROUPS    (GROUPS),
           .INIT      ((k == KIND_GROUP_ROOT) || (k == KIND_GROUP_BAND)),
           .CLEARS    ((k == KIND_STATE_SORT) || (k == KIND_GROUP_ROOT) || (k == KIND_GROUP_BAND)),
-          .DEPTH     (IS_SORT ? 12 : 7),
-          .SPARE     (IS_SORT ? 10 : 5)
+          .DEPTH     (IS_SORT ? 6 : 4),
+          .SPARE     (IS_SORT ? 4 : 2)
       ) u_kind (
           .clk           (clk),
           .rst_n         (rst_n),
@@ -241,24 +259,60 @@ module icu_dec_summary #(
     end
   endgenerate
 
-  // the view of the kind searched
-  wire [CHUNK_BITS-1:0] kind_chunk = held_chunk[search_kind*CHUNK_BITS+:CHUNK_BITS];
-  wire window_held = held_ready[search_kind] && (kind_chunk == search_chunk);
-  // read-ahead words of the kind searched
-  wire [2*CHUNK_BITS-1:0] kind_ahead_chunk = ahead_held_chunk[2*search_kind*CHUNK_BITS+:2*CHUNK_BITS];
-  wire [2*ROW_BITS-1:0] kind_ahead_word = ahead_word[2*search_kind*ROW_BITS+:2*ROW_BITS];
-  wire window_first = ahead_ready[2*search_kind] && (kind_ahead_chunk[0+:CHUNK_BITS] == search_chunk);
-  wire window_second = ahead_ready[2*search_kind+1] && (kind_ahead_chunk[CHUNK_BITS+:CHUNK_BITS] == search_chunk);
+  // the view of the kind searched, selected with constant indices so that no shifter is built
+  reg kind_held_ready;
+  reg kind_fresh;
+  reg [CHUNK_BITS-1:0] kind_chunk;
+  reg [ROW_BITS-1:0] kind_word;
+  reg [1:0] kind_ahead_ready;
+  reg [2*CHUNK_BITS-1:0] kind_ahead_chunk;
+  reg [2*ROW_BITS-1:0] kind_ahead_word;
+  reg [CHUNKS-1:0] kind_level2;
+  reg [ROW_BITS-1:0] group_pattern;
+  integer kind_index;
+  integer group_index;
+  always @(*) begin
+    kind_held_ready = 1'b0;
+    kind_fresh = 1'b0;
+    kind_chunk = {CHUNK_BITS{1'b0}};
+    kind_word = {ROW_BITS{1'b0}};
+    kind_ahead_ready = 2'b00;
+    kind_ahead_chunk = {2 * CHUNK_BITS{1'b0}};
+    kind_ahead_word = {2 * ROW_BITS{1'b0}};
+    kind_level2 = {CHUNKS{1'b0}};
+    group_pattern = {ROW_BITS{1'b0}};
+    for (kind_index = 0; kind_index < KINDS; kind_index = kind_index + 1) begin
+      if (search_kind == kind_index[2:0]) begin
+        kind_held_ready = held_ready[kind_index];
+        kind_fresh = fresh[kind_index];
+        kind_chunk = held_chunk[kind_index*CHUNK_BITS+:CHUNK_BITS];
+        kind_word = held_word[kind_index*ROW_BITS+:ROW_BITS];
+        kind_ahead_ready = ahead_ready[2*kind_index+:2];
+        kind_ahead_chunk = ahead_held_chunk[2*kind_index*CHUNK_BITS+:2*CHUNK_BITS];
+        kind_ahead_word = ahead_word[2*kind_index*ROW_BITS+:2*ROW_BITS];
+        kind_level2 = level2_all[kind_index*LEVEL_GROUPS*CHUNKS+:CHUNKS];
+        for (group_index = 1; group_index < LEVEL_GROUPS; group_index = group_index + 1) begin
+          if ((kind_index < 2) && (search_group == group_index[1:0])) begin
+            kind_level2 = level2_all[(kind_index*LEVEL_GROUPS+group_index)*CHUNKS+:CHUNKS];
+          end
+        end
+      end
+    end
+    for (group_index = 0; group_index < LEVEL_GROUPS; group_index = group_index + 1) begin
+      if (search_group == group_index[1:0]) group_pattern = level_pattern_reg[group_index*ROW_BITS+:ROW_BITS];
+    end
+  end
+
+  wire window_held = kind_held_ready && (kind_chunk == search_chunk);
+  wire window_first = kind_ahead_ready[0] && (kind_ahead_chunk[0+:CHUNK_BITS] == search_chunk);
+  wire window_second = kind_ahead_ready[1] && (kind_ahead_chunk[CHUNK_BITS+:CHUNK_BITS] == search_chunk);
   wire kind_ones = (search_kind == KIND_GROUP_ROOT) || (search_kind == KIND_GROUP_BAND);
-  assign window_ready = window_held || window_first || window_second || fresh[search_kind];
-  assign window_word = window_held ? held_word[search_kind*ROW_BITS+:ROW_BITS] :
-      window_first ? kind_ahead_word[0+:ROW_BITS] : window_second ? kind_ahead_word[ROW_BITS+:ROW_BITS] :
-      {ROW_BITS{kind_ones}};
-  wire [3:0] level2_slot = (search_kind == KIND_STATE_REFINE) ? {2'd0, search_group} :
-      (search_kind == KIND_STATE_SORT) ? 4'd3 + {2'd0, search_group} : {1'b0, search_kind} * 4'd3;
-  assign window_level2 = level2_all[level2_slot*CHUNKS+:CHUNKS];
-  assign window_pattern = (search_kind == KIND_STATE_REFINE) || (search_kind == KIND_STATE_SORT) ?
-      level_pattern_reg[search_group*ROW_BITS+:ROW_BITS] : {ROW_BITS{1'b1}};
+  wire kind_state = (search_kind == KIND_STATE_REFINE) || (search_kind == KIND_STATE_SORT);
+  assign window_ready = window_held || window_first || window_second || kind_fresh;
+  assign window_word = window_held ? kind_word : window_first ? kind_ahead_word[0+:ROW_BITS] :
+      window_second ? kind_ahead_word[ROW_BITS+:ROW_BITS] : {ROW_BITS{kind_ones}};
+  assign window_level2 = kind_level2;
+  assign window_pattern = kind_state ? group_pattern : {ROW_BITS{1'b1}};
   assign room = &kind_room;
 
 endmodule

@@ -65,10 +65,7 @@ module icu_dec_summary_kind #(
 
   reg [1:0] held_state_reg;
   wire [AHEAD*2-1:0] ahead_state;
-  // read by the formal properties
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [AHEAD-1:0] ahead_read;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg held_read_reg;
   reg evict_valid_reg;
   reg [CHUNK_BITS-1:0] evict_chunk_reg;
@@ -337,7 +334,6 @@ module icu_dec_summary_kind #(
 
   // A kind that never clears keeps no clear masks, so its entries hold only the sets.
   wire [ROW_BITS-1:0] merge_entry_clear = CLEARS ? entry_clear_reg[merge_index_reg] : {ROW_BITS{1'b0}};
-  wire [ROW_BITS-1:0] held_entry_clear = CLEARS ? entry_clear_reg[held_entry_index] : {ROW_BITS{1'b0}};
 
   // merged masks of the entry being written, with the update of this clock
   wire merge_update = update_en && !absorb && (update_chunk == merge_chunk);
@@ -353,14 +349,37 @@ module icu_dec_summary_kind #(
   assign ram_wdata = merge_writes ? ((merge_base_reg & ~merge_clear) | merge_set) : evict_word_reg;
 
   // captured word: the eviction if it is still pending, else the RAM or the initial word, with the
-  // chunk's queued sets and the update of this clock
-  wire [ROW_BITS-1:0] capture_base = (evict_valid_reg && (evict_chunk_reg == held_chunk_reg)) ? evict_word_reg :
-      held_read_reg ? ram_rdata : init_word;
-  wire [ROW_BITS-1:0] capture_queued = held_entry_any ?
-      ((capture_base & ~held_entry_clear) | entry_set_reg[held_entry_index]) : capture_base;
-  wire [ROW_BITS-1:0] capture_word = ((update_en && held_match) ? ((capture_queued & ~clear_in) | set_in) :
-      capture_queued) | ((extra_en && extra_held_match) ? extra_set : {ROW_BITS{1'b0}});
+  // chunk's queued sets
+  // One read lands per clock, so the held word and the read-ahead words share this capture.
   wire capture = (held_state_reg == HELD_CAPTURE);
+  reg [CHUNK_BITS-1:0] landing_chunk;
+  reg landing_read;
+  reg landing_entry_any;
+  reg [INDEX_BITS-1:0] landing_entry_index;
+  integer landing_slot;
+  always @(*) begin
+    landing_chunk = held_chunk_reg;
+    landing_read = held_read_reg;
+    landing_entry_any = held_entry_any;
+    landing_entry_index = held_entry_index;
+    for (landing_slot = 0; landing_slot < AHEAD; landing_slot = landing_slot + 1) begin
+      if (!capture && (ahead_state[landing_slot*2+:2] == AHEAD_CAPTURE)) begin
+        landing_chunk = ahead_held_chunk[landing_slot*CHUNK_BITS+:CHUNK_BITS];
+        landing_read = ahead_read[landing_slot];
+        landing_entry_any = ahead_entry_any[landing_slot];
+        landing_entry_index = ahead_entry_index[landing_slot*INDEX_BITS+:INDEX_BITS];
+      end
+    end
+  end
+  wire [ROW_BITS-1:0] landing_base = (evict_valid_reg && (evict_chunk_reg == landing_chunk)) ? evict_word_reg :
+      landing_read ? ram_rdata : init_word;
+  wire [ROW_BITS-1:0] landing_clear = CLEARS ? entry_clear_reg[landing_entry_index] : {ROW_BITS{1'b0}};
+  wire [ROW_BITS-1:0] landing_word = landing_entry_any ?
+      ((landing_base & ~landing_clear) | entry_set_reg[landing_entry_index]) : landing_base;
+
+  // the held word's capture, with the update of this clock
+  wire [ROW_BITS-1:0] capture_word = ((update_en && held_match) ? ((landing_word & ~clear_in) | set_in) :
+      landing_word) | ((extra_en && extra_held_match) ? extra_set : {ROW_BITS{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n || discard) begin
@@ -394,14 +413,8 @@ module icu_dec_summary_kind #(
       reg [ROW_BITS-1:0] word_reg;
       reg read_reg;
 
-      wire [CHUNK_BITS-1:0] chunk = ahead_held_chunk[slot*CHUNK_BITS+:CHUNK_BITS];
       wire [ROW_BITS-1:0] word = ahead_held_word[slot*ROW_BITS+:ROW_BITS];
-      wire [INDEX_BITS-1:0] entry_index = ahead_entry_index[slot*INDEX_BITS+:INDEX_BITS];
-      wire [ROW_BITS-1:0] base = (evict_valid_reg && (evict_chunk_reg == chunk)) ? evict_word_reg :
-          read_reg ? ram_rdata : init_word;
-      wire [ROW_BITS-1:0] queued = ahead_entry_any[slot] ?
-          ((base & ~(CLEARS ? entry_clear_reg[entry_index] : {ROW_BITS{1'b0}})) | entry_set_reg[entry_index]) : base;
-      wire [ROW_BITS-1:0] start_word = (ahead_state[slot*2+:2] == AHEAD_CAPTURE) ? queued : word;
+      wire [ROW_BITS-1:0] start_word = (ahead_state[slot*2+:2] == AHEAD_CAPTURE) ? landing_word : word;
       wire [ROW_BITS-1:0] applied = ((update_en && ahead_match[slot]) ? ((start_word & ~clear_in) | set_in) :
           start_word) | ((extra_en && extra_ahead_match[slot]) ? extra_set : {ROW_BITS{1'b0}});
 

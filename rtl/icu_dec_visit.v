@@ -533,11 +533,7 @@ module icu_dec_visit #(
   // queue it at once with every entry TYPE_A instead of a table read.
   wire waiting = searching && held && !issue && !below_limit && !next_has_work && next_in_range && next_known &&
       !move;
-  // The fetch uses the written bit of the word waited at only while no word is in its read stage, so the
-  // two share one read of the written bits.
-  wire [WORD_BITS-1:0] written_addr = issue_valid_reg ? issue_addr_reg : wait_addr_reg;
-  wire state_written = state_written_reg[written_addr];
-  assign wait_written = state_written;
+  assign wait_written = state_written_reg[wait_addr_reg];
 
   always @(posedge clk) begin
     if (!rst_n || abort || start) begin
@@ -678,7 +674,7 @@ module icu_dec_visit #(
   assign level_entry = advance && next_step && next_level && (issue || !quiet);
   assign sorting = step_reg;
   assign phase = phase_reg;
-  assign issue_state_written = state_written;
+  assign issue_state_written = state_written_reg[issue_addr_reg];
   assign issue_group_written = group_written_reg[issue_group_reg];
 
   integer sub_index;

@@ -66,6 +66,7 @@ module icu_dec_summary_kind #(
   reg [1:0] held_state_reg;
   wire [AHEAD*2-1:0] ahead_state;
   wire [AHEAD-1:0] ahead_read;
+  wire [AHEAD*ROW_BITS-1:0] ahead_applied;
   reg held_read_reg;
   reg evict_valid_reg;
   reg [CHUNK_BITS-1:0] evict_chunk_reg;
@@ -195,7 +196,7 @@ module icu_dec_summary_kind #(
   reg [INDEX_BITS-1:0] promote_entry_index;
   reg promote_entry_any;
   reg [CHUNK_BITS-1:0] promote_chunk;
-  reg [ROW_BITS-1:0] promote_word;
+  reg [ROW_BITS-1:0] promote_applied;
   reg [AHEAD-1:0] promote_slot;
   integer promote_index;
   wire held_free = (held_state_reg == HELD_EMPTY) || ((held_state_reg == HELD_READY) && !evict_valid_reg);
@@ -203,7 +204,7 @@ module icu_dec_summary_kind #(
     promote_any = 1'b0;
     promote_slot = {AHEAD{1'b0}};
     promote_chunk = ahead_held_chunk[0+:CHUNK_BITS];
-    promote_word = ahead_held_word[0+:ROW_BITS];
+    promote_applied = ahead_applied[0+:ROW_BITS];
     promote_entry_any = 1'b0;
     promote_entry_index = {INDEX_BITS{1'b0}};
     for (promote_index = 0; promote_index < AHEAD; promote_index = promote_index + 1) begin
@@ -216,19 +217,13 @@ module icu_dec_summary_kind #(
         promote_any = 1'b1;
         promote_slot[promote_index] = 1'b1;
         promote_chunk = ahead_held_chunk[promote_index*CHUNK_BITS+:CHUNK_BITS];
-        promote_word = ahead_held_word[promote_index*ROW_BITS+:ROW_BITS];
+        promote_applied = ahead_applied[promote_index*ROW_BITS+:ROW_BITS];
         promote_entry_any = ahead_entry_any[promote_index];
         promote_entry_index = ahead_entry_index[promote_index*INDEX_BITS+:INDEX_BITS];
       end
     end
   end
   wire promote = promote_any;
-  wire promote_match = (promote_chunk == update_chunk);
-  wire extra_promote_match = (promote_chunk == extra_chunk);
-  wire [ROW_BITS-1:0] promote_updated = (update_en && promote_match) ? ((promote_word & ~clear_in) | set_in) :
-      promote_word;
-  wire [ROW_BITS-1:0] promote_applied = promote_updated |
-      ((extra_en && extra_promote_match) ? extra_set : {ROW_BITS{1'b0}});
 
   // held word
   // The chunk that takes this clock's update is chosen from registers, so the update meets a single
@@ -240,9 +235,6 @@ module icu_dec_summary_kind #(
   wire absorb = update_en && owner_valid && (owner_chunk == update_chunk);
   wire extra_held_match = (held_chunk_reg == extra_chunk);
   wire extra_absorb = extra_en && owner_valid && (owner_chunk == extra_chunk);
-  wire [ROW_BITS-1:0] held_updated = (update_en && held_match) ? ((held_word_reg & ~clear_in) | set_in) :
-      held_word_reg;
-  wire [ROW_BITS-1:0] held_applied = held_updated | ((extra_en && extra_held_match) ? extra_set : {ROW_BITS{1'b0}});
 
   // writes: a merge write before an eviction, which can wait
   wire merge_writes = (merge_state_reg == MERGE_WRITE);
@@ -377,9 +369,10 @@ module icu_dec_summary_kind #(
   wire [ROW_BITS-1:0] landing_word = landing_entry_any ?
       ((landing_base & ~landing_clear) | entry_set_reg[landing_entry_index]) : landing_base;
 
-  // the held word's capture, with the update of this clock
-  wire [ROW_BITS-1:0] capture_word = ((update_en && held_match) ? ((landing_word & ~clear_in) | set_in) :
-      landing_word) | ((extra_en && extra_held_match) ? extra_set : {ROW_BITS{1'b0}});
+  // the held word, or the word it captures, with the update of this clock
+  wire [ROW_BITS-1:0] held_base = capture ? landing_word : held_word_reg;
+  wire [ROW_BITS-1:0] held_applied = ((update_en && held_match) ? ((held_base & ~clear_in) | set_in) : held_base) |
+      ((extra_en && extra_held_match) ? extra_set : {ROW_BITS{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n || discard) begin
@@ -400,7 +393,6 @@ module icu_dec_summary_kind #(
     else if (promote) held_chunk_reg <= promote_chunk;
     if (load_reads) held_read_reg <= chunk_valid_reg[read_chunk];
     if (promote) held_word_reg <= promote_applied;
-    else if (capture) held_word_reg <= capture_word;
     else held_word_reg <= held_applied;
   end
 
@@ -441,6 +433,7 @@ module icu_dec_summary_kind #(
       assign ahead_ready[slot] = (state_reg == AHEAD_READY);
       assign ahead_held_chunk[slot*CHUNK_BITS+:CHUNK_BITS] = chunk_reg;
       assign ahead_held_word[slot*ROW_BITS+:ROW_BITS] = word_reg;
+      assign ahead_applied[slot*ROW_BITS+:ROW_BITS] = applied;
     end
   endgenerate
 
@@ -542,18 +535,17 @@ module icu_dec_summary_kind #(
     end
   end
 
-  // second level: set with every set, found again from the held word when it leaves and from the
-  // merged word when a merge lands
+  // second level: set with every set, and found again from every word written to the RAM, merged or
+  // evicted
   // A word left while its last words are still being decided takes their clears through the queue,
-  // so only the merge can drop its bit.
+  // so only a write can drop its bit.
   integer g;
   always @(posedge clk) begin
     for (g = 0; g < GROUPS; g = g + 1) begin
       if (!rst_n || discard) begin
         level2_reg[g] <= {CHUNKS{INIT}};
       end else begin
-        if (merge_writes) level2_reg[g][merge_chunk] <= |(ram_wdata & pattern[g*ROW_BITS+:ROW_BITS]);
-        if (evict) level2_reg[g][held_chunk_reg] <= |(held_applied & pattern[g*ROW_BITS+:ROW_BITS]);
+        if (writing) level2_reg[g][write_chunk] <= |(ram_wdata & pattern[g*ROW_BITS+:ROW_BITS]);
         if (update_en && |(set_in & pattern[g*ROW_BITS+:ROW_BITS]))
           level2_reg[g][update_chunk] <= 1'b1;
         if (extra_en && |(extra_set & pattern[g*ROW_BITS+:ROW_BITS]))

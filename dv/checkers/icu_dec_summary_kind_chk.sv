@@ -31,6 +31,7 @@ module icu_dec_summary_kind_chk #(
     input wire [   CHUNK_BITS-1:0] entry_chunk_reg[DEPTH],
     input wire [GROUPS*CHUNKS-1:0] level2,
     input wire [   CHUNK_BITS-1:0] merge_chunk,
+    input wire [   CHUNK_BITS-1:0] write_chunk,
     input wire                     fresh,
     input wire [   CHUNK_BITS-1:0] load_chunk,
     input wire [              1:0] held_state_reg,
@@ -60,8 +61,8 @@ module icu_dec_summary_kind_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || discard)
                    fresh && !(held_ready && held_chunk_reg == load_chunk) |-> shadow[load_chunk] == {ROW_BITS{INIT}});
 
-  // A chunk's second-level bits fall only when its held word leaves or a merge writes it, and its word
-  // changes only with an update, so the chunks touched in the clock before are the only ones to check.
+  // A chunk's second-level bits fall only when its word is written to the RAM, and its word changes only
+  // with an update, so the chunks touched in the clock before are the only ones to check.
   function automatic logic level2_covers(input logic [CHUNK_BITS-1:0] c);
     for (int g = 0; g < GROUPS; g++) begin
       if (!level2[g*CHUNKS+c] && ((shadow[c] & pattern[g*ROW_BITS+:ROW_BITS]) != '0)) return 1'b0;
@@ -73,7 +74,7 @@ module icu_dec_summary_kind_chk #(
   always_ff @(posedge clk) begin
     touched_reg[0] <= update_chunk;
     touched_reg[1] <= extra_chunk;
-    touched_reg[2] <= held_chunk_reg;
+    touched_reg[2] <= write_chunk;
     touched_reg[3] <= merge_chunk;
     pattern_reg <= pattern;
   end

@@ -96,10 +96,12 @@ module icu_dec_visit #(
 
   // lazy-initialisation bits, one per table word
   // The group table reaches WORDS words only at L = 1, which has no state words, and stays below WORDS / 4
-  // words from L = 2 up, so both tables share WORDS + WORDS / 4 bits. At L = 1 the group words take the
-  // state words' bits, and above it the bits after them.
-  localparam WRITTEN_BITS = WORDS + WORDS / 4;
-  reg [WRITTEN_BITS-1:0] written_reg;
+  // words from L = 2 up. At L = 1 the group words take the state words' bits, and above it bits of their own.
+  localparam GROUP_WRITTEN = WORDS / 4;
+  localparam GROUP_WRITTEN_BITS = WORD_BITS - 2;
+  reg [WORDS-1:0] state_written_reg;
+  reg [GROUP_WRITTEN-1:0] group_written_reg;
+  wire single_level = (levels_reg == 3'd1);
 
   wire level_phase = (phase_reg >= PHASE_LEVEL1) && (phase_reg != PHASE_END);
   wire [3:0] block_shift = (levels_reg == 3'd4) ? 4'd4 : (levels_reg == 3'd3) ? 4'd2 : 4'd0;
@@ -117,14 +119,6 @@ module icu_dec_visit #(
     input [2:0] which;
     begin
       level_group_of = (which >= PHASE_LEVEL1) ? which[1:0] - 2'd2 : 2'd0;
-    end
-  endfunction
-
-  function automatic [WORD_BITS:0] group_bit;
-    input [2:0] levels;
-    input [WORD_BITS-1:0] word;
-    begin
-      group_bit = {levels != 3'd1, word};
     end
   endfunction
 
@@ -544,7 +538,7 @@ module icu_dec_visit #(
   // queue it at once with every entry TYPE_A instead of a table read.
   wire waiting = searching && held && !issue && !below_limit && !next_has_work && next_in_range && next_known &&
       !move;
-  assign wait_written = written_reg[{1'b0, wait_addr_reg}];
+  assign wait_written = state_written_reg[wait_addr_reg];
 
   always @(posedge clk) begin
     if (!rst_n || abort || start) begin
@@ -685,8 +679,9 @@ module icu_dec_visit #(
   assign level_entry = advance && next_step && next_level && (issue || !quiet);
   assign sorting = step_reg;
   assign phase = phase_reg;
-  assign issue_state_written = written_reg[{1'b0, issue_addr_reg}];
-  assign issue_group_written = written_reg[group_bit(levels_reg, issue_group_reg)];
+  assign issue_state_written = state_written_reg[issue_addr_reg];
+  assign issue_group_written = single_level ? state_written_reg[issue_group_reg] :
+      group_written_reg[issue_group_reg[GROUP_WRITTEN_BITS-1:0]];
 
   integer sub_index;
   always @(posedge clk) begin
@@ -706,10 +701,12 @@ module icu_dec_visit #(
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      written_reg <= {WRITTEN_BITS{1'b0}};
+      state_written_reg <= {WORDS{1'b0}};
+      group_written_reg <= {GROUP_WRITTEN{1'b0}};
     end else begin
-      if (state_update_en) written_reg[{1'b0, state_update_addr}] <= 1'b1;
-      if (group_update_en) written_reg[group_bit(levels_reg, group_update_addr)] <= 1'b1;
+      if (state_update_en || (group_update_en && single_level))
+        state_written_reg[state_update_en ? state_update_addr : group_update_addr] <= 1'b1;
+      if (group_update_en && !single_level) group_written_reg[group_update_addr[GROUP_WRITTEN_BITS-1:0]] <= 1'b1;
     end
   end
 

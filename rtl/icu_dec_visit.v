@@ -100,8 +100,14 @@ module icu_dec_visit #(
   localparam GROUP_WRITTEN = WORDS / 4;
   localparam GROUP_WRITTEN_BITS = WORD_BITS - 2;
   reg [WORDS-1:0] state_written_reg;
-  reg [GROUP_WRITTEN-1:0] group_written_reg;
+  reg [GROUP_WRITTEN-1:0] upper_written_reg;
   wire single_level = (levels_reg == 3'd1);
+
+  // the group table's written bits as one vector, read by the testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WORDS-1:0] group_written_reg = single_level ? state_written_reg :
+      {{(WORDS - GROUP_WRITTEN) {1'b0}}, upper_written_reg};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire level_phase = (phase_reg >= PHASE_LEVEL1) && (phase_reg != PHASE_END);
   wire [3:0] block_shift = (levels_reg == 3'd4) ? 4'd4 : (levels_reg == 3'd3) ? 4'd2 : 4'd0;
@@ -681,7 +687,7 @@ module icu_dec_visit #(
   assign phase = phase_reg;
   assign issue_state_written = state_written_reg[issue_addr_reg];
   assign issue_group_written = single_level ? state_written_reg[issue_group_reg] :
-      group_written_reg[issue_group_reg[GROUP_WRITTEN_BITS-1:0]];
+      upper_written_reg[issue_group_reg[GROUP_WRITTEN_BITS-1:0]];
 
   integer sub_index;
   always @(posedge clk) begin
@@ -702,11 +708,11 @@ module icu_dec_visit #(
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       state_written_reg <= {WORDS{1'b0}};
-      group_written_reg <= {GROUP_WRITTEN{1'b0}};
+      upper_written_reg <= {GROUP_WRITTEN{1'b0}};
     end else begin
       if (state_update_en || (group_update_en && single_level))
         state_written_reg[state_update_en ? state_update_addr : group_update_addr] <= 1'b1;
-      if (group_update_en && !single_level) group_written_reg[group_update_addr[GROUP_WRITTEN_BITS-1:0]] <= 1'b1;
+      if (group_update_en && !single_level) upper_written_reg[group_update_addr[GROUP_WRITTEN_BITS-1:0]] <= 1'b1;
     end
   end
 

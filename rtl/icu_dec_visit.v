@@ -685,11 +685,14 @@ module icu_dec_visit #(
   assign level_entry = advance && next_step && next_level && (issue || !quiet);
   assign sorting = step_reg;
   assign phase = phase_reg;
-  // L = 1 reads no state word, so its group words share the read of the state words' bits
+
+  // L = 1 reads no state word, so its group words share the read of the state words' bits. A refinement
+  // word of level 1 reads its own address as group word, which can lie past the group bits.
   wire issue_low_written = state_written_reg[single_level ? issue_group_reg : issue_addr_reg];
+  wire issue_upper = (issue_group_reg[WORD_BITS-1:GROUP_WRITTEN_BITS] == 2'd0);
   assign issue_state_written = issue_low_written;
   assign issue_group_written = single_level ? issue_low_written :
-      upper_written_reg[issue_group_reg[GROUP_WRITTEN_BITS-1:0]];
+      issue_upper && upper_written_reg[issue_group_reg[GROUP_WRITTEN_BITS-1:0]];
 
   integer sub_index;
   always @(posedge clk) begin

@@ -50,9 +50,7 @@ module icu_dec_visit_chk #(
     input wire [2:0]            levels_reg,
     input wire                  state_update_en,
     input wire                  group_update_en,
-    input wire [WORD_BITS-1:0]  group_update_addr,
-    input wire [2:0]            issue_phase_reg,
-    input wire [WORD_BITS-1:0]  issue_group_reg
+    input wire [WORD_BITS-1:0]  group_update_addr
 );
 
   // a word is issued only with room behind it, inside the window, and with work
@@ -122,13 +120,10 @@ module icu_dec_visit_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || abort || start) pick_valid_reg |=> issue_valid_reg);
 
   // The state and group tables share the written bits, so no state word is written at L = 1, and from
-  // L = 2 up every group word lies below WORDS / 4.
+  // L = 2 up every group word written lies below WORDS / 4.
   assert property (@(posedge clk) disable iff (!rst_n) levels_reg == 3'd1 |-> !state_update_en);
   assert property (@(posedge clk) disable iff (!rst_n)
                    levels_reg != 3'd1 && group_update_en |-> int'(group_update_addr) < WORDS / 4);
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   levels_reg != 3'd1 && issue_valid_reg && issue_phase_reg <= 3'd2 |->
-                   int'(issue_group_reg) < WORDS / 4);
 
 endmodule
 

@@ -30,7 +30,7 @@ does its job.
 |---|---|---|---|---|
 | 16 | `icu_enc_scan.v:110`, `` padded = {{(64 - WORDS) {1'b0}}, value}; `` | pads the summary of words with work into the 64-bit first-set search for the next word | `icu_enc_search.v:107`, the same padding of the slot's chunk summary for the next chunk | 48 |
 | 28 | `icu_inv97_col.v:234`, `` assign odd_we = leave && end_kind_reg[KIND_EMIT_EVEN]; `` | write enable of the odd row's line buffer, gated by the beat kind | `icu_inv_col.v:99`, the write enable of all five line buffers, and `icu_inv_engine.v:191`, the beat kind that enables the odd buffer alone | 49 and 51 |
-| 45 | `icu_dec_visit.v:174`, `` for (row = 0; row < ROWS; row = row + 1) begin `` | loop over the summary rows of the decoder's search | `icu_dec_visit.v:250`, the loop over the summary's chunks | 50 |
+| 45 | `icu_dec_visit.v:174`, `` for (row = 0; row < ROWS; row = row + 1) begin `` | loop over the summary rows of the decoder's search | `icu_dec_visit.v:253`, the loop over the summary's chunks | 50 |
 
 Line 99 of `icu_inv_col.v` is one generate line for the five line buffers, so row 49 widens the writes of all of
 them, and its test fails on a wrong sample. Row 51 puts the operator on the odd buffer's own kind. The operator
@@ -97,7 +97,7 @@ killed, survived, equivalent and not decided. Equivalent rows are reported from 
 | 47 | icu_enc_visit.v:61 | data | plus_to_minus | `` for (n = 0; n < MAG_BITS; n = n + 1) begin `` | `` for (n = 0; n < MAG_BITS; n = n - 1) begin `` | dv/tests/unit/test_enc_lane.py::test_enc_visit_bit_length[small] |
 | 48 | icu_enc_search.v:107 | data | off_by_one | `` wire [63:0] later_padded = {{(64 - SLOT_CHUNKS) {1'b0}}, later_chunks}; `` | `` wire [63:0] later_padded = {{(65 - SLOT_CHUNKS) {1'b0}}, later_chunks}; `` | dv/tests/unit/test_enc_lane.py::test_enc_lane[small0] |
 | 49 | icu_inv_col.v:90 | data | drop_term | `` wire write = valid_reg[USE_STAGE] && use_kind[WRITE_KIND]; `` | `` wire write = valid_reg[USE_STAGE]; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
-| 50 | icu_dec_visit.v:242 | data | less_to_less_equal | `` for (chunk_index = 0; chunk_index < CHUNKS; chunk_index = chunk_index + 1) begin `` | `` for (chunk_index = 0; chunk_index <= CHUNKS; chunk_index = chunk_index + 1) begin `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[small] |
+| 50 | icu_dec_visit.v:253 | data | less_to_less_equal | `` for (chunk_index = 0; chunk_index < CHUNKS; chunk_index = chunk_index + 1) begin `` | `` for (chunk_index = 0; chunk_index <= CHUNKS; chunk_index = chunk_index + 1) begin `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[small] |
 | 51 | icu_inv_engine.v:191 | data | drop_term | `` assign kind[KIND_WRITE_ODD] = !pass_odd && pass_late; `` | `` assign kind[KIND_WRITE_ODD] = !pass_odd; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
 
 ## Draws

@@ -65,10 +65,8 @@ module icu_dec_summary_kind #(
 
   reg [1:0] held_state_reg;
   wire [AHEAD*2-1:0] ahead_state;
-  // read by the formal properties
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [AHEAD-1:0] ahead_read;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [AHEAD*ROW_BITS-1:0] ahead_applied;
   reg held_read_reg;
   reg evict_valid_reg;
   reg [CHUNK_BITS-1:0] evict_chunk_reg;
@@ -198,7 +196,7 @@ module icu_dec_summary_kind #(
   reg [INDEX_BITS-1:0] promote_entry_index;
   reg promote_entry_any;
   reg [CHUNK_BITS-1:0] promote_chunk;
-  reg [ROW_BITS-1:0] promote_word;
+  reg [ROW_BITS-1:0] promote_applied;
   reg [AHEAD-1:0] promote_slot;
   integer promote_index;
   wire held_free = (held_state_reg == HELD_EMPTY) || ((held_state_reg == HELD_READY) && !evict_valid_reg);
@@ -206,7 +204,7 @@ module icu_dec_summary_kind #(
     promote_any = 1'b0;
     promote_slot = {AHEAD{1'b0}};
     promote_chunk = ahead_held_chunk[0+:CHUNK_BITS];
-    promote_word = ahead_held_word[0+:ROW_BITS];
+    promote_applied = ahead_applied[0+:ROW_BITS];
     promote_entry_any = 1'b0;
     promote_entry_index = {INDEX_BITS{1'b0}};
     for (promote_index = 0; promote_index < AHEAD; promote_index = promote_index + 1) begin
@@ -219,19 +217,13 @@ module icu_dec_summary_kind #(
         promote_any = 1'b1;
         promote_slot[promote_index] = 1'b1;
         promote_chunk = ahead_held_chunk[promote_index*CHUNK_BITS+:CHUNK_BITS];
-        promote_word = ahead_held_word[promote_index*ROW_BITS+:ROW_BITS];
+        promote_applied = ahead_applied[promote_index*ROW_BITS+:ROW_BITS];
         promote_entry_any = ahead_entry_any[promote_index];
         promote_entry_index = ahead_entry_index[promote_index*INDEX_BITS+:INDEX_BITS];
       end
     end
   end
   wire promote = promote_any;
-  wire promote_match = (promote_chunk == update_chunk);
-  wire extra_promote_match = (promote_chunk == extra_chunk);
-  wire [ROW_BITS-1:0] promote_updated = (update_en && promote_match) ? ((promote_word & ~clear_in) | set_in) :
-      promote_word;
-  wire [ROW_BITS-1:0] promote_applied = promote_updated |
-      ((extra_en && extra_promote_match) ? extra_set : {ROW_BITS{1'b0}});
 
   // held word
   // The chunk that takes this clock's update is chosen from registers, so the update meets a single
@@ -243,9 +235,6 @@ module icu_dec_summary_kind #(
   wire absorb = update_en && owner_valid && (owner_chunk == update_chunk);
   wire extra_held_match = (held_chunk_reg == extra_chunk);
   wire extra_absorb = extra_en && owner_valid && (owner_chunk == extra_chunk);
-  wire [ROW_BITS-1:0] held_updated = (update_en && held_match) ? ((held_word_reg & ~clear_in) | set_in) :
-      held_word_reg;
-  wire [ROW_BITS-1:0] held_applied = held_updated | ((extra_en && extra_held_match) ? extra_set : {ROW_BITS{1'b0}});
 
   // writes: a merge write before an eviction, which can wait
   wire merge_writes = (merge_state_reg == MERGE_WRITE);
@@ -337,7 +326,6 @@ module icu_dec_summary_kind #(
 
   // A kind that never clears keeps no clear masks, so its entries hold only the sets.
   wire [ROW_BITS-1:0] merge_entry_clear = CLEARS ? entry_clear_reg[merge_index_reg] : {ROW_BITS{1'b0}};
-  wire [ROW_BITS-1:0] held_entry_clear = CLEARS ? entry_clear_reg[held_entry_index] : {ROW_BITS{1'b0}};
 
   // merged masks of the entry being written, with the update of this clock
   wire merge_update = update_en && !absorb && (update_chunk == merge_chunk);
@@ -353,14 +341,38 @@ module icu_dec_summary_kind #(
   assign ram_wdata = merge_writes ? ((merge_base_reg & ~merge_clear) | merge_set) : evict_word_reg;
 
   // captured word: the eviction if it is still pending, else the RAM or the initial word, with the
-  // chunk's queued sets and the update of this clock
-  wire [ROW_BITS-1:0] capture_base = (evict_valid_reg && (evict_chunk_reg == held_chunk_reg)) ? evict_word_reg :
-      held_read_reg ? ram_rdata : init_word;
-  wire [ROW_BITS-1:0] capture_queued = held_entry_any ?
-      ((capture_base & ~held_entry_clear) | entry_set_reg[held_entry_index]) : capture_base;
-  wire [ROW_BITS-1:0] capture_word = ((update_en && held_match) ? ((capture_queued & ~clear_in) | set_in) :
-      capture_queued) | ((extra_en && extra_held_match) ? extra_set : {ROW_BITS{1'b0}});
+  // chunk's queued sets
+  // One read lands per clock, so the held word and the read-ahead words share this capture.
   wire capture = (held_state_reg == HELD_CAPTURE);
+  reg [CHUNK_BITS-1:0] landing_chunk;
+  reg landing_read;
+  reg landing_entry_any;
+  reg [INDEX_BITS-1:0] landing_entry_index;
+  integer landing_slot;
+  always @(*) begin
+    landing_chunk = held_chunk_reg;
+    landing_read = held_read_reg;
+    landing_entry_any = held_entry_any;
+    landing_entry_index = held_entry_index;
+    for (landing_slot = 0; landing_slot < AHEAD; landing_slot = landing_slot + 1) begin
+      if (!capture && (ahead_state[landing_slot*2+:2] == AHEAD_CAPTURE)) begin
+        landing_chunk = ahead_held_chunk[landing_slot*CHUNK_BITS+:CHUNK_BITS];
+        landing_read = ahead_read[landing_slot];
+        landing_entry_any = ahead_entry_any[landing_slot];
+        landing_entry_index = ahead_entry_index[landing_slot*INDEX_BITS+:INDEX_BITS];
+      end
+    end
+  end
+  wire [ROW_BITS-1:0] landing_base = (evict_valid_reg && (evict_chunk_reg == landing_chunk)) ? evict_word_reg :
+      landing_read ? ram_rdata : init_word;
+  wire [ROW_BITS-1:0] landing_clear = CLEARS ? entry_clear_reg[landing_entry_index] : {ROW_BITS{1'b0}};
+  wire [ROW_BITS-1:0] landing_word = landing_entry_any ?
+      ((landing_base & ~landing_clear) | entry_set_reg[landing_entry_index]) : landing_base;
+
+  // the held word, or the word it captures, with the update of this clock
+  wire [ROW_BITS-1:0] held_base = capture ? landing_word : held_word_reg;
+  wire [ROW_BITS-1:0] held_applied = ((update_en && held_match) ? ((held_base & ~clear_in) | set_in) : held_base) |
+      ((extra_en && extra_held_match) ? extra_set : {ROW_BITS{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n || discard) begin
@@ -381,7 +393,6 @@ module icu_dec_summary_kind #(
     else if (promote) held_chunk_reg <= promote_chunk;
     if (load_reads) held_read_reg <= chunk_valid_reg[read_chunk];
     if (promote) held_word_reg <= promote_applied;
-    else if (capture) held_word_reg <= capture_word;
     else held_word_reg <= held_applied;
   end
 
@@ -394,14 +405,8 @@ module icu_dec_summary_kind #(
       reg [ROW_BITS-1:0] word_reg;
       reg read_reg;
 
-      wire [CHUNK_BITS-1:0] chunk = ahead_held_chunk[slot*CHUNK_BITS+:CHUNK_BITS];
       wire [ROW_BITS-1:0] word = ahead_held_word[slot*ROW_BITS+:ROW_BITS];
-      wire [INDEX_BITS-1:0] entry_index = ahead_entry_index[slot*INDEX_BITS+:INDEX_BITS];
-      wire [ROW_BITS-1:0] base = (evict_valid_reg && (evict_chunk_reg == chunk)) ? evict_word_reg :
-          read_reg ? ram_rdata : init_word;
-      wire [ROW_BITS-1:0] queued = ahead_entry_any[slot] ?
-          ((base & ~(CLEARS ? entry_clear_reg[entry_index] : {ROW_BITS{1'b0}})) | entry_set_reg[entry_index]) : base;
-      wire [ROW_BITS-1:0] start_word = (ahead_state[slot*2+:2] == AHEAD_CAPTURE) ? queued : word;
+      wire [ROW_BITS-1:0] start_word = (ahead_state[slot*2+:2] == AHEAD_CAPTURE) ? landing_word : word;
       wire [ROW_BITS-1:0] applied = ((update_en && ahead_match[slot]) ? ((start_word & ~clear_in) | set_in) :
           start_word) | ((extra_en && extra_ahead_match[slot]) ? extra_set : {ROW_BITS{1'b0}});
 
@@ -428,6 +433,7 @@ module icu_dec_summary_kind #(
       assign ahead_ready[slot] = (state_reg == AHEAD_READY);
       assign ahead_held_chunk[slot*CHUNK_BITS+:CHUNK_BITS] = chunk_reg;
       assign ahead_held_word[slot*ROW_BITS+:ROW_BITS] = word_reg;
+      assign ahead_applied[slot*ROW_BITS+:ROW_BITS] = applied;
     end
   endgenerate
 
@@ -529,18 +535,17 @@ module icu_dec_summary_kind #(
     end
   end
 
-  // second level: set with every set, found again from the held word when it leaves and from the
-  // merged word when a merge lands
+  // second level: set with every set, and found again from every word written to the RAM, merged or
+  // evicted
   // A word left while its last words are still being decided takes their clears through the queue,
-  // so only the merge can drop its bit.
+  // so only a write can drop its bit.
   integer g;
   always @(posedge clk) begin
     for (g = 0; g < GROUPS; g = g + 1) begin
       if (!rst_n || discard) begin
         level2_reg[g] <= {CHUNKS{INIT}};
       end else begin
-        if (merge_writes) level2_reg[g][merge_chunk] <= |(ram_wdata & pattern[g*ROW_BITS+:ROW_BITS]);
-        if (evict) level2_reg[g][held_chunk_reg] <= |(held_applied & pattern[g*ROW_BITS+:ROW_BITS]);
+        if (writing) level2_reg[g][write_chunk] <= |(ram_wdata & pattern[g*ROW_BITS+:ROW_BITS]);
         if (update_en && |(set_in & pattern[g*ROW_BITS+:ROW_BITS]))
           level2_reg[g][update_chunk] <= 1'b1;
         if (extra_en && |(extra_set & pattern[g*ROW_BITS+:ROW_BITS]))

@@ -95,8 +95,19 @@ module icu_dec_visit #(
   wire issue;
 
   // lazy-initialisation bits, one per table word
+  // The group table reaches WORDS words only at L = 1, which has no state words, and stays below WORDS / 4
+  // words from L = 2 up. At L = 1 the group words take the state words' bits, and above it bits of their own.
+  localparam GROUP_WRITTEN = WORDS / 4;
+  localparam GROUP_WRITTEN_BITS = WORD_BITS - 2;
   reg [WORDS-1:0] state_written_reg;
-  reg [WORDS-1:0] group_written_reg;
+  reg [GROUP_WRITTEN-1:0] upper_written_reg;
+  wire single_level = (levels_reg == 3'd1);
+
+  // the group table's written bits as one vector, read by the testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WORDS-1:0] group_written_reg = single_level ? state_written_reg :
+      {{(WORDS - GROUP_WRITTEN) {1'b0}}, upper_written_reg};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire level_phase = (phase_reg >= PHASE_LEVEL1) && (phase_reg != PHASE_END);
   wire [3:0] block_shift = (levels_reg == 3'd4) ? 4'd4 : (levels_reg == 3'd3) ? 4'd2 : 4'd0;
@@ -674,8 +685,14 @@ module icu_dec_visit #(
   assign level_entry = advance && next_step && next_level && (issue || !quiet);
   assign sorting = step_reg;
   assign phase = phase_reg;
-  assign issue_state_written = state_written_reg[issue_addr_reg];
-  assign issue_group_written = group_written_reg[issue_group_reg];
+
+  // L = 1 reads no state word, so its group words share the read of the state words' bits. A refinement
+  // word of level 1 reads its own address as group word, which can lie past the group bits.
+  wire issue_low_written = state_written_reg[single_level ? issue_group_reg : issue_addr_reg];
+  wire issue_upper = (issue_group_reg[WORD_BITS-1:GROUP_WRITTEN_BITS] == 2'd0);
+  assign issue_state_written = issue_low_written;
+  assign issue_group_written = single_level ? issue_low_written :
+      issue_upper && upper_written_reg[issue_group_reg[GROUP_WRITTEN_BITS-1:0]];
 
   integer sub_index;
   always @(posedge clk) begin
@@ -696,10 +713,11 @@ module icu_dec_visit #(
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       state_written_reg <= {WORDS{1'b0}};
-      group_written_reg <= {WORDS{1'b0}};
+      upper_written_reg <= {GROUP_WRITTEN{1'b0}};
     end else begin
-      if (state_update_en) state_written_reg[state_update_addr] <= 1'b1;
-      if (group_update_en) group_written_reg[group_update_addr] <= 1'b1;
+      if (state_update_en || (group_update_en && single_level))
+        state_written_reg[state_update_en ? state_update_addr : group_update_addr] <= 1'b1;
+      if (group_update_en && !single_level) upper_written_reg[group_update_addr[GROUP_WRITTEN_BITS-1:0]] <= 1'b1;
     end
   end
 

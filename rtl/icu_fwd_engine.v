@@ -257,13 +257,17 @@ module icu_fwd_engine #(
   wire                 col_busy;
   wire                 pack_busy;
 
+  // One lane lifts both columns where the input and the output port both
+  // carry a sample per clock. With a two-sample port the shared engine keeps
+  // two lanes, because its tail passes would otherwise set the segment time.
   icu_fwd_col #(
       .FIRST_LEVEL(FIRST_LEVEL),
       .LAST_LEVEL (LAST_LEVEL),
       .MAX_COLUMNS(MAX_COLUMNS),
       .NODE_BITS  (NODE_BITS),
       .COEF_BITS  (COEF_BITS),
-      .WORD_BITS  (WORD_BITS)
+      .WORD_BITS  (WORD_BITS),
+      .SERIAL     (IN_LANES == 1 && LANES == 1)
   ) u_col (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -1,10 +1,14 @@
 module icu_fwd_lane #(
     parameter NODE_BITS   = 29,
-    parameter HIGH_COLUMN = 0
+    parameter HIGH_COLUMN = 0,
+    parameter SERIAL      = 0
 ) (
     input wire clk,
     input wire advance,
     input wire mode53,
+
+    input wire high_column_18,
+    input wire high_column_20,
 
     input wire [NODE_BITS-1:0] even_2,
     input wire [NODE_BITS-1:0] even_next_2,
@@ -55,6 +59,7 @@ module icu_fwd_lane #(
   ) u_mul_1 (
       .clk      (clk),
       .advance  (advance),
+      .select   (1'b0),
       .in_value (sum1_reg),
       .out_value(product1_97)
   );
@@ -112,6 +117,7 @@ module icu_fwd_lane #(
   ) u_mul_2 (
       .clk      (clk),
       .advance  (advance),
+      .select   (1'b0),
       .in_value (sum2_reg),
       .out_value(product2_97)
   );
@@ -151,6 +157,7 @@ module icu_fwd_lane #(
   ) u_mul_3 (
       .clk      (clk),
       .advance  (advance),
+      .select   (1'b0),
       .in_value (sum3_reg),
       .out_value(product3)
   );
@@ -185,6 +192,7 @@ module icu_fwd_lane #(
   ) u_mul_4 (
       .clk      (clk),
       .advance  (advance),
+      .select   (1'b0),
       .in_value (sum4_reg),
       .out_value(product4)
   );
@@ -203,11 +211,14 @@ module icu_fwd_lane #(
     if (advance) low2_reg <= low1_above_17 + (mode53 ? {N{1'b0}} : product4);
   end
 
-  // band scale: the low column scales its low row (LL), the high column its high row (HH)
+  // band scale: the low column scales its low row (LL), the high column its
+  // high row (HH); a serial lane takes the column of each beat
   wire [N-1:0] high2_18;
   wire [N-1:0] scaled;
   wire [N-1:0] low2_kept;
   wire [N-1:0] high2_kept;
+  wire scale_high_18 = SERIAL ? high_column_18 : (HIGH_COLUMN != 0);
+  wire scale_high_20 = SERIAL ? high_column_20 : (HIGH_COLUMN != 0);
 
   icu_dwt_delay #(
       .WIDTH(N),
@@ -221,12 +232,14 @@ module icu_fwd_lane #(
 
   icu_lift97_mul #(
       .NODE_BITS(N),
-      .CONSTANT (HIGH_COLUMN ? SCALE_HIGH : SCALE_LOW),
+      .CONSTANT (SERIAL ? SCALE_LOW : HIGH_COLUMN ? SCALE_HIGH : SCALE_LOW),
+      .ALTERNATE(SERIAL ? SCALE_HIGH : HIGH_COLUMN ? SCALE_HIGH : SCALE_LOW),
       .FRAC     (17)
   ) u_scale (
       .clk      (clk),
       .advance  (advance),
-      .in_value (HIGH_COLUMN ? high2_18 : low2_reg),
+      .select   (SERIAL ? high_column_18 : 1'b0),
+      .in_value (scale_high_18 ? high2_18 : low2_reg),
       .out_value(scaled)
   );
 
@@ -243,8 +256,8 @@ module icu_fwd_lane #(
   assign high1_6  = high1_reg;
   assign low1_10  = low1_reg;
   assign high2_14 = high2_reg;
-  assign high2_20 = (HIGH_COLUMN && !mode53) ? scaled : high2_kept;
-  assign low2_20  = (!HIGH_COLUMN && !mode53) ? scaled : low2_kept;
+  assign high2_20 = (scale_high_20 && !mode53) ? scaled : high2_kept;
+  assign low2_20  = (!scale_high_20 && !mode53) ? scaled : low2_kept;
 
   wire unused_round = &{1'b0, round2[1:0], half1[N-1]};
 

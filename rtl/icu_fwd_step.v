@@ -109,6 +109,7 @@ module icu_fwd_step #(
   ) u_mul (
       .clk      (clk),
       .advance  (advance),
+      .select   (1'b0),
       .in_value (sum_reg),
       .out_value(product_97)
   );

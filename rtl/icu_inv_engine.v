@@ -228,7 +228,8 @@ module icu_inv_engine #(
       .CONTEXT_BITS(CONTEXT_BITS),
       .ADDR_BITS   (ADDR_BITS),
       .KIND_BITS   (KIND_BITS),
-      .BYPASS      (BYPASS)
+      .BYPASS      (BYPASS),
+      .SERIAL      (ISSUE_INTERVAL > 1)
   ) u_col (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -1,9 +1,14 @@
 module icu_inv_lane #(
     parameter NODE_BITS = 31,
-    parameter COLUMN = 0
+    parameter COLUMN = 0,
+    parameter SERIAL = 0
 ) (
     input wire clk,
     input wire mode53,
+
+    // a serial lane takes the column of each beat
+    input wire high_column_1,
+    input wire high_column_3,
 
     // the suffix of a port is its stage, in cycles after issue
     input wire [NODE_BITS-1:0] low_1,
@@ -39,15 +44,19 @@ module icu_inv_lane #(
   wire [N-1:0] unscaled_3;
   wire [N-1:0] low_raw_3;
   wire [N-1:0] high_raw_3;
+  wire unscale_high_1 = SERIAL ? high_column_1 : (COLUMN != 0);
+  wire unscale_high_3 = SERIAL ? high_column_3 : (COLUMN != 0);
 
   icu_lift97_mul #(
       .NODE_BITS(N),
-      .CONSTANT (COLUMN ? UNSCALE_HIGH : UNSCALE_LOW),
+      .CONSTANT (SERIAL ? UNSCALE_LOW : COLUMN ? UNSCALE_HIGH : UNSCALE_LOW),
+      .ALTERNATE(SERIAL ? UNSCALE_HIGH : COLUMN ? UNSCALE_HIGH : UNSCALE_LOW),
       .FRAC     (16)
   ) u_unscale (
       .clk      (clk),
       .advance  (1'b1),
-      .in_value (COLUMN ? high_1 : low_1),
+      .select   (SERIAL ? high_column_1 : 1'b0),
+      .in_value (unscale_high_1 ? high_1 : low_1),
       .out_value(unscaled_3)
   );
 
@@ -61,8 +70,8 @@ module icu_inv_lane #(
       .out_data({low_raw_3, high_raw_3})
   );
 
-  wire [N-1:0] low_3 = (COLUMN == 0 && !mode53) ? unscaled_3 : low_raw_3;
-  wire [N-1:0] high_3 = (COLUMN == 1 && !mode53) ? unscaled_3 : high_raw_3;
+  wire [N-1:0] low_3 = (!unscale_high_3 && !mode53) ? unscaled_3 : low_raw_3;
+  wire [N-1:0] high_3 = (unscale_high_3 && !mode53) ? unscaled_3 : high_raw_3;
 
   assign high2_3 = high_3;
 
@@ -87,6 +96,7 @@ module icu_inv_lane #(
   ) u_mul_a (
       .clk      (clk),
       .advance  (1'b1),
+      .select   (1'b0),
       .in_value (sum_a_reg),
       .out_value(product_a)
   );
@@ -138,6 +148,7 @@ module icu_inv_lane #(
   ) u_mul_b (
       .clk      (clk),
       .advance  (1'b1),
+      .select   (1'b0),
       .in_value (sum_b_reg),
       .out_value(product_b)
   );
@@ -185,6 +196,7 @@ module icu_inv_lane #(
   ) u_mul_c (
       .clk      (clk),
       .advance  (1'b1),
+      .select   (1'b0),
       .in_value (sum_c_reg),
       .out_value(product_c)
   );
@@ -223,6 +235,7 @@ module icu_inv_lane #(
   ) u_mul_d (
       .clk      (clk),
       .advance  (1'b1),
+      .select   (1'b0),
       .in_value (sum_d_reg),
       .out_value(product_d)
   );

@@ -115,6 +115,7 @@ module icu_inv_step #(
   ) u_mul (
       .clk      (clk),
       .advance  (1'b1),
+      .select   (1'b0),
       .in_value (sum_reg),
       .out_value(product)
   );

@@ -92,11 +92,11 @@ killed, survived, equivalent and not decided. Equivalent rows are reported from 
 | 41 | icu_scheduler.v:499 | data | swap_constant | `` x_busy_reg[xbuf_reg[s2_slot_reg]] <= 1'b0; `` | `` x_busy_reg[xbuf_reg[s2_slot_reg]] <= 1'b1; `` | dv/tests/unit/test_scheduler.py::test_scheduler[small] |
 | 42 | icu_inv_engine.v:193 | data | drop_term | `` assign kind[KIND_EMIT_ODD] = pass_odd && pass_late; `` | `` assign kind[KIND_EMIT_ODD] = pass_odd; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
 | 43 | icu_quality.v:163 | control | or_to_and | `` if (!rst_n \|\| start) begin `` | `` if (!rst_n && start) begin `` | dv/tests/unit/test_quality.py::test_quality[small] |
-| 44 | icu_inv_step.v:171 | control | off_by_one | `` odd_reg   <= (AHEAD != 0) ? updated : odd_3; `` | `` odd_reg   <= (AHEAD != 1) ? updated : odd_3; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
+| 44 | icu_inv_step.v:172 | control | off_by_one | `` odd_reg   <= (AHEAD != 0) ? updated : odd_3; `` | `` odd_reg   <= (AHEAD != 1) ? updated : odd_3; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
 | 46 | icu_regs.v:79 | data | off_by_one | `` ((SAMPLE_BITS & 32'h1F) << 8) \| ((MAX_COLUMNS & 32'hFFF) << 16); `` | `` ((SAMPLE_BITS & 32'h1F) << 9) \| ((MAX_COLUMNS & 32'hFFF) << 16); `` | dv/tests/unit/test_regs.py::test_regs[small] |
 | 47 | icu_enc_visit.v:61 | data | plus_to_minus | `` for (n = 0; n < MAG_BITS; n = n + 1) begin `` | `` for (n = 0; n < MAG_BITS; n = n - 1) begin `` | dv/tests/unit/test_enc_lane.py::test_enc_visit_bit_length[small] |
 | 48 | icu_enc_search.v:107 | data | off_by_one | `` wire [63:0] later_padded = {{(64 - SLOT_CHUNKS) {1'b0}}, later_chunks}; `` | `` wire [63:0] later_padded = {{(65 - SLOT_CHUNKS) {1'b0}}, later_chunks}; `` | dv/tests/unit/test_enc_lane.py::test_enc_lane[small0] |
-| 49 | icu_inv_col.v:90 | data | drop_term | `` wire write = valid_reg[USE_STAGE] && use_kind[WRITE_KIND]; `` | `` wire write = valid_reg[USE_STAGE]; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
+| 49 | icu_inv_col.v:161 | data | drop_term | `` wire write = valid_reg[USE_STAGE] && use_kind[WRITE_KIND]; `` | `` wire write = valid_reg[USE_STAGE]; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
 | 50 | icu_dec_visit.v:242 | data | less_to_less_equal | `` for (chunk_index = 0; chunk_index < CHUNKS; chunk_index = chunk_index + 1) begin `` | `` for (chunk_index = 0; chunk_index <= CHUNKS; chunk_index = chunk_index + 1) begin `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[small] |
 | 51 | icu_inv_engine.v:191 | data | drop_term | `` assign kind[KIND_WRITE_ODD] = !pass_odd && pass_late; `` | `` assign kind[KIND_WRITE_ODD] = !pass_odd; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
 

@@ -100,15 +100,27 @@ module icu_lift97_mul #(
   localparam [63:0] CORRECTION = correction(VALUE, NODE_BITS, FRAC);
   localparam [63:0] CORRECTION_ALTERNATE = correction(VALUE_ALTERNATE, NODE_BITS, FRAC);
 
-  // Stage 1 sums the fraction bits of every term down to their carry, and
-  // stage 2 adds the kept bits of every term to that carry. The terms are
-  // formed again in stage 2 from the registered value, which is narrower than
-  // a carry-save pair.
+  function [SUM_BITS-1:0] csa_sum;
+    input [SUM_BITS-1:0] a;
+    input [SUM_BITS-1:0] b;
+    input [SUM_BITS-1:0] c;
+    begin
+      csa_sum = a ^ b ^ c;
+    end
+  endfunction
+
+  function [SUM_BITS-1:0] csa_carry;
+    input [SUM_BITS-1:0] a;
+    input [SUM_BITS-1:0] b;
+    input [SUM_BITS-1:0] c;
+    begin
+      csa_carry = ((a & b) | (a & c) | (b & c)) << 1;
+    end
+  endfunction
+
+  // shifted terms, packed into the first slots, then the constant
   wire [NODE_BITS-1:0] offset_value = {~in_value[NODE_BITS-1], in_value[NODE_BITS-2:0]};
-  reg [NODE_BITS-1:0] offset_reg;
-  reg select_reg;
   wire [SUM_BITS-1:0] term[0:TERMS-1];
-  wire [SUM_BITS-1:0] kept_term[0:TERMS-1];
 
   genvar slot;
   generate
@@ -117,87 +129,95 @@ module icu_lift97_mul #(
       localparam integer SIGN = slot_sign(VALUE, slot);
       localparam integer POSITION_ALTERNATE = slot_position(VALUE_ALTERNATE, slot);
       localparam integer SIGN_ALTERNATE = slot_sign(VALUE_ALTERNATE, slot);
-      wire [NODE_BITS-1:0] stage_value[0:1];
-      wire [SUM_BITS-1:0] main[0:1];
-      wire [SUM_BITS-1:0] other[0:1];
-      wire stage_select[0:1];
-      genvar part;
+      wire [SUM_BITS-1:0] main;
+      wire [SUM_BITS-1:0] other;
 
-      assign stage_value[0]  = offset_value;
-      assign stage_value[1]  = offset_reg;
-      assign stage_select[0] = select;
-      assign stage_select[1] = select_reg;
+      if (SIGN > 0) begin : g_add
+        assign main = {{FRAC{1'b0}}, offset_value} << POSITION;
+      end else if (SIGN < 0) begin : g_subtract
+        assign main = {{FRAC{1'b0}}, ~offset_value} << POSITION;
+      end else if (slot == TERM_COUNT) begin : g_round
+        assign main = CORRECTION[SUM_BITS-1:0];
+      end else begin : g_zero
+        assign main = {SUM_BITS{1'b0}};
+      end
 
-      // a constant slot takes no value
-      wire unused_value = &{1'b0, stage_value[0], stage_value[1]};
-
-      for (part = 0; part < 2; part = part + 1) begin : g_part
-        if (SIGN > 0) begin : g_add
-          assign main[part] = {{FRAC{1'b0}}, stage_value[part]} << POSITION;
-        end else if (SIGN < 0) begin : g_subtract
-          assign main[part] = {{FRAC{1'b0}}, ~stage_value[part]} << POSITION;
-        end else if (slot == TERM_COUNT) begin : g_round
-          assign main[part] = CORRECTION[SUM_BITS-1:0];
-        end else begin : g_zero
-          assign main[part] = {SUM_BITS{1'b0}};
-        end
-
-        if (SIGN_ALTERNATE > 0) begin : g_add_alternate
-          assign other[part] = {{FRAC{1'b0}}, stage_value[part]} << POSITION_ALTERNATE;
-        end else if (SIGN_ALTERNATE < 0) begin : g_subtract_alternate
-          assign other[part] = {{FRAC{1'b0}}, ~stage_value[part]} << POSITION_ALTERNATE;
-        end else if (slot == TERM_COUNT_ALTERNATE) begin : g_round_alternate
-          assign other[part] = CORRECTION_ALTERNATE[SUM_BITS-1:0];
-        end else begin : g_zero_alternate
-          assign other[part] = {SUM_BITS{1'b0}};
-        end
+      if (SIGN_ALTERNATE > 0) begin : g_add_alternate
+        assign other = {{FRAC{1'b0}}, offset_value} << POSITION_ALTERNATE;
+      end else if (SIGN_ALTERNATE < 0) begin : g_subtract_alternate
+        assign other = {{FRAC{1'b0}}, ~offset_value} << POSITION_ALTERNATE;
+      end else if (slot == TERM_COUNT_ALTERNATE) begin : g_round_alternate
+        assign other = CORRECTION_ALTERNATE[SUM_BITS-1:0];
+      end else begin : g_zero_alternate
+        assign other = {SUM_BITS{1'b0}};
       end
 
       if (ALTERNATE == CONSTANT) begin : g_fixed
-        assign term[slot] = main[0];
-        assign kept_term[slot] = main[1];
-        wire unused_other = &{1'b0, other[0], other[1], stage_select[0], stage_select[1]};
+        assign term[slot] = main;
+        wire unused_other = &{1'b0, other};
       end else begin : g_chosen
-        assign term[slot] = stage_select[0] ? other[0] : main[0];
-        assign kept_term[slot] = stage_select[1] ? other[1] : main[1];
+        assign term[slot] = select ? other : main;
       end
     end
   endgenerate
 
-  // stage 1: fraction carry
-  localparam CARRY_BITS = 4;
-  wire [FRAC+CARRY_BITS-1:0] fraction_total =
-      {{CARRY_BITS{1'b0}}, term[0][FRAC-1:0]} + {{CARRY_BITS{1'b0}}, term[1][FRAC-1:0]} +
-      {{CARRY_BITS{1'b0}}, term[2][FRAC-1:0]} + {{CARRY_BITS{1'b0}}, term[3][FRAC-1:0]} +
-      {{CARRY_BITS{1'b0}}, term[4][FRAC-1:0]} + {{CARRY_BITS{1'b0}}, term[5][FRAC-1:0]} +
-      {{CARRY_BITS{1'b0}}, term[6][FRAC-1:0]} + {{CARRY_BITS{1'b0}}, term[7][FRAC-1:0]} +
-      {{CARRY_BITS{1'b0}}, term[8][FRAC-1:0]} + {{CARRY_BITS{1'b0}}, term[9][FRAC-1:0]} +
-      {{CARRY_BITS{1'b0}}, term[10][FRAC-1:0]} + {{CARRY_BITS{1'b0}}, term[11][FRAC-1:0]};
-  reg [CARRY_BITS-1:0] carry_reg;
+  generate
+    if (ALTERNATE == CONSTANT) begin : g_no_select
+      wire unused_select = &{1'b0, select};
+    end
+  endgenerate
+
+  // stage 1: carry-save tree, twelve terms to two
+  wire [SUM_BITS-1:0] s1a = csa_sum(term[0], term[1], term[2]);
+  wire [SUM_BITS-1:0] c1a = csa_carry(term[0], term[1], term[2]);
+  wire [SUM_BITS-1:0] s1b = csa_sum(term[3], term[4], term[5]);
+  wire [SUM_BITS-1:0] c1b = csa_carry(term[3], term[4], term[5]);
+  wire [SUM_BITS-1:0] s1c = csa_sum(term[6], term[7], term[8]);
+  wire [SUM_BITS-1:0] c1c = csa_carry(term[6], term[7], term[8]);
+  wire [SUM_BITS-1:0] s1d = csa_sum(term[9], term[10], term[11]);
+  wire [SUM_BITS-1:0] c1d = csa_carry(term[9], term[10], term[11]);
+
+  wire [SUM_BITS-1:0] s2a = csa_sum(s1a, c1a, s1b);
+  wire [SUM_BITS-1:0] c2a = csa_carry(s1a, c1a, s1b);
+  wire [SUM_BITS-1:0] s2b = csa_sum(c1b, s1c, c1c);
+  wire [SUM_BITS-1:0] c2b = csa_carry(c1b, s1c, c1c);
+
+  wire [SUM_BITS-1:0] s3a = csa_sum(s2a, c2a, s2b);
+  wire [SUM_BITS-1:0] c3a = csa_carry(s2a, c2a, s2b);
+  wire [SUM_BITS-1:0] s3b = csa_sum(c2b, s1d, c1d);
+  wire [SUM_BITS-1:0] c3b = csa_carry(c2b, s1d, c1d);
+
+  wire [SUM_BITS-1:0] s4 = csa_sum(s3a, c3a, s3b);
+  wire [SUM_BITS-1:0] c4 = csa_carry(s3a, c3a, s3b);
+
+  wire [SUM_BITS-1:0] s5 = csa_sum(s4, c4, c3b);
+  wire [SUM_BITS-1:0] c5 = csa_carry(s4, c4, c3b);
+
+  // the fraction bits are resolved to their carry here, so that stage 2
+  // adds only the kept bits
+  wire [FRAC:0] fraction_total = {1'b0, s5[FRAC-1:0]} + {1'b0, c5[FRAC-1:0]};
+  reg [NODE_BITS-1:0] sum_reg;
+  reg [NODE_BITS-1:0] carry_reg;
+  reg fraction_carry_reg;
 
   always @(posedge clk) begin
     if (advance) begin
-      offset_reg <= offset_value;
-      select_reg <= select;
-      carry_reg  <= fraction_total[FRAC+:CARRY_BITS];
+      sum_reg <= s5[FRAC+:NODE_BITS];
+      carry_reg <= c5[FRAC+:NODE_BITS];
+      fraction_carry_reg <= fraction_total[FRAC];
     end
   end
 
-  // stage 2: kept bits
-  wire [NODE_BITS-1:0] kept_total =
-      kept_term[0][FRAC+:NODE_BITS] + kept_term[1][FRAC+:NODE_BITS] + kept_term[2][FRAC+:NODE_BITS] +
-      kept_term[3][FRAC+:NODE_BITS] + kept_term[4][FRAC+:NODE_BITS] + kept_term[5][FRAC+:NODE_BITS] +
-      kept_term[6][FRAC+:NODE_BITS] + kept_term[7][FRAC+:NODE_BITS] + kept_term[8][FRAC+:NODE_BITS] +
-      kept_term[9][FRAC+:NODE_BITS] + kept_term[10][FRAC+:NODE_BITS] + kept_term[11][FRAC+:NODE_BITS] +
-      {{(NODE_BITS - CARRY_BITS) {1'b0}}, carry_reg};
-  reg [NODE_BITS-1:0] out_reg;
+  // stage 2: carry-propagate add, the fraction carry entering as the carry in
+  wire [  NODE_BITS:0] total = {sum_reg, 1'b1} + {carry_reg, fraction_carry_reg};
+  reg  [NODE_BITS-1:0] out_reg;
 
   always @(posedge clk) begin
-    if (advance) out_reg <= kept_total;
+    if (advance) out_reg <= total[NODE_BITS:1];
   end
 
   assign out_value = out_reg;
 
-  wire unused_terms = &{1'b0, fraction_total[FRAC-1:0]};
+  wire unused_fraction = &{1'b0, fraction_total[FRAC-1:0], total[0]};
 
 endmodule

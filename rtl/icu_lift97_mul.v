@@ -1,11 +1,13 @@
 module icu_lift97_mul #(
     parameter NODE_BITS = 29,
     parameter signed [17:0] CONSTANT = 18'sd0,
+    parameter signed [17:0] ALTERNATE = CONSTANT,
     parameter FRAC = 16
 ) (
     input wire clk,
     input wire advance,
 
+    input  wire                 select,
     input  wire [NODE_BITS-1:0] in_value,
     output wire [NODE_BITS-1:0] out_value
 );
@@ -46,24 +48,57 @@ module icu_lift97_mul #(
     end
   endfunction
 
-  function integer negative_digits;
+  // position and sign of the nonzero digit in a slot, -1 and 0 past the last
+  function integer slot_position;
     input integer value;
+    input integer slot;
     integer index;
     begin
-      negative_digits = 0;
+      slot_position = -1;
       for (index = 0; index < DIGITS; index = index + 1) begin
-        if (csd_digit(value, index) < 0) negative_digits = negative_digits + 1;
+        if (csd_digit(value, index) != 0 && digits_below(value, index) == slot)
+          slot_position = index;
       end
     end
   endfunction
 
-  localparam integer VALUE = {{14{CONSTANT[17]}}, CONSTANT};
-  localparam integer TERM_COUNT = digits_below(VALUE, DIGITS);
-  localparam integer NEGATIVE = negative_digits(VALUE);
+  function integer slot_sign;
+    input integer value;
+    input integer slot;
+    integer position;
+    begin
+      position  = slot_position(value, slot);
+      slot_sign = (position < 0) ? 0 : csd_digit(value, position);
+    end
+  endfunction
 
-  // a negative digit adds ~(v << p), and its +1 joins the rounding term
-  localparam [SUM_BITS-1:0] ROUND_TERM = ({{(SUM_BITS - 1) {1'b0}}, 1'b1} << (FRAC - 1)) +
-      {{(SUM_BITS - 5) {1'b0}}, NEGATIVE[4:0]};
+  // The terms take the value with its sign bit inverted (v + 2^(n-1)), so
+  // none needs sign extension, and one constant makes up the difference
+  // together with the +1 of each negated term and the rounding half.
+  function [63:0] correction;
+    input integer value;
+    input integer node_bits;
+    input integer frac;
+    integer position;
+    integer digit;
+    reg [63:0] total;
+    begin
+      total = 64'd1 << (frac - 1);
+      for (position = 0; position < DIGITS; position = position + 1) begin
+        digit = csd_digit(value, position);
+        if (digit != 0) total = total - (64'd1 << (node_bits - 1 + position));
+        if (digit < 0) total = total + (64'd1 << position);
+      end
+      correction = total;
+    end
+  endfunction
+
+  localparam integer VALUE = {{14{CONSTANT[17]}}, CONSTANT};
+  localparam integer VALUE_ALTERNATE = {{14{ALTERNATE[17]}}, ALTERNATE};
+  localparam integer TERM_COUNT = digits_below(VALUE, DIGITS);
+  localparam integer TERM_COUNT_ALTERNATE = digits_below(VALUE_ALTERNATE, DIGITS);
+  localparam [63:0] CORRECTION = correction(VALUE, NODE_BITS, FRAC);
+  localparam [63:0] CORRECTION_ALTERNATE = correction(VALUE_ALTERNATE, NODE_BITS, FRAC);
 
   function [SUM_BITS-1:0] csa_sum;
     input [SUM_BITS-1:0] a;
@@ -83,28 +118,52 @@ module icu_lift97_mul #(
     end
   endfunction
 
-  // shifted terms, packed into the first slots
-  wire [SUM_BITS-1:0] value_wide = {{FRAC{in_value[NODE_BITS-1]}}, in_value};
+  // shifted terms, packed into the first slots, then the constant
+  wire [NODE_BITS-1:0] offset_value = {~in_value[NODE_BITS-1], in_value[NODE_BITS-2:0]};
   wire [SUM_BITS-1:0] term[0:TERMS-1];
 
-  genvar position;
   genvar slot;
   generate
-    for (position = 0; position < DIGITS; position = position + 1) begin : g_digit
-      localparam integer DIGIT = csd_digit(VALUE, position);
-      localparam integer SLOT = digits_below(VALUE, position);
-      if (DIGIT > 0) begin : g_add
-        assign term[SLOT] = value_wide << position;
-      end else if (DIGIT < 0) begin : g_subtract
-        assign term[SLOT] = ~(value_wide << position);
+    for (slot = 0; slot < TERMS; slot = slot + 1) begin : g_slot
+      localparam integer POSITION = slot_position(VALUE, slot);
+      localparam integer SIGN = slot_sign(VALUE, slot);
+      localparam integer POSITION_ALTERNATE = slot_position(VALUE_ALTERNATE, slot);
+      localparam integer SIGN_ALTERNATE = slot_sign(VALUE_ALTERNATE, slot);
+      wire [SUM_BITS-1:0] main;
+      wire [SUM_BITS-1:0] other;
+
+      if (SIGN > 0) begin : g_add
+        assign main = {{FRAC{1'b0}}, offset_value} << POSITION;
+      end else if (SIGN < 0) begin : g_subtract
+        assign main = {{FRAC{1'b0}}, ~offset_value} << POSITION;
+      end else if (slot == TERM_COUNT) begin : g_round
+        assign main = CORRECTION[SUM_BITS-1:0];
+      end else begin : g_zero
+        assign main = {SUM_BITS{1'b0}};
+      end
+
+      if (SIGN_ALTERNATE > 0) begin : g_add_alternate
+        assign other = {{FRAC{1'b0}}, offset_value} << POSITION_ALTERNATE;
+      end else if (SIGN_ALTERNATE < 0) begin : g_subtract_alternate
+        assign other = {{FRAC{1'b0}}, ~offset_value} << POSITION_ALTERNATE;
+      end else if (slot == TERM_COUNT_ALTERNATE) begin : g_round_alternate
+        assign other = CORRECTION_ALTERNATE[SUM_BITS-1:0];
+      end else begin : g_zero_alternate
+        assign other = {SUM_BITS{1'b0}};
+      end
+
+      if (ALTERNATE == CONSTANT) begin : g_fixed
+        assign term[slot] = main;
+        wire unused_other = &{1'b0, other};
+      end else begin : g_chosen
+        assign term[slot] = select ? other : main;
       end
     end
-    for (slot = TERM_COUNT; slot < TERMS; slot = slot + 1) begin : g_spare
-      if (slot == TERM_COUNT) begin : g_round
-        assign term[slot] = ROUND_TERM;
-      end else begin : g_zero
-        assign term[slot] = {SUM_BITS{1'b0}};
-      end
+  endgenerate
+
+  generate
+    if (ALTERNATE == CONSTANT) begin : g_no_select
+      wire unused_select = &{1'b0, select};
     end
   endgenerate
 
@@ -134,26 +193,31 @@ module icu_lift97_mul #(
   wire [SUM_BITS-1:0] s5 = csa_sum(s4, c4, c3b);
   wire [SUM_BITS-1:0] c5 = csa_carry(s4, c4, c3b);
 
-  reg  [SUM_BITS-1:0] sum_reg;
-  reg  [SUM_BITS-1:0] carry_reg;
+  // the fraction bits are resolved to their carry here, so that stage 2
+  // adds only the kept bits
+  wire [FRAC:0] fraction_total = {1'b0, s5[FRAC-1:0]} + {1'b0, c5[FRAC-1:0]};
+  reg [NODE_BITS-1:0] sum_reg;
+  reg [NODE_BITS-1:0] carry_reg;
+  reg fraction_carry_reg;
 
   always @(posedge clk) begin
     if (advance) begin
-      sum_reg   <= s5;
-      carry_reg <= c5;
+      sum_reg <= s5[FRAC+:NODE_BITS];
+      carry_reg <= c5[FRAC+:NODE_BITS];
+      fraction_carry_reg <= fraction_total[FRAC];
     end
   end
 
-  // stage 2: carry-propagate add, shift
-  wire [ SUM_BITS-1:0] total = sum_reg + carry_reg;
+  // stage 2: carry-propagate add, the fraction carry entering as the carry in
+  wire [  NODE_BITS:0] total = {sum_reg, 1'b1} + {carry_reg, fraction_carry_reg};
   reg  [NODE_BITS-1:0] out_reg;
 
   always @(posedge clk) begin
-    if (advance) out_reg <= total[FRAC+:NODE_BITS];
+    if (advance) out_reg <= total[NODE_BITS:1];
   end
 
   assign out_value = out_reg;
 
-  wire unused_total = &{1'b0, total[FRAC-1:0]};
+  wire unused_fraction = &{1'b0, fraction_total[FRAC-1:0], total[0]};
 
 endmodule

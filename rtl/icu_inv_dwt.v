@@ -551,7 +551,7 @@ module icu_inv_dwt #(
   wire samples_ready;
   reg [$clog2(OUT_DEPTH+1)-1:0] flight_reg;
 
-  icu_fifo #(
+  icu_fifo_ram #(
       .WIDTH(2 * SAMPLE_BITS),
       .DEPTH(OUT_DEPTH)
   ) u_samples (

@@ -242,7 +242,7 @@ module icu_inv_fetch #(
   wire fifo_ready;
 
   generate
-    if (DEPTH * 4 * COEF_BITS > 4096) begin : g_ram_words
+    if (DEPTH * 4 * COEF_BITS > 1024) begin : g_ram_words
       icu_fifo_ram #(
           .WIDTH(4 * COEF_BITS),
           .DEPTH(DEPTH)

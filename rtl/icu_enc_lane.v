@@ -110,20 +110,15 @@ module icu_enc_lane #(
 
   // search
   wire group_phase = (phase_reg == PH_ROOT) || (phase_reg == PH_GROUP);
-  wire [1:0] group_kind = (phase_reg == PH_GROUP) ? 2'd2 : {1'b0, sort_reg};
-  wire [1:0] state_kind = {1'b0, sort_reg};
-  wire [1:0] state_mask = phase_reg[1:0] - 2'd2;
-  wire group_found;
-  wire [POSITION_BITS-1:0] group_found_position;
-  wire state_found;
-  wire [POSITION_BITS-1:0] state_found_position;
+  wire candidate_found;
+  wire search_settling;
   wire state_written;
-  // group words are written by the prescan before they are read, so their written bits go unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_group_written;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire candidate_found = group_phase ? group_found : state_found;
-  assign candidate = group_phase ? group_found_position : state_found_position;
+  wire [POSITION_BITS-1:0] pending_child;
+  wire front_pending;
+  wire [POSITION_BITS-1:0] front_child;
+  wire [SLOT_BITS-1:0] fetch_slot;
+  wire fetch_part;
+  wire [7:0] fetch_old_writes;
 
   // stage S1: search result, drives the table read addresses
   reg s1_valid_reg;
@@ -193,6 +188,14 @@ module icu_enc_lane #(
   wire [POSITION_BITS-1:0] set_position;
   wire [3:0] set_mask;
   wire [2:0] set_shift;
+  wire [1:0] set_level;
+  reg wb_set_valid_reg;
+  reg [POSITION_BITS-1:0] wb_set_position_reg;
+  reg [3:0] wb_set_mask_reg;
+  reg [2:0] wb_set_shift_reg;
+  reg [1:0] wb_set_level_reg;
+  reg [3:0] held_splits_reg;
+  wire held_set_valid;
 
   // search order against the words in flight
   wire search_blocked;
@@ -218,7 +221,7 @@ module icu_enc_lane #(
   wire search_room = (occupancy < RECORDS);
   wire search_active = (state_reg == ST_RUN) && search_room;
   assign search_take = search_active && !search_hold && candidate_found && !search_blocked;
-  assign search_exhausted = search_active && !search_hold && !candidate_found && !search_waits;
+  assign search_exhausted = search_active && !search_hold && !candidate_found && !search_waits && !search_settling;
 
   icu_enc_control #(
       .LANES(LANES),
@@ -264,67 +267,65 @@ module icu_enc_lane #(
       .done(done)
   );
 
-  // search maps: group words (root refinement, root sorting, group sorting) and state words
-  // (refinement, sorting, written)
+  // search maps of both tables: first level in RAM, second level and written flags in flip-flops
+  wire search_busy;
 
   icu_enc_search #(
-      .SLOTS(SUBS),
+      .SUBS(SUBS),
       .SLOT_BITS(SLOT_BITS),
-      .POSITION_BITS(POSITION_BITS),
-      .MASKS(1)
-  ) u_group_search (
+      .POSITION_BITS(POSITION_BITS)
+  ) u_search (
       .clk(clk),
       .rst_n(rst_n),
       .clear(clear_maps_reg),
-      .cfg_masks({CHUNK{1'b1}}),
-      .find_kind(group_kind),
-      .find_mask(2'd0),
-      .find_slot(slot_reg),
-      .find_position(position_reg),
-      .found(group_found),
-      .found_position(group_found_position),
-      .lookup_slot(s1_slot_reg),
-      .lookup_position(s1_position_reg),
-      .lookup_written(unused_group_written),
-      .write_valid(wb_group_write_reg),
-      .write_slot(wb_slot_reg),
-      .write_position(wb_position_reg),
-      .write_bits(wb_bits_reg),
-      .set_valid(1'b0),
-      .set_slot(head_slot),
-      .set_position({POSITION_BITS{1'b0}}),
-      .set_mask(4'd0),
-      .set_shift(3'd0)
-  );
-
-  icu_enc_search #(
-      .SLOTS(SUBS),
-      .SLOT_BITS(SLOT_BITS),
-      .POSITION_BITS(POSITION_BITS),
-      .MASKS(3)
-  ) u_state_search (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(clear_maps_reg),
-      .cfg_masks(level_masks_reg),
-      .find_kind(state_kind),
-      .find_mask(state_mask),
-      .find_slot(slot_reg),
-      .find_position(position_reg),
-      .found(state_found),
-      .found_position(state_found_position),
+      .discard(clear_pipeline),
+      .enable(state_reg == ST_RUN),
+      .level_masks(level_masks_reg),
+      .levels(levels_reg),
+      .sort(sort_reg),
+      .phase(phase_reg),
+      .slot(slot_reg),
+      .part(part_reg),
+      .position(position_reg),
+      .advance(search_exhausted),
+      .found(candidate_found),
+      .found_position(candidate),
+      .settling(search_settling),
+      .split_pending(search_waits),
+      .split_child(pending_child),
+      .front_pending(front_pending),
+      .front_child(front_child),
+      .word_shift(word_shift_reg),
+      .fetch_slot(fetch_slot),
+      .fetch_part(fetch_part),
+      .fetch_old_writes(fetch_old_writes),
       .lookup_slot(s1_slot_reg),
       .lookup_position(s1_position_reg),
       .lookup_written(state_written),
-      .write_valid(wb_state_write_reg),
-      .write_slot(wb_slot_reg),
-      .write_position(wb_position_reg),
-      .write_bits(wb_bits_reg),
+      .wb_group_write(wb_group_write_reg),
+      .wb_state_write(wb_state_write_reg),
+      .wb_slot(wb_slot_reg),
+      .wb_position(wb_position_reg),
+      .wb_bits(wb_bits_reg),
+      .wb_part(wb_part_reg),
+      .wb_phase(wb_phase_reg),
+      .wb_set_valid(wb_set_valid_reg),
+      .wb_set_position(wb_set_position_reg),
+      .wb_set_mask(wb_set_mask_reg),
+      .wb_set_shift(wb_set_shift_reg),
+      .wb_set_level(wb_set_level_reg),
       .set_valid(set_valid),
       .set_slot(head_slot),
       .set_position(set_position),
       .set_mask(set_mask),
-      .set_shift(set_shift)
+      .set_shift(set_shift),
+      .set_level(set_level),
+      .held_set_valid(held_set_valid),
+      .held_set_slot(head_slot),
+      .held_set_position(head_child),
+      .held_set_mask(held_splits_reg),
+      .held_set_level(set_level),
+      .busy(search_busy)
   );
 
   // stage S1
@@ -606,7 +607,13 @@ module icu_enc_lane #(
       .s2_slot(s2_slot_reg),
       .search_blocked(search_blocked),
       .search_waits(search_waits),
-      .old_writes(old_writes)
+      .old_writes(old_writes),
+      .split_child(pending_child),
+      .front_pending(front_pending),
+      .front_child(front_child),
+      .fetch_slot(fetch_slot),
+      .fetch_part(fetch_part),
+      .fetch_old_writes(fetch_old_writes)
   );
 
   // ecc reports
@@ -698,6 +705,31 @@ module icu_enc_lane #(
   assign set_position = (head_phase == PH_GROUP) ? band_child : split_child;
   assign set_mask = (head_phase == PH_GROUP) ? head_exists : 4'b0001;
   assign set_shift = (head_phase == PH_GROUP) ? word_shift_reg : 3'd0;
+  assign set_level = head_phase[1:0] - 2'd1;
+
+  // Splits of the oldest record reach the search maps in its write-back. Until then the search keeps them
+  // in its queued chunks and second level.
+  wire [3:0] split_bit = (arrive_run && visit_split) ? (4'd1 << arrive_element) : 4'd0;
+  wire [3:0] record_splits = held_splits_reg | split_bit;
+  assign held_set_valid = (held_splits_reg != 4'd0);
+
+  always @(posedge clk) begin
+    if (clear_pipeline || record_retire) held_splits_reg <= 4'd0;
+    else held_splits_reg <= record_splits;
+  end
+
+  always @(posedge clk) begin
+    if (clear_pipeline) wb_set_valid_reg <= 1'b0;
+    else
+      wb_set_valid_reg <= record_retire && ((head_phase == PH_GROUP) ? set_valid : (record_splits != 4'd0));
+  end
+
+  always @(posedge clk) begin
+    wb_set_position_reg <= (head_phase == PH_GROUP) ? band_child : head_child;
+    wb_set_mask_reg <= (head_phase == PH_GROUP) ? head_exists : record_splits;
+    wb_set_shift_reg <= set_shift;
+    wb_set_level_reg <= set_level;
+  end
 
   always @(posedge clk) begin
     if (arrive_scan) begin
@@ -755,7 +787,7 @@ module icu_enc_lane #(
   );
 
   assign pipeline_empty = !s1_valid_reg && !s2_valid_reg && (rec_count_reg == {(RECORD_BITS + 1) {1'b0}}) &&
-      !wb_valid_reg && !wb_group_write_reg && !delay_busy &&
+      !wb_valid_reg && !wb_group_write_reg && !search_busy && !delay_busy &&
       (credit_count_reg == {QUEUE_COUNT_BITS{1'b0}}) && !dec_busy;
 
 

@@ -85,7 +85,13 @@ module icu_enc_records #(
     input  wire [       SLOT_BITS-1:0] s2_slot,
     output reg                         search_blocked,
     output reg                         search_waits,
-    output reg  [                 7:0] old_writes
+    output reg  [                 7:0] old_writes,
+    output wire [   POSITION_BITS-1:0] split_child,
+    output reg                         front_pending,
+    output reg  [   POSITION_BITS-1:0] front_child,
+    input  wire [       SLOT_BITS-1:0] fetch_slot,
+    input  wire                        fetch_part,
+    output reg  [                 7:0] fetch_old_writes
 );
 
   localparam [2:0] PH_ROOT = 3'd0;
@@ -145,10 +151,10 @@ module icu_enc_records #(
     flight_slot[SLOT_BITS*(FLIGHT-2)+:2*SLOT_BITS] = {s1_slot, s2_slot};
   end
 
-  // Oldest split still undecided in the group phase and in the level phase before this one. S1 and S2
-  // words count as splitting at their first child until their state is known. A record in write-back no
-  // longer bounds the search, because its splits have set their search bits and its table write lands a
-  // clock before any read the search can start.
+  // Oldest split still undecided in the group phase, in the level phase before this one and in this phase.
+  // S1 and S2 words count as splitting at their first child until their state is known. A record in
+  // write-back no longer bounds the search, because its splits have set their search bits and its table
+  // write lands a clock before any read the search can start.
   reg group_pending;
   reg [POSITION_BITS-1:0] group_child;
   reg level_pending;
@@ -160,6 +166,8 @@ module icu_enc_records #(
     group_child = {POSITION_BITS{1'b0}};
     level_pending = 1'b0;
     level_child = {POSITION_BITS{1'b0}};
+    front_pending = 1'b0;
+    front_child = {POSITION_BITS{1'b0}};
     undecided = 4'd0;
     for (g = FLIGHT - 1; g >= 0; g = g - 1) begin
       undecided = flight_pending[4*g+:4];
@@ -175,20 +183,38 @@ module icu_enc_records #(
             undecided[0] ? 2'd0 : (undecided[1] ? 2'd1 : (undecided[2] ? 2'd2 : 2'd3))
           };
         end
+        if (flight_phase[3*g+:3] == phase && phase == PH_GROUP && undecided[0]) begin
+          front_pending = 1'b1;
+          front_child   = flight_child[g*POSITION_BITS+:POSITION_BITS];
+        end
+        if (flight_phase[3*g+:3] == phase && phase >= PH_LEVEL1 && undecided != 4'd0) begin
+          front_pending = 1'b1;
+          front_child = {
+            flight_child[g*POSITION_BITS+2+:POSITION_BITS-2],
+            undecided[0] ? 2'd0 : (undecided[1] ? 2'd1 : (undecided[2] ? 2'd2 : 2'd3))
+          };
+        end
       end
     end
   end
 
-  // sorting words of the part before, which still write this sub-stream's tables
+  // sorting words of the part before, which still write this sub-stream's tables, as the search and the
+  // search-map fetch see them
   integer w;
   always @(*) begin
     old_writes = 8'd0;
+    fetch_old_writes = 8'd0;
     for (w = 0; w < FLIGHT; w = w + 1) begin
       if (flight_valid[w] && flight_sort[w] && flight_part[w] != part &&
           flight_slot[SLOT_BITS*w+:SLOT_BITS] == slot)
         old_writes[flight_phase[3*w+:3]] = 1'b1;
+      if (flight_valid[w] && flight_sort[w] && flight_part[w] != fetch_part &&
+          flight_slot[SLOT_BITS*w+:SLOT_BITS] == fetch_slot)
+        fetch_old_writes[flight_phase[3*w+:3]] = 1'b1;
     end
   end
+
+  assign split_child = (phase == PH_LEVEL1) ? group_child : level_child;
 
   // Group-table write-back lands in the clock after its record retires, and a table read in that clock
   // would return random data.

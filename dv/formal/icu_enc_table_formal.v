@@ -189,7 +189,7 @@ module icu_enc_table_formal #(
       if (u_lane.wb_state_write_reg) assert (u_lane.wb_bits_reg[2]);
       if (u_lane.clear_maps_reg)
         assert (!state_written_reg);
-        else assert (u_lane.u_state_search.map_reg[2*WORDS+tracked_reg] == state_written_reg);
+        else assert (u_lane.u_search.written_reg[tracked_reg] == state_written_reg);
     end
   end
 
@@ -209,6 +209,7 @@ module icu_enc_table_formal #(
   wire [3:0] pending_lasts = {3'd0, run_lasts[0]} + {3'd0, run_lasts[1]} + {3'd0, run_lasts[2]} +
       {3'd0, run_lasts[3]};
 
+  integer delay_index;
   always @(*) begin
     if (rst_n) begin
       assert (count <= RECORDS);
@@ -219,6 +220,11 @@ module icu_enc_table_formal #(
         assert ((delay_valid & delay_scan) == {DELAY{1'b0}});
         assert (!(u_lane.wb_group_write_reg && wb_scan_reg));
         assert (pending_lasts == count - unissued);
+        if ((delay_valid & ~delay_scan) != {DELAY{1'b0}}) assert (count != 4'd0);
+        for (delay_index = 0; delay_index < DELAY; delay_index = delay_index + 1) begin
+          if (delay_valid[delay_index] && !delay_scan[delay_index] && !delay_last[delay_index])
+            assert (unissued != 4'd0 || (run_lasts & ~({DELAY{1'b1}} << delay_index)) != {DELAY{1'b0}});
+        end
       end else begin
         assert (count == 4'd0 && !u_lane.s1_valid_reg && !u_lane.s2_valid_reg);
         assert ((delay_valid & ~delay_scan) == {DELAY{1'b0}});
@@ -343,6 +349,41 @@ module icu_enc_table_formal #(
   wire [POSITION_BITS-1:0] word_offset = tracked_reg[POSITION_BITS-1:0] & ~({POSITION_BITS{1'b1}} << word_shift);
   wire below_level1 = (word_offset != 0);
   integer mask_index;
+  integer copy;
+  integer entry;
+  integer unready;
+  reg fetched_reg;
+  always @(posedge clk) fetched_reg <= u_lane.u_search.fetch_issue;
+  integer target;
+
+  // The tracked word's search bits as the search holds them: in both copies of its map word once the word
+  // has been written in the segment, in the last word written, in the merge stage, in the sets written back
+  // and held, and in the queued chunks. The harness sizes give one chunk, so every chunk names the word.
+  localparam QUEUE = 6;
+  wire [CHUNK_BITS-1:0] tracked_bit = tracked_reg[CHUNK_BITS-1:0];
+  wire map_stored = u_lane.u_search.state_stored_reg[0];
+  wire [2*CHUNK-1:0] map_words[0:1];
+  assign map_words[0] = u_lane.u_search.u_state_fetch_ram.mem_reg[0];
+  assign map_words[1] = u_lane.u_search.u_state_merge_ram.mem_reg[0];
+  wire map_last = u_lane.u_search.state_last_valid_reg;
+  wire map_merge = u_lane.u_search.state_merge_valid_reg;
+  reg wb_set_hit;
+  reg held_set_hit;
+  reg [POSITION_BITS-1:0] wb_target;
+  reg [POSITION_BITS-1:0] held_target;
+  always @(*) begin
+    wb_set_hit   = 1'b0;
+    held_set_hit = 1'b0;
+    for (target = 0; target < 4; target = target + 1) begin
+      // the search takes a target's bit within its chunk, so the sums wrap as there
+      wb_target = u_lane.wb_set_position_reg + (target[POSITION_BITS-1:0] << u_lane.wb_set_shift_reg);
+      held_target = u_lane.head_child + target[POSITION_BITS-1:0];
+      if (u_lane.wb_set_valid_reg && u_lane.wb_set_mask_reg[target] && wb_target == tracked_reg[POSITION_BITS-1:0])
+        wb_set_hit = 1'b1;
+      if (u_lane.held_splits_reg[target] && held_target == tracked_reg[POSITION_BITS-1:0]) held_set_hit = 1'b1;
+    end
+  end
+
   always @(*) begin
     if (rst_n && configured) begin
       assert (word_shift <= 3'd4);
@@ -350,13 +391,86 @@ module icu_enc_table_formal #(
         assert (masks[mask_index] == ((mask_index & ((1 << word_shift) - 1)) == 0));
       end
     end
+    assert (SUBS == 1 && POSITION_BITS == CHUNK_BITS);
     if (rst_n && !u_lane.clear_maps_reg && !state_written_reg) begin
-      assert (!u_lane.u_state_search.map_reg[tracked_reg]);
-      if (below_level1 && u_lane.u_state_search.map_reg[WORDS+tracked_reg]) assert (activated_reg);
+      for (copy = 0; copy < 2; copy = copy + 1) begin
+        if (map_stored) begin
+          assert (!map_words[copy][tracked_bit]);
+          if (below_level1 && map_words[copy][CHUNK+tracked_bit]) assert (activated_reg);
+        end
+      end
+      if (map_last) begin
+        assert (!u_lane.u_search.state_last_word_reg[tracked_bit]);
+        if (below_level1 && u_lane.u_search.state_last_word_reg[CHUNK+tracked_bit]) assert (activated_reg);
+      end
+      if (map_merge) begin
+        assert (!(u_lane.u_search.state_merge_write_reg && u_lane.u_search.state_merge_bit_reg == tracked_bit));
+        if (below_level1 && u_lane.u_search.state_merge_sets_reg[tracked_bit]) assert (activated_reg);
+      end
+      if (below_level1 && wb_set_hit) assert (activated_reg);
+      if (below_level1 && held_set_hit) assert (activated_reg);
+      for (entry = 0; entry < QUEUE; entry = entry + 1) begin
+        if (u_lane.u_search.entry_valid_reg[entry] && u_lane.u_search.entry_phase_reg[entry] >= PH_LEVEL1 &&
+            u_lane.u_search.entry_bits_reg[entry][tracked_bit]) begin
+          if (!u_lane.u_search.entry_sort_reg[entry]) assert (1'b0);
+          else if (below_level1) assert (activated_reg);
+        end
+      end
     end
-    if (rst_n && u_lane.clear_maps_reg) assert (!activated_reg);
-    if (rst_n && control_state == 3'd1 && !u_lane.clear_maps_reg)
-      assert (!u_lane.u_state_search.map_reg[WORDS+tracked_reg] && !activated_reg);
+    if (rst_n && u_lane.clear_maps_reg) begin
+      assert (!activated_reg && control_state == 3'd1);
+      assert (!u_lane.wb_set_valid_reg && !u_lane.wb_state_write_reg && u_lane.held_splits_reg == 4'd0);
+      assert (!u_lane.u_search.state_merge_valid_reg && !u_lane.u_search.state_last_valid_reg);
+    end
+
+    // a queued chunk not yet captured was read in the clock before, as the capture stage names it
+    unready = 0;
+    for (entry = 0; entry < QUEUE; entry = entry + 1) begin
+      if (rst_n && u_lane.u_search.entry_valid_reg[entry] && !u_lane.u_search.entry_ready_reg[entry]) begin
+        unready = unready + 1;
+        assert (fetched_reg);
+        assert (u_lane.u_search.capture_group_reg == (u_lane.u_search.entry_phase_reg[entry] <= PH_GROUP));
+        if (u_lane.u_search.entry_phase_reg[entry] >= PH_LEVEL1) begin
+          assert (u_lane.u_search.capture_kind_reg[0] == u_lane.u_search.entry_sort_reg[entry]);
+          assert (u_lane.u_search.capture_level_reg == u_lane.u_search.entry_phase_reg[entry][1:0] - 2'd2);
+        end
+      end
+    end
+    if (rst_n) assert (unready <= 1);
+
+    // splits held for the write-back belong to the oldest record, a sorting record of a level phase
+    if (rst_n && u_lane.held_splits_reg != 4'd0)
+      assert (count != 4'd0 && u_lane.head_sort && u_lane.head_phase >= PH_LEVEL1 && coding);
+
+    // queued level chunks hold only words of their entry group, and the queue is empty while a segment is set up
+    if (rst_n && control_state == 3'd1) assert (u_lane.u_search.entry_valid_reg == {QUEUE{1'b0}});
+    if (rst_n && control_state == 3'd1)
+      assert (u_lane.u_search.fetch_phase_reg == PH_ROOT && !u_lane.u_search.fetch_sort_reg &&
+              !u_lane.u_search.fetch_ahead_reg);
+    if (rst_n && configured) begin
+      assert (u_lane.u_search.fetch_phase_reg <= ((levels >= 3'd2) ? levels :
+              (u_lane.u_search.fetch_sort_reg ? PH_GROUP : PH_ROOT)));
+      assert (u_lane.u_search.fetch_phase_reg != PH_GROUP || u_lane.u_search.fetch_sort_reg);
+      for (entry = 0; entry < QUEUE; entry = entry + 1) begin
+        if (u_lane.u_search.entry_valid_reg[entry]) begin
+          assert (u_lane.u_search.entry_index_reg[entry] == 1'b0);
+          assert (u_lane.u_search.entry_phase_reg[entry] <= ((levels >= 3'd2) ? levels :
+                  (u_lane.u_search.entry_sort_reg[entry] ? PH_GROUP : PH_ROOT)));
+          assert (u_lane.u_search.entry_phase_reg[entry] != PH_GROUP || u_lane.u_search.entry_sort_reg[entry]);
+        end
+      end
+    end
+    if (rst_n) begin
+      assert (u_lane.u_search.count_reg <= QUEUE);
+      assert (u_lane.u_search.entry_valid_reg == ~({QUEUE{1'b1}} << u_lane.u_search.count_reg));
+    end
+    for (entry = 0; entry < QUEUE; entry = entry + 1) begin
+      if (rst_n && configured && u_lane.u_search.entry_valid_reg[entry] &&
+          u_lane.u_search.entry_phase_reg[entry] >= PH_LEVEL1)
+        assert ((u_lane.u_search.entry_bits_reg[entry] &
+                 ~masks[(u_lane.u_search.entry_phase_reg[entry]-3'd2)*CHUNK+:CHUNK]) == {CHUNK{1'b0}});
+    end
+    if (rst_n && control_state == 3'd1 && !u_lane.clear_maps_reg) assert (!activated_reg && !map_stored);
     if (rst_n && coding && u_lane.s1_valid_reg && u_lane.state_read && u_lane.s1_state_address_reg == tracked_reg &&
         u_lane.s1_phase_reg > PH_LEVEL1 && !state_written_reg)
       assert (activated_reg);

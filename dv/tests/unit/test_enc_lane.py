@@ -21,7 +21,6 @@ from icu_model.spec import SET_DONE, SET_IDLE, SET_TYPE_A  # noqa: E402
 from tests.cases import cases, coder_cases  # noqa: E402
 
 CLOCK_NS = 2
-SEARCH_KINDS = 3
 WORD_BITS = 64
 WIDTHS = (16, 48, 80, 128)
 # the default run codes these cases; the slow run codes every case generator
@@ -122,11 +121,16 @@ def read_state_tables(dut, build, lane, geo):
     lane_dut = dut.u_lane
     group_ram = lane_dut.u_group_ram.mem_reg
     state_ram = lane_dut.u_state_ram.mem_reg
-    # one map of WORDS bits per kind, kind 1 active and kind 2 written
-    maps = int(lane_dut.u_state_search.map_reg.value)
-    words_per_map = len(lane_dut.u_state_search.map_reg) // SEARCH_KINDS
-    written = (maps >> (2 * words_per_map)) & ((1 << words_per_map) - 1)
-    active = (maps >> words_per_map) & ((1 << words_per_map) - 1)
+    # written flags in flip-flops, and the sorting bits of the state words (active when not yet written) in the
+    # upper half of each map word of the search, which reads as empty until written in the segment
+    search = lane_dut.u_search
+    written = int(search.written_reg.value)
+    stored = int(search.state_stored_reg.value)
+    map_ram = search.u_state_merge_ram.mem_reg
+    active = 0
+    for chunk in range(len(map_ram)):
+        if (stored >> chunk) & 1:
+            active |= (int(map_ram[chunk].value) >> WORD_BITS) << (WORD_BITS * chunk)
     tables = {}
     for slot in range(build.subs):
         v = lane + build.lanes * slot

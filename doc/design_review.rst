@@ -5,7 +5,7 @@ The plan of Chimes-ICU was reviewed before design work by reviewers who had only
 They worked concrete cases through it, recomputed its budgets and reported the faults they could show, and the plan was fixed.
 A second reading of the plan against the requirements added R16 to R20.
 The later change to group sets and compact length fields was reviewed in the same way, which gave R21 to R26, and its written coder rules were reviewed once more before the RTL was written, which gave R27 to R30.
-The move of the lanes' summary maps from flip-flops into RAM behind a two-level search was reviewed against the requirements, the plan and the specification, which gave R31 to R34. The decoder lane searches its summary in RAM as these rows describe. The encoder lane keeps its summary maps in flip-flops, where the faults of these rows, which concern summary words in RAM and the registers beside it, do not arise in that form. An encoder lane built with the summary in RAM passed the cases of these rows but missed 480 MHz, and the README's known issues give its figures. The encoder's cases below run on the lane with its flip-flop maps.
+The move of the lanes' summary maps from flip-flops into RAM behind a two-level search was reviewed against the requirements, the plan and the specification, which gave R31 to R34. Both lanes search their summaries in RAM as these rows describe. The encoder lane holds no first-level word of its own beside the RAM. It fetches copies of the words with work into a queue, sets and updates reach both the copies and the RAM, and the RAM is written only by read-modify-write.
 
 R35 is a fault that the top-level tests found in the RTL, recorded in the same form.
 
@@ -213,27 +213,27 @@ A row that says part of a fix has no test, or that its test is known to fail, be
    * - R31
      - The summary RAM kept the previous segment's bits. A 32 by 2048 segment at L = 4 cut in its third pass left words across chunk 0 of lane 0, and a 32 by 16 segment at L = 4 in the same lane then read them, visited table words that it does not have and coded tests from stale maxima. After reset the words hold power-up values.
      - serious
-     - The plan gives each first-level word a valid bit in flip-flops, cleared at segment start, so that a word not written in the segment reads as its kind's initial word, and discards held words and pending sets at segment start, abort and reset. Built in the decoder lane. The encoder lane's maps are still flip-flops cleared at segment start.
+     - The plan gives each first-level word a valid bit in flip-flops, cleared at segment start, so that a word not written in the segment reads as its kind's initial word, and discards held words and pending sets at segment start, abort and reset. Built in both lanes. The encoder lane keeps a stored bit per first-level word in flip-flops and drops its queue and the updates in flight at segment start, abort and reset.
      - ``encoder_stale_tables`` and ``decoder_stale_tables`` of ``test_lane_cases`` (a full-width segment cut in its third pass, then 32 by 16 at L = 4, with and without a reset between, both builds), ``test_encoder_first_segment`` and ``test_decoder_first_segment`` (the first segment after power-up, with the RAM models holding the random words of the simulator's initial state), and ``top_lanes_cut_then_narrow`` on both builds.
        ``top_lanes_abort_decode_then_narrow`` and ``top_lanes_abort_check_then_narrow`` abort a full-width decode job, or the decode-back of a full-width encode job, before its first part, inside a part and in its last pass. Each abort is followed by 32 by 16 segments at L = 4 and L = 1, encoded with decode-back and decoded again as decode jobs, and after the three aborts the same runs without one. The small build runs the decode-back case in the default set and the decode-job case in ``make test-slow``, and both pass. The large build runs the decode-job case in the default set and the decode-back case in ``make test-slow``, and both pass with the fix of R35.
    * - R32
      - A read-ahead copy of the held chunk lost a split. At 32 by 128 and L = 4 each table is one chunk per kind, a split in level phase 2 set its child word in the held word, and level phase 3 read the same chunk from RAM before the held word's write-back landed, so the copy lacked the bit and its later write-back erased it.
      - serious
-     - The plan applies a set to a word held in a register there, reads nothing when the next chunk with work is held, lets a read of a word whose write-back has not landed take the write-back's data, and issues no read to a word in the clock it is written. Built in the decoder lane, as for R31.
+     - The plan applies a set to a word held in a register there, reads nothing when the next chunk with work is held, lets a read of a word whose write-back has not landed take the write-back's data, and issues no read to a word in the clock it is written. Built in the decoder lane, as for R31. The encoder lane applies every set to the queued copies of its chunk, and a read of a word written in the same clock takes the written word.
      - ``encoder_phase_ends`` and ``decoder_phase_ends`` of ``test_lane_cases`` (a split in one level phase that makes the only work of the next, at 32 by 16 and L = 4 and at 32 by 128 and L = 3, and on the small build, where sub-streams share a chunk, widths 16, 32 and 48), against the model on both builds.
        ``test_encoder_phase_ends_all`` and ``test_decoder_phase_ends_all`` (``make test-slow``) run both widths at L = 3 and 4 and the small build's widths 16 to 64.
        ``top_lanes_phase_ends`` encodes one such segment at 32 by 16 and L = 4 on both builds.
    * - R33
      - A queued set raced the read of its chunk. The last sorting decision of plane n found a node significant and queued a set for the refinement chunk that plane n - 1 starts with, and a read of that chunk could land before the queued write, so the refinement bit was never sent.
      - serious
-     - The plan keeps a queued set pending and merges it into every read of its word until its write lands, and applies sets to held words in their registers. Built in the decoder lane, as for R31. Its search waits at a word of a later chunk only once the chunk it searches is known to hold no more work, because a load landing late could otherwise let a later word pass an earlier one.
+     - The plan keeps a queued set pending and merges it into every read of its word until its write lands, and applies sets to held words in their registers. Built in the decoder lane, as for R31. The encoder lane ORs the sets decided and not yet written into every fetch of their chunk and into the second-level bits that a rewrite of the chunk computes. Its search waits at a word of a later chunk only once the chunk it searches is known to hold no more work, because a load landing late could otherwise let a later word pass an earlier one.
      - The ``last_sort_first_refine`` and ``group_split_last`` segments of ``encoder_phase_ends`` and ``decoder_phase_ends`` on both builds, and ``top_lanes_phase_ends`` on both builds.
        ``tables_across_chunks`` of ``test_dec_lane`` (sub-stream tables that cross a chunk boundary at L = 3 and 4 with gaps in the feed, both builds), with ``icu_dec_visit_chk`` asserting that the search waits only when no earlier word can still be issued.
        ``icu_dec_summary.sby`` proves the held word, the queue of pending sets and the reads that meet a write coherent by k-induction (``make formal``), and ``icu_dec_summary_kind_chk`` asserts in every decoder simulation that the held word and each word read ahead equal their chunk's word with every set and clear applied.
    * - R34
      - A change of chunk costs clocks on sparse sweeps. With one decision per chunk, each decision needs a read of the next chunk and a write-back of the current one, which takes about three clocks per decision.
      - lesser
-     - The plan reads more than one chunk ahead and counts any fixed cost per chunk change in the rate allowance, which the specification must then state. The specification allows the decoder lane 3 clocks per first-level word it does not hold. The decoder lane reads the next two chunks with work ahead. The encoder's flip-flop maps cost no clock per chunk change, and its rate cases allow none.
+     - The plan reads more than one chunk ahead and counts any fixed cost per chunk change in the rate allowance, which the specification must then state. The specification allows the decoder lane 3 clocks per first-level word it does not hold. The decoder lane reads the next two chunks with work ahead. The encoder lane fetches the chunks with work into a queue of six, up to one phase ahead, so a change of chunk costs it no clock, and its rate cases allow none.
      - The sparse rate cases (``encoder_rates_sparse``, ``decoder_rates_sparse``, one word of work per chunk across the tables at full width, L = 3 and 4, both builds) report decisions per clock and fail beyond the allowance.
        The dense and queue-full rate cases run in ``make test-slow``. The encoder's queue-full case is known to fail and is listed in the README's known issues.
    * - R35

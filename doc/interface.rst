@@ -1014,6 +1014,25 @@ A lane can leave entries 1 to 3 stored as ``IDLE`` when their group set splits, 
 A group split then writes only the group word, because entries 0 to 3 of a block share one table word.
 The state described in this section is the state read this way.
 
+Encoder lane summaries
+~~~~~~~~~~~~~~~~~~~~~~
+
+An encoder lane finds the next table word with work through a two-level summary of both of its tables, searched by one search.
+The kinds of work are refinement and sorting work of state words, and root refinement, root sorting and group-set work of group words.
+The first level has one bit per table word and kind.
+It sits in one 1R1W RAM per table, with one word per chunk of 64 table words that holds every kind of the chunk, and each RAM has a second copy that the updates read.
+The second level has one bit per chunk, kind and level phase (one per chunk for the group kinds) in flip-flops, and it is set whenever the chunk holds work for that phase.
+The written bits of the state words stay in flip-flops.
+A first-level word not written since the start of the segment reads as empty, so nothing left in the RAM from an earlier segment or from power-up is taken as work.
+
+The lane fetches the first-level words of the chunks with work into a queue of six words, in the order of the phases of the part and up to one phase ahead of the search, and the search looks for the next word in the two oldest of them.
+A table word's write-back is merged into its chunk's first-level word by read-modify-write in the clock after it, and a read of a word written in the same clock takes the written word.
+A split sets its child word's bit in the second level and in every queued word of its chunk when it is decided, and reaches the RAM with the write-back of its record.
+The fetch of a sorting level phase stops at the chunk of the first child that an undecided split of the phase before can still set, or that a word of the phase before not yet searched can set, and fetches that chunk even when it holds no work yet.
+The fetch of any phase also waits, as the search does, for the write-backs of the part before that the phase reads.
+
+The summaries change neither the order of visits nor any stream bit, and a change of chunk costs no clock.
+
 Decoder lane summaries
 ~~~~~~~~~~~~~~~~~~~~~~
 

@@ -156,7 +156,7 @@ The cover task reaches a re-read of a written state word and of a written group 
 ### Encoder
 
 The encoder reads its tables from the search result (stage S1) and uses the words a clock later (stage S2).
-It forwards nothing into a state-table read, so a read must never meet the write-back of the same word, and it takes the written bit of the state search as the lazy-initialisation valid bit.
+It forwards nothing into a state-table read, so a read must never meet the write-back of the same word, and it takes the written bit of the search as the lazy-initialisation valid bit.
 Root results that a group-phase read does not see yet are merged into the record in flight after the read, so the group-phase word is checked by the rules proofs and in simulation rather than here.
 The proof runs on the whole lane with every input free, the segment geometry held for the trace, and `start` only while the lane is idle, which `dv/checkers/icu_enc_lane_chk.sv` checks in simulation (`start |-> !busy`).
 
@@ -167,22 +167,24 @@ The induction is strengthened by facts on the lane's own registers, each an asse
 
 | Fact | Registers |
 |---|---|
-| the tracked word sits in each RAM, and its written bit in the state search is the written flag of the segment | RAM models, `u_state_search` |
-| the sorting bit of a word below level 1 that was not written comes from a split | `u_state_search` |
+| the tracked word sits in each RAM, and its written bit in the search is the written flag of the segment | RAM models, `u_search` |
+| the search bits of a word that was not written hold no refinement work, and a sorting bit of such a word below level 1 comes from a split, in both copies of its map word once stored, the last word written, the merge stage, the sets written back and held, and every queued chunk | `u_search`, write-back and held sets |
+| a queued chunk not yet captured was fetched in the clock before, the queue is a prefix of its count, holds only words of its entry group and phases of the segment, and is empty while a segment is set up | `u_search` |
+| splits held for the write-back belong to the oldest record, and a run element in the delay line has a record | records, write-back |
 | the record queue's pointers and counts agree, and every record fully issued has its last element in the delay line | `u_records` |
 | the delay line holds prescan reads only outside coding and coding reads only while coding | `u_records`, control |
 | the level masks follow the word shift and are disjoint, and every level word in flight lies in its phase's mask | control |
 | a sorting word still to be written back lies behind the search in the current part, or belongs to the part before while the search has not passed a phase that waits for it | records, S1, S2, write-back, control |
 
-The written and sorting bits of `icu_enc_search` are the only facts taken from a summary map's internals, and they are named in two assertions.
+The harness sizes give each sub-stream's tables one chunk, and the harness fails if they do not.
 
 | Task | Parameters | Engine | Mode and depth |
 |---|---|---|---|
 | `icu_enc_table.sby coherence` | LANES 4, MAX_COLUMNS 64, SAMPLE_BITS 12 | smtbmc yices | k-induction, depth 3 |
 | `icu_enc_table.sby reread` | as `coherence`, one segment of width 16, L = 4 and three planes without stalls | smtbmc yices | cover, depth 30 |
 
-With the facts above every property relates one clock to the next, so induction closes at depth 3 (it also closes at depth 6).
-The cover task reaches a re-read of a written group word at step 23.
+With the facts above every property relates one clock to the next, so induction closes at depth 3.
+The cover task reaches a re-read of a written group word at step 29, where the search starts two clocks after the run does because it fetches its first chunk.
 A re-read of a written state word needs a second pass, about 80 clocks from reset, which is beyond what a cover run on the whole lane reaches in minutes, so for the state table the re-read is reached only in simulation, where the lane unit tests code passes whose refinement reads the words written in the pass before and `state_read_coherent` of the lane checker checks each of them.
 
 ## Writing harnesses

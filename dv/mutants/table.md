@@ -95,7 +95,7 @@ killed, survived, equivalent and not decided. Equivalent rows are reported from 
 | 44 | icu_inv_step.v:171 | control | off_by_one | `` odd_reg   <= (AHEAD != 0) ? updated : odd_3; `` | `` odd_reg   <= (AHEAD != 1) ? updated : odd_3; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
 | 46 | icu_regs.v:79 | data | off_by_one | `` ((SAMPLE_BITS & 32'h1F) << 8) \| ((MAX_COLUMNS & 32'hFFF) << 16); `` | `` ((SAMPLE_BITS & 32'h1F) << 9) \| ((MAX_COLUMNS & 32'hFFF) << 16); `` | dv/tests/unit/test_regs.py::test_regs[small] |
 | 47 | icu_enc_visit.v:61 | data | plus_to_minus | `` for (n = 0; n < MAG_BITS; n = n + 1) begin `` | `` for (n = 0; n < MAG_BITS; n = n - 1) begin `` | dv/tests/unit/test_enc_lane.py::test_enc_visit_bit_length[small] |
-| 48 | icu_enc_search.v:107 | data | off_by_one | `` wire [63:0] later_padded = {{(64 - SLOT_CHUNKS) {1'b0}}, later_chunks}; `` | `` wire [63:0] later_padded = {{(65 - SLOT_CHUNKS) {1'b0}}, later_chunks}; `` | dv/tests/unit/test_enc_lane.py::test_enc_lane[small0] |
+| 48 | icu_enc_search.v:155 | data | off_by_one | `` index = first_of_64({{(64 - SLOT_CHUNKS) {1'b0}}, value}); `` | `` index = first_of_64({{(65 - SLOT_CHUNKS) {1'b0}}, value}); `` | dv/tests/unit/test_enc_lane.py::test_enc_lane[small0] |
 | 49 | icu_inv_col.v:90 | data | drop_term | `` wire write = valid_reg[USE_STAGE] && use_kind[WRITE_KIND]; `` | `` wire write = valid_reg[USE_STAGE]; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
 | 50 | icu_dec_visit.v:242 | data | less_to_less_equal | `` for (chunk_index = 0; chunk_index < CHUNKS; chunk_index = chunk_index + 1) begin `` | `` for (chunk_index = 0; chunk_index <= CHUNKS; chunk_index = chunk_index + 1) begin `` | dv/tests/unit/test_dec_lane.py::test_dec_lane[small] |
 | 51 | icu_inv_engine.v:191 | data | drop_term | `` assign kind[KIND_WRITE_ODD] = !pass_odd && pass_late; `` | `` assign kind[KIND_WRITE_ODD] = !pass_odd; `` | dv/tests/unit/test_inv_dwt.py::test_inv_dwt[small] |
@@ -110,7 +110,9 @@ killed, survived, equivalent and not decided. Equivalent rows are reported from 
 | 4 | 20261223 | 46 to 46 |
 | 5 | 20261224 | 47 to 47 |
 
-Rows 48 to 51 are not drawn. They restore rows 16, 28 and 45 as described above.
+Rows 48 to 51 are not drawn. They restore rows 16, 28 and 45 as described above. Row 48 moved again when the
+encoder's search maps moved into RAM: the padding of the slot's chunk summary into the first-set search now
+stands in the fetch's `first_chunk`, which picks the next chunk with work, and the row keeps its operator there.
 
 With row 51 proved equivalent and row 36 gone, the table holds 30 live rows, 15 of each kind, so draw.py adds no row.
 
@@ -126,6 +128,6 @@ as live and run.py does not run them. No row is waived.
 | 20 | equivalent, proved by eqy on both builds (`dv/mutants/equiv/row20_regs_enable_rise_large.eqy` and `_small.eqy`, `icu_top` from reset with `icu_regs` and `icu_job_queue` only, every other unit removed and its outputs free, all 3,535 partitions proved by induction): `icu_job_queue` loads `halt_set` and `enable_clear` from the same registered halt event, so `!enable_clear` implies `!halt_set`. The mutant is not equivalent in `icu_regs` alone, where the two are independent inputs |
 | 35 | equivalent, proved by eqy on both builds (`dv/mutants/equiv/row35_dec_update_valid_reset_large.eqy` and `_small.eqy`, `icu_dec_update` from reset, induction or abc pdr without a bound): the narrower zero constant is zero-extended to the register's width, so the reset value is unchanged |
 | 37 | equivalent, proved by sby (`dv/mutants/equiv/row37_swap_loop.sby`, no build parameter enters the function). The task `loop` runs the mutated loop one pass a clock on a free word held for the run (`row37_loop_model.v`): the 32-bit signed index starts at 0 and steps down while it is below 16, and a pass writes its byte only when the write base lies inside the 128-bit result. k-induction proves that the index stays at or below 0 until it wraps to 2^31 - 1, that the bytes written so far follow from the index alone, that every written byte holds the mirrored byte of the word, and that every byte is written when the loop leaves, so the result is the byte swap of the unchanged line. The tasks `prove` and `cover` show the step that the model rests on for every index value and reach a write of every byte. The model is a copy of the loop, in which a write outside the result is left out, as the language rule for an out-of-range part select gives. eqy cannot elaborate a loop of 2^31 + 1 passes. The mutant costs simulation time only (its first clock edge in `icu_dec_tb` came after 326 s) |
-| 48 | equivalent, proved by sby on both builds (`dv/mutants/equiv/row48_padding.sby`, `POSITION_BITS` 10 for the large build and 9 for the small, the value of both `icu_enc_search` instances of each build): the lemma holds the line and its mutant with `later_chunks` free and proves the padded words equal, because the extra zero falls off the 64-bit wire. The lemma is a copy of the line, and nothing else in the unit differs. eqy of the whole `icu_enc_search` (`row48_enc_search_padding_masks*.eqy`, `prove.py 48 --whole-unit`) proved the large build's instance with `MASKS` 1 in 1,460 s (427 partitions, one job on a loaded machine); the other three instances were not run by eqy |
+| 48 | equivalent, proved by sby on both builds (`dv/mutants/equiv/row48_padding.sby`, `POSITION_BITS` 10 for the large build and 9 for the small, the value of the one `icu_enc_search` of each build): the lemma holds the line and its mutant with the chunk summary free and proves the padded words equal, because the extra zero falls off the 64-bit argument. The lemma is a copy of the line, and nothing else in the unit differs. The eqy runs of the whole unit were made on the flip-flop search that the RAM search replaced, and left with it |
 | 50 | equivalent, proved by sby on both builds (`dv/mutants/equiv/row50_chunk_loop.sby`, `WORD_BITS` 10 and 11, 16 and 32 chunks, the value of the one `icu_dec_visit` of each lane): the lemma holds the design's block and the mutated one with `window_level2`, `chunk_reg` and `range_end_reg` free and proves `later_chunks` equal. The extra pass at `chunk_index` = `CHUNKS` writes outside the vector, which has no effect. The cover tasks reach a set bit in every chunk after the first. The lemma is a copy of the block, and nothing else in the unit differs. No eqy run of the whole `icu_dec_visit` was made: its partitioning of the large build had not ended after 12 minutes |
 | 51 | equivalent, proved by sby on both builds (`dv/mutants/equiv/row51_odd_buffer.sby`, `prove.py 51`), on a miter of the whole `icu_inv_engine`, gold and mutant on the same free inputs with the RAM model of `dv/formal`, for its level-1 instance and its shared instance of levels 2 to 4 in each build. The proof follows one place of the line buffers, picked by a free constant. The odd buffer is read only for the odd rows that pass 3 and later passes emit, and k-induction to depth 24 shows that an odd word that the mutant's pass-0 write made different is written again by the gold's pass-2 beat of the same word before any such read, or lies beyond the width of the segment (a wider segment aborted after its pass 0 leaves it there), so the column units deliver the same pairs (`column_*`). The row engines then deliver the same beats (`unit_*`, depth 8). The mutant's own write and an odd row of the same place after it are reached (`cover_shared_*`). The old fault of row 28 (a write on every beat) passed the same test in a probe |

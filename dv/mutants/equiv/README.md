@@ -49,7 +49,6 @@ the table that no longer matches the RTL fails the run.
 | 35 | `row35_dec_update_valid_reset_*.eqy` | `icu_dec_update` alone | none |
 | 37 | `row37_swap_loop.sby` | one pass of the mutated loop of `swap_bytes` in `icu_dec_front` (`prove`, `cover`), and the whole loop a pass a clock (`loop`) | |
 | 48 | `row48_padding.sby` | the padding line of `icu_enc_search`, both builds | |
-| 48 | `row48_enc_search_padding_masks*_*.eqy` (`--whole-unit`) | `icu_enc_search` alone, each instance of each build | none |
 | 50 | `row50_chunk_loop.sby` | the chunk loop of `icu_dec_visit`, both builds | |
 | 51 | `row51_odd_buffer.sby` | the whole `icu_inv_engine`, gold and mutant, for both instances of each build | |
 
@@ -68,10 +67,8 @@ loop one pass a clock in `row37_loop_model.v` and proves by induction that the i
 has been written with its mirrored byte, so the mutated function returns the same word as the unchanged one.
 
 Rows 48 and 50 are lemmas on a copy of the mutated logic, because the eqy runs of their whole units are long. The
-run of `icu_enc_search` for the large build's instance with `MASKS` 1 proved 427 partitions in 1,460 s with one
-job on a loaded machine, most of it in the partition of the 3,072-bit map register. The partitioning of
-`icu_dec_visit` for the large build had not ended after 12 minutes and was stopped. Each lemma task takes a few
-seconds.
+partitioning of `icu_dec_visit` for the large build had not ended after 12 minutes and was stopped. Each lemma task
+takes a few seconds.
 
 Row 51 is a miter of the whole inverse engine, for both of its instances in each build: level 1 (one level,
 `BYPASS` 0, one beat a clock on the large build and one in two on the small) and the shared engine of levels 2 to 4

@@ -370,7 +370,7 @@ module icu_enc_search #(
     end
   end
 
-  integer c;
+  integer c, kc, mc;
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       group_summary_reg  <= {3 * CHUNKS{1'b0}};
@@ -379,16 +379,16 @@ module icu_enc_search #(
     end else begin
       for (c = 0; c < CHUNKS; c = c + 1) begin
         if (group_merge_valid_reg && group_merge_address_reg == c[ADDRESS_BITS-1:0]) begin
-          for (k = 0; k < 3; k = k + 1)
-          group_summary_reg[k*CHUNKS+c] <= |group_merged[k*CHUNK+:CHUNK];
+          for (kc = 0; kc < 3; kc = kc + 1)
+          group_summary_reg[kc*CHUNKS+c] <= |group_merged[kc*CHUNK+:CHUNK];
         end
-        for (m = 0; m < 3; m = m + 1) begin
+        for (mc = 0; mc < 3; mc = mc + 1) begin
           if (state_merge_valid_reg && state_merge_address_reg == c[ADDRESS_BITS-1:0]) begin
-            refine_summary_reg[m*CHUNKS+c] <= |(state_merged[CHUNK-1:0] & level_masks[m*CHUNK+:CHUNK]);
-            sort_summary_reg[m*CHUNKS+c] <= |(state_merged[2*CHUNK-1:CHUNK] & level_masks[m*CHUNK+:CHUNK]) ||
-                kept_sort[m] || (set_valid && set_level == m[1:0] && set_address == c[ADDRESS_BITS-1:0]);
-          end else if (set_valid && set_level == m[1:0] && set_address == c[ADDRESS_BITS-1:0]) begin
-            sort_summary_reg[m*CHUNKS+c] <= 1'b1;
+            refine_summary_reg[mc*CHUNKS+c] <= |(state_merged[CHUNK-1:0] & level_masks[mc*CHUNK+:CHUNK]);
+            sort_summary_reg[mc*CHUNKS+c] <= |(state_merged[2*CHUNK-1:CHUNK] & level_masks[mc*CHUNK+:CHUNK]) ||
+                kept_sort[mc] || (set_valid && set_level == mc[1:0] && set_address == c[ADDRESS_BITS-1:0]);
+          end else if (set_valid && set_level == mc[1:0] && set_address == c[ADDRESS_BITS-1:0]) begin
+            sort_summary_reg[mc*CHUNKS+c] <= 1'b1;
           end
         end
       end
@@ -627,7 +627,7 @@ module icu_enc_search #(
 
   wire [COUNT_BITS-1:0] count_after_pop = count_reg - {{(COUNT_BITS - 1) {1'b0}}, pop};
 
-  integer q;
+  integer q, qc;
   reg [QUEUE-1:0] next_valid;
   reg [QUEUE-1:0] next_ready;
   reg next_sort[0:QUEUE-1];
@@ -728,12 +728,12 @@ module icu_enc_search #(
   end
 
   always @(posedge clk) begin
-    for (q = 0; q < QUEUE; q = q + 1) begin
-      entry_sort_reg[q]  <= next_sort[q];
-      entry_phase_reg[q] <= next_phase[q];
-      entry_slot_reg[q]  <= next_slot[q];
-      entry_index_reg[q] <= next_index[q];
-      entry_bits_reg[q]  <= next_bits[q];
+    for (qc = 0; qc < QUEUE; qc = qc + 1) begin
+      entry_sort_reg[qc]  <= next_sort[qc];
+      entry_phase_reg[qc] <= next_phase[qc];
+      entry_slot_reg[qc]  <= next_slot[qc];
+      entry_index_reg[qc] <= next_index[qc];
+      entry_bits_reg[qc]  <= next_bits[qc];
     end
   end
 

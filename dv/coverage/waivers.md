@@ -15,7 +15,7 @@ The figures were measured at initial-state seed 1 on the top-level tests and par
 | unit | lines | reason |
 |---|---|---|
 | icu_secded_enc.v | 14-23 | constant function that only computes parameters during elaboration |
-| icu_lift97_mul.v | 20-58 | constant functions that find the canonical signed digits of the multiplier constant during elaboration |
+| icu_lift97_mul.v | 20-95 | constant functions that find the canonical signed digits of the multiplier constant during elaboration |
 | icu_crc32.v | 18-64 | constant functions that form the parity masks of the CRC-32 update during elaboration |
 
 ## Known gaps
